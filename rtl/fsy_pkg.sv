@@ -1,0 +1,415 @@
+// Forsythia-TF shared definitions
+
+package fsy_pkg;
+
+  // Build constants
+`ifdef FSY_SMALL
+  localparam int unsigned WIRES = 128;
+  localparam int unsigned SLOPES = 8;
+  localparam bit SMALL_BUILD = 1'b1;
+`else
+  localparam int unsigned WIRES = 256;
+  localparam int unsigned SLOPES = 16;
+  localparam bit SMALL_BUILD = 1'b0;
+`endif
+
+  localparam int unsigned LANES = 6;
+  localparam int unsigned SUPERLAYERS = 6;
+  localparam int unsigned LAYERS = 6;
+  localparam int unsigned REGIONS = 3;
+  localparam int unsigned BEAT_BITS = 64;
+  localparam int unsigned BEATS_PER_LAYER = WIRES / BEAT_BITS;
+  localparam int unsigned HIT_BEATS = LAYERS * BEATS_PER_LAYER;
+  localparam int unsigned LANE_FRAME_BEATS = HIT_BEATS + 2;
+  localparam int unsigned POSITIONS = WIRES / 2;
+  localparam int unsigned SLOPE_BINS = SLOPES / 2;
+  localparam int unsigned ROAD_ENTRIES = 8;
+  localparam int unsigned ROADS_PER_BANK = POSITIONS * SLOPE_BINS * ROAD_ENTRIES;
+  localparam int unsigned ROAD_ROWS_PER_BANK = POSITIONS * SLOPE_BINS;
+  localparam int unsigned CLASSES = 1024;
+  localparam int unsigned COEFS = 21;
+  localparam int unsigned COEF_WORDS = (COEFS + 1) / 2;
+  localparam int unsigned PHI_OFFSETS = 16;
+  localparam int unsigned PHI_CENTER = 8;
+  localparam int unsigned SEG_CAP = 8;
+  localparam int unsigned TRACK_CAP = 16;
+  localparam int unsigned CODES = 3;
+  localparam int unsigned FIT_TERMS = 6;
+  localparam int unsigned FIT_FRAC = 8;
+
+  // Field widths, fixed across builds so record layouts never change
+  localparam int unsigned WIRE_W = 8;
+  localparam int unsigned POS_W = 7;
+  localparam int unsigned SLOPE_W = 4;
+  localparam int unsigned BIN_W = 3;
+  localparam int unsigned ENTRY_W = 3;
+  localparam int unsigned PHI_W = 4;
+  localparam int unsigned COUNT_W = 3;
+  localparam int unsigned SUM_W = 4;
+  localparam int unsigned CLASS_W = 10;
+  localparam int unsigned ROAD_ADDR_W = POS_W + BIN_W + ENTRY_W;
+  localparam int unsigned OFFSET_W = 9;
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned CODE_W = 16;
+  localparam int unsigned FRAME_W = 32;
+  localparam int unsigned LANE_W = 3;
+  localparam int unsigned BEAT_IDX_W = 5;
+
+  // Frame context slots
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = 3;
+
+  // Cycle timestamps
+  localparam int unsigned TIME_W = 16;
+
+  // Lane timing
+  localparam int unsigned SKEW_WINDOW = 8;
+  localparam int unsigned RELEASE_FLOOR = 24;
+  localparam int unsigned CADENCE_MIN = 26;
+  localparam int unsigned TIMEOUT_DEFAULT = 32;
+  localparam int unsigned TIMEOUT_MIN = 8;
+  localparam int unsigned TIMEOUT_MAX = 40;
+
+  // Latency from the anchor trailer beat to the last output beat
+  localparam int unsigned LATENCY = 152;
+  localparam int unsigned RELEASE_RESERVE = 40;
+
+  // Output FIFO
+  localparam int unsigned FIFO_FRAMES = 64;
+  localparam int unsigned FIFO_BEATS_PER_SLOT = 20;
+  localparam int unsigned FIFO_BEATS = FIFO_FRAMES * FIFO_BEATS_PER_SLOT;
+  localparam int unsigned FIFO_GAP_RECORDS = 2 * FIFO_FRAMES;
+  localparam int unsigned STATUS_BEATS = 2;
+  localparam int unsigned MAX_PACKET_BEATS = STATUS_BEATS + TRACK_CAP;
+
+  // Register bus
+  localparam int unsigned AXIL_ADDR_W = 20;
+  localparam int unsigned AXIL_DATA_W = 32;
+
+  // Lane frame markers
+  localparam logic [15:0] HEADER_MARKER = 16'hF5A1;
+  localparam logic [15:0] TRAILER_MARKER = 16'hF5AE;
+
+  // Identification
+  localparam logic [31:0] ID_VALUE = 32'h4653_5954;
+  localparam logic [7:0] VERSION = 8'd1;
+
+  // Lane status code in the status record
+  typedef enum logic [2:0] {
+    LANE_OK = 3'd0,
+    LANE_CRC = 3'd1,
+    LANE_TIMEOUT = 3'd2,
+    LANE_LATE = 3'd3,
+    LANE_SKEWED = 3'd4,
+    LANE_MISALIGNED = 3'd5,
+    LANE_OVERRUN = 3'd6,
+    LANE_ABSENT = 3'd7
+  } lane_code_e;
+
+  // Record type in TUSER
+  typedef enum logic [1:0] {
+    REC_STATUS = 2'd0,
+    REC_TRACK = 2'd1,
+    REC_GAP_FIFO = 2'd2,
+    REC_GAP_INPUT = 2'd3
+  } rec_type_e;
+
+  typedef struct packed {
+    logic ecc_error;
+    logic merged;
+    rec_type_e kind;
+  } tuser_t;
+
+  localparam int unsigned TUSER_W = $bits(tuser_t);
+
+  // Datapath registers, snapshotted per frame at release
+  typedef struct packed {
+    logic [SUPERLAYERS-1:0][COUNT_W-1:0] sl_min;
+    logic [REGIONS-1:0][SUM_W-1:0] region_min;
+    logic [COUNT_W-1:0] dead_credit;
+    logic [1:0] bleed;
+    logic [COUNT_W-1:0] filter_min;
+    logic [SLOPE_W-1:0] slope_tol;
+    logic track_on;
+  } cfg_t;
+
+  // Frame control that travels with every start strobe
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic mask_bank;
+    logic table_bank;
+    cfg_t cfg;
+  } frame_ctl_t;
+
+  // Lane receiver to aligner
+  typedef struct packed {
+    logic we;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic [BEAT_BITS-1:0] data;
+  } lane_write_t;
+
+  typedef enum logic [1:0] {
+    LANE_EV_NONE = 2'd0,
+    LANE_EV_DONE = 2'd1,
+    LANE_EV_ABORT = 2'd2
+  } lane_event_e;
+
+  typedef enum logic [1:0] {
+    ABORT_CRC = 2'd0,
+    ABORT_TIMEOUT = 2'd1,
+    ABORT_OVERRUN = 2'd2
+  } abort_cause_e;
+
+  typedef struct packed {
+    lane_event_e kind;
+    logic crc_ok;
+    abort_cause_e cause;
+    logic seq_error;
+    logic cadence_error;
+    logic buffer;
+    logic [FRAME_W-1:0] frame;
+    logic [TIME_W-1:0] stamp;
+  } lane_event_t;
+
+  typedef struct packed {
+    logic locked;
+    logic in_frame;
+    logic [1:0] held;
+  } lane_state_t;
+
+  // Aligner to frame context
+  typedef struct packed {
+    logic [FRAME_W-1:0] frame;
+    logic [LANES-1:0][2:0] lane_code;
+    logic [LANES-1:0] lane_seq;
+    logic restart;
+    logic gap_valid;
+    logic [FRAME_W-1:0] gap_first;
+    logic [FRAME_W-1:0] gap_last;
+    logic [TIME_W-1:0] anchor;
+  } frame_info_t;
+
+  // Superlayer hit planes
+  typedef logic [LAYERS-1:0][WIRES-1:0] sl_plane_t;
+
+  // Finder output, one pattern per cycle
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    logic [LAYERS-1:0] hits;
+  } pattern_cell_t;
+
+  // Suppressor output per cell
+  typedef struct packed {
+    logic valid;
+    logic [COUNT_W-1:0] count;
+    logic [SLOPE_W-1:0] lo;
+    logic [SLOPE_W-1:0] hi;
+    logic [LAYERS-1:0] hits;
+  } seg_cell_t;
+
+  // Region segment per axial cell
+  typedef struct packed {
+    logic valid;
+    logic [PHI_W-1:0] phi;
+    logic [SUM_W-1:0] sum;
+    logic [SLOPE_W-1:0] lo_axial;
+    logic [SLOPE_W-1:0] lo_stereo;
+    logic [LAYERS-1:0] hits_axial;
+    logic [LAYERS-1:0] hits_stereo;
+  } rseg_cell_t;
+
+  // Compactor list entry
+  typedef struct packed {
+    logic valid;
+    logic [WIRE_W-1:0] axial_wire;
+    logic [PHI_W-1:0] phi;
+    logic [SUM_W-1:0] sum;
+    logic [SLOPE_W-1:0] lo_axial;
+    logic [SLOPE_W-1:0] lo_stereo;
+    logic [LAYERS-1:0] hits_axial;
+    logic [LAYERS-1:0] hits_stereo;
+  } rseg_t;
+
+  typedef rseg_t [SEG_CAP-1:0] rseg_list_t;
+
+  // Road store entry
+  typedef struct packed {
+    logic reserved;
+    logic [CLASS_W-1:0] class_id;
+    logic [2:0] outer_len;
+    logic [POS_W-1:0] outer_low;
+    logic [2:0] middle_len;
+    logic [POS_W-1:0] middle_low;
+    logic valid;
+  } road_t;
+
+  // Road address in the track record
+  typedef struct packed {
+    logic [POS_W-1:0] pos;
+    logic [BIN_W-1:0] bin;
+    logic [ENTRY_W-1:0] entry;
+  } road_addr_t;
+
+  // Linker to fitter
+  typedef struct packed {
+    logic [FIT_TERMS-1:0][OFFSET_W-1:0] offset;
+    logic [CLASS_W-1:0] class_id;
+    road_addr_t road;
+  } match_t;
+
+  // Fitter output
+  typedef struct packed {
+    logic coef_error;
+    logic saturated;
+    road_addr_t road;
+    logic [CODE_W-1:0] azimuth;
+    logic [CODE_W-1:0] polar;
+    logic [CODE_W-1:0] momentum;
+  } track_t;
+
+  // Output beat
+  typedef struct packed {
+    logic last;
+    tuser_t user;
+    logic [BEAT_BITS-1:0] data;
+  } beat_t;
+
+  // Status record
+  typedef struct packed {
+    logic restart;
+    logic tracking_off;
+    logic coef_ded;
+    logic road_ded;
+    logic track_overflow;
+    logic [REGIONS-1:0] region_overflow;
+    logic [LANES-1:0] lane_seq;
+    logic [LANES-1:0][2:0] lane_code;
+    logic [FRAME_W-1:0] frame;
+  } status0_t;
+
+  typedef struct packed {
+    logic [2:0] reserved;
+    logic mask_bank;
+    logic table_bank;
+    logic [4:0] track_count;
+    logic [REGIONS-1:0][3:0] region_count;
+    logic [SUPERLAYERS-1:0][6:0] sl_count;
+  } status1_t;
+
+  typedef struct packed {
+    logic [FRAME_W-1:0] last;
+    logic [FRAME_W-1:0] first;
+  } gap_record_t;
+
+  typedef struct packed {
+    logic reserved;
+    track_t track;
+  } track_record_t;
+
+  // Per-frame flags reported by the units
+  typedef struct packed {
+    logic [SUPERLAYERS-1:0][6:0] sl_count;
+  } seg_flags_t;
+
+  typedef struct packed {
+    logic [REGIONS-1:0] overflow;
+    logic [REGIONS-1:0][3:0] count;
+  } region_flags_t;
+
+  typedef struct packed {
+    logic road_ded;
+    logic road_sec;
+    logic overflow;
+    logic [4:0] count;
+  } link_flags_t;
+
+  typedef struct packed {
+    logic coef_ded;
+    logic coef_sec;
+  } fit_flags_t;
+
+  // Internal configuration bus
+  typedef enum logic [2:0] {
+    CFG_SHIFT = 3'd0,
+    CFG_MASK = 3'd1,
+    CFG_ROAD = 3'd2,
+    CFG_COEF = 3'd3,
+    CFG_SPY = 3'd4
+  } cfg_target_e;
+
+  typedef struct packed {
+    logic valid;
+    logic write;
+    cfg_target_e target;
+    logic [AXIL_ADDR_W-1:0] addr;
+    logic [AXIL_DATA_W-1:0] wdata;
+  } cfg_req_t;
+
+  typedef struct packed {
+    logic ready;
+    logic error;
+    logic [AXIL_DATA_W-1:0] rdata;
+  } cfg_rsp_t;
+
+  // Shift table entry: layer l offset in bits 3l+2:3l, signed
+  localparam int unsigned SHIFT_OFFSET_W = 3;
+  typedef logic [LAYERS-1:0][SHIFT_OFFSET_W-1:0] shift_pattern_t;
+  typedef shift_pattern_t [SLOPES-1:0] shift_table_t;
+
+  // Default shift table, ordered by slope, layer 0 as reference
+  function automatic shift_pattern_t default_pattern(input int unsigned index);
+    int offsets[6];
+    shift_pattern_t pattern;
+    case (index)
+      0: offsets = '{0, 0, 0, -1, -1, -2};
+      1: offsets = '{0, -1, -1, -2, -2, -2};
+      2: offsets = '{0, -1, 0, -1, -1, -2};
+      3: offsets = '{0, -1, -1, -2, -1, -2};
+      4: offsets = '{0, 0, 0, -1, -1, -1};
+      5: offsets = '{0, -1, -1, -1, -1, -2};
+      6: offsets = '{0, -1, 0, -1, -1, -1};
+      7: offsets = '{0, 0, 0, -1, 0, -1};
+      8: offsets = '{0, 0, 0, 0, 0, -1};
+      9: offsets = '{0, -1, -1, -1, -1, -1};
+      10: offsets = '{0, -1, 0, -1, 0, -1};
+      11: offsets = '{0, 0, 0, 0, 0, 0};
+      12: offsets = '{0, -1, 0, -1, 0, 0};
+      13: offsets = '{0, 0, 0, 0, 1, 0};
+      14: offsets = '{0, -1, 0, 0, 0, 0};
+      default: offsets = '{0, 0, 1, 0, 1, 0};
+    endcase
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      pattern[layer] = SHIFT_OFFSET_W'(offsets[layer]);
+    end
+    return pattern;
+  endfunction
+
+  function automatic shift_table_t default_shift_table();
+    shift_table_t table_value;
+    for (int slope = 0; slope < SLOPES; slope++) begin
+      table_value[slope] = default_pattern(slope);
+    end
+    return table_value;
+  endfunction
+
+  // Register defaults
+  localparam logic [COUNT_W-1:0] SL_MIN_DEFAULT = 3'd4;
+  localparam logic [SUM_W-1:0] REGION_MIN_DEFAULT = 4'd8;
+  localparam logic [COUNT_W-1:0] DEAD_CREDIT_DEFAULT = 3'd2;
+  localparam logic [1:0] BLEED_DEFAULT = 2'd2;
+  localparam logic [COUNT_W-1:0] FILTER_MIN_DEFAULT = 3'd2;
+  localparam logic [SLOPE_W-1:0] SLOPE_TOL_DEFAULT = 4'd1;
+
+  function automatic cfg_t default_cfg();
+    cfg_t cfg;
+    cfg.sl_min = {SUPERLAYERS{SL_MIN_DEFAULT}};
+    cfg.region_min = {REGIONS{REGION_MIN_DEFAULT}};
+    cfg.dead_credit = DEAD_CREDIT_DEFAULT;
+    cfg.bleed = BLEED_DEFAULT;
+    cfg.filter_min = FILTER_MIN_DEFAULT;
+    cfg.slope_tol = SLOPE_TOL_DEFAULT;
+    cfg.track_on = 1'b0;
+    return cfg;
+  endfunction
+
+endpackage
