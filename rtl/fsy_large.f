@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/fsy_pkg.sv

@@ -1,0 +1,3 @@
++define+FSY_SMALL
++incdir+rtl
+rtl/fsy_pkg.sv
