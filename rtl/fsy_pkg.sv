@@ -144,6 +144,7 @@ package fsy_pkg;
   // Lane receiver to aligner
   typedef struct packed {
     logic we;
+    logic buffer;
     logic [BEAT_IDX_W-1:0] beat;
     logic [BEAT_BITS-1:0] data;
   } lane_write_t;

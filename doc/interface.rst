@@ -1,0 +1,1049 @@
+Interface specification
+=======================
+
+Forsythia-TF is the Level-1 track trigger of one drift-chamber sector. It takes one hit frame per 32 cycles
+on six 64-bit lanes, one lane per superlayer, finds superlayer segments, pairs them into region segments,
+links the region segments into roads, fits each road, and sends one status record and up to 16 track records
+per frame on a 64-bit AXI4-Stream port. Registers and tables are reached over AXI4-Lite. Everything runs on
+one 480 MHz clock.
+
+This document specifies what you can see at the ports and registers. Internal units, the schedule and the
+memories are described in the architecture guide. Where a number is needed for verification it is given
+here, once.
+
+Builds
+------
+
+The build is chosen by the file list. ``rtl/fsy_large.f`` gives the large build and ``rtl/fsy_small.f``
+(which defines ``FSY_SMALL``) the small build. All record layouts and register addresses are the same in
+both builds; fields simply hold smaller values in the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Symbol
+     - Large
+     - Small
+   * - Wires per layer
+     - W
+     - 256
+     - 128
+   * - Hit beats per lane frame
+     - HB
+     - 24
+     - 12
+   * - Slope patterns
+     - S
+     - 16
+     - 8
+   * - Two-cell positions (W / 2)
+     - P
+     - 128
+     - 64
+   * - Slope bins (S / 2)
+     -
+     - 8
+     - 4
+   * - Roads per bank (P x bins x 8)
+     -
+     - 8,192
+     - 2,048
+   * - Coefficient classes per bank
+     -
+     - 1,024
+     - 1,024
+
+A sector has six superlayers of six layers each. Superlayer s arrives on lane s. Region r (0 inner, 1 middle,
+2 outer) pairs superlayer 2r (axial) with superlayer 2r+1 (stereo). Layers are numbered 0 to 5 and wires 0 to
+W-1. There is no wrap-around: a position outside 0 to W-1 holds no hit and no segment.
+
+Ports
+-----
+
+Every input is sampled, and every output changes, on the rising edge of ``clk_i``. A cycle number in this
+document counts rising edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 480 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``lane_valid_i``
+     - in
+     - 6
+     - Beat valid, one bit per lane, no backpressure
+   * - ``lane_data_i``
+     - in
+     - 6 x 64
+     - Beat data, packed, lane l in bits 64l+63 to 64l
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - Record beat valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - Record beat ready
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - Record beat
+   * - ``m_axis_tuser_o``
+     - out
+     - 4
+     - Record type, merged flag, ECC error flag
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last beat of a packet
+   * - ``s_axil_awvalid_i``, ``s_axil_awready_o``, ``s_axil_awaddr_i`` [19:0], ``s_axil_awprot_i`` [2:0]
+     - 
+     -
+     - Write address channel (protection ignored)
+   * - ``s_axil_wvalid_i``, ``s_axil_wready_o``, ``s_axil_wdata_i`` [31:0], ``s_axil_wstrb_i`` [3:0]
+     -
+     -
+     - Write data channel
+   * - ``s_axil_bvalid_o``, ``s_axil_bready_i``, ``s_axil_bresp_o`` [1:0]
+     -
+     -
+     - Write response channel
+   * - ``s_axil_arvalid_i``, ``s_axil_arready_o``, ``s_axil_araddr_i`` [19:0], ``s_axil_arprot_i`` [2:0]
+     -
+     -
+     - Read address channel (protection ignored)
+   * - ``s_axil_rvalid_o``, ``s_axil_rready_i``, ``s_axil_rdata_o`` [31:0], ``s_axil_rresp_o`` [1:0]
+     -
+     -
+     - Read data channel
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt
+
+Reset
+-----
+
+``rst_ni`` is asserted asynchronously and released through a two-stage synchronizer, so the block leaves
+reset on the second rising edge after ``rst_ni`` rises. While the block is in reset, including those two
+cycles, ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``, ``s_axil_bvalid_o``,
+``s_axil_rvalid_o``, ``m_axis_tvalid_o`` and ``irq_o`` are low and lane beats are ignored. A request that is
+already presented when the block leaves reset is accepted in the first cycle after.
+
+A reset clears every register to its reset value and every counter to zero, empties the output FIFO and the
+error log, returns every lane receiver to hunting, forgets the expected frame number, restores the default
+shift table in both banks, clears both mask banks, makes bank 0 active for tables and masks, disarms the spy
+buffer, and starts the memory initializer. Frames in flight are lost without records. The initializer writes
+zero data with valid check bits to every row of the road and coefficient stores (both banks) and clears the
+spy buffer, then sets ``STATUS.INIT_DONE``, within 2,200 cycles. Table window accesses made before that are
+held (no ready or no response) until the initializer is done. Register accesses are served at once.
+
+Lane input
+----------
+
+Lane frame format
+~~~~~~~~~~~~~~~~~
+
+A lane frame is a header beat, HB hit beats and a trailer beat. ``lane_valid_i`` may drop between any two
+beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - Header
+     - 63:48
+     - Header marker ``0xF5A1``
+   * -
+     - 47:40
+     - Lane id, 0 to 5 (must equal the lane it arrives on)
+   * -
+     - 39:32
+     - Flags, carried in the CRC and otherwise ignored
+   * -
+     - 31:0
+     - Frame number
+   * - Hit beat b (0 to HB-1)
+     - 63:0
+     - Bit i is wire 64 (b mod (W/64)) + i of layer b div (W/64)
+   * - Trailer
+     - 63:48
+     - Trailer marker ``0xF5AE``
+   * -
+     - 47:40
+     - Lane id
+   * -
+     - 39:32
+     - Ignored, not in the CRC
+   * -
+     - 31:0
+     - CRC-32 of the header and the hit beats
+
+The CRC is the Ethernet CRC-32 (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) over
+the bytes of the header and the hit beats, each beat taken least significant byte first. In Python it is
+``zlib.crc32(b"".join(beat.to_bytes(8, "little") for beat in [header] + hits))``.
+
+Input contract
+~~~~~~~~~~~~~~
+
+Each lane sends one frame per 32 cycles on average. Two trailers on one lane must be at least 26 cycles
+apart, in both builds. Frames of one sector frame number should complete on all lanes within 8 cycles of
+each other. A trailer that arrives less than 26 cycles after the previous trailer on its lane is counted as a
+cadence error and the frame is still used.
+
+Lane receiver
+~~~~~~~~~~~~~
+
+Each lane receiver is in one of three states. A lane is *locked* while it is in RECEIVE or IDLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Beat accepted
+     - Outcome
+   * - HUNT
+     - A good header (marker and this lane's id)
+     - RECEIVE. Every other beat is ignored.
+   * - RECEIVE
+     - HB hit beats, then the trailer beat
+     - At the trailer the lane *completes* the frame. A trailer with both markers right and the CRC right is
+       a good completion and the lane goes to IDLE. Any other beat in the trailer position is a completion
+       with a CRC error and the lane goes to HUNT.
+   * - IDLE
+     - A good header
+     - RECEIVE. Any other beat is a framing error: the lane counts a CRC error, notes a pending CRC code and
+       goes to HUNT.
+
+A locked lane that receives no beat for ``LANE_TIMEOUT`` consecutive cycles (default 32) times out and goes
+to HUNT; it is not locked from the last of those cycles on. A time-out in RECEIVE discards the partial frame,
+counts a time-out and notes a pending TIMEOUT code. A time-out in IDLE only unlocks the lane.
+
+A lane holds at most two completions that no window has taken yet. A good header that arrives while the
+lane holds two completions is an overrun: the new frame is dropped, the lane counts an overrun, notes a
+pending OVERRUN code and goes to HUNT.
+
+The sequence check compares the frame number of each good completion with the number of the previous good
+completion on the same lane since reset. A number that is not the previous one plus 1 (modulo 2^32) is counted
+as a lane sequence error and sets the lane's ``lane_seq`` bit in the status record of the frame whose window
+takes that completion. The first good completion after reset is not checked.
+
+Sector frame assembly
+~~~~~~~~~~~~~~~~~~~~~
+
+The completion cycle of a lane frame is the cycle its trailer is sampled. The aligner collects completions
+in *windows*, one per sector frame.
+
+1. Opening. No window is open and the previous one closed in an earlier cycle. Let H be the lanes that hold
+   a completion and N the number of lanes that are locked or in H. The window opens in the first cycle in
+   which H is not empty and holds at least ceil(N / 2) lanes. Lane events of a cycle (beats, completions,
+   time-outs) count in that cycle.
+2. Reference. Sort the oldest held completion of every lane in H by completion cycle, then by lane. The
+   reference cycle ``t_ref`` is the completion cycle of entry number ceil(N / 2) of that list, with N taken in
+   the opening cycle. It equals the opening cycle unless the window opened because lanes timed out.
+3. Waiting. The lanes locked or in H at the opening are waited for.
+4. Closing. The window closes in the first cycle, not earlier than the opening, in which every waited lane
+   holds a completion or is no longer locked, and at the latest 8 cycles after the opening.
+
+At the close, every lane's oldest held completion is taken, and each lane gets one status code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition at the close, in this order
+     - Code
+     - Data
+   * - Held completion from a cycle earlier than ``t_ref`` - 8
+     - SKEWED (4)
+     - Zero
+   * - Held completion with a CRC error
+     - CRC (1)
+     - Zero
+   * - Held good completion whose frame number differs from the sector number
+     - MISALIGNED (5)
+     - Zero
+   * - Held good completion with the sector number
+     - OK (0)
+     - The lane's hits
+   * - No completion, waited for and still locked
+     - LATE (3)
+     - Zero. The lane's next completion is discarded (counted as late, never held) unless the lane
+       hunts first.
+   * - No completion, pending code noted since the previous close
+     - the pending code (CRC 1, TIMEOUT 2 or OVERRUN 6; the latest one if several)
+     - Zero
+   * - Otherwise
+     - ABSENT (7)
+     - Zero
+
+Pending codes are cleared at every close. The lane codes SKEWED, CRC, MISALIGNED, LATE, TIMEOUT and OVERRUN
+each have a per-lane counter.
+
+The sector frame number is the plurality of the frame numbers of the good, unskewed held completions. A tie
+goes to the expected number if it is among the tied numbers, and otherwise to the number of the lowest tied
+lane. With no such completion the sector number is the expected number. The expected number is the previous
+released sector number plus 1. After reset it is unknown, and a window with neither a good completion nor an
+expected number releases nothing: its completions are taken, the frame is counted as discarded and no record
+is written.
+
+The anchor cycle ``t_anchor`` of the frame is the latest completion cycle among the completions it took that
+are not SKEWED. Output timing is measured from it.
+
+The direction of the sector number is the signed 32-bit difference d = (n - expected) mod 2^32. If d is
+positive, an input-loss gap record names the frames from the expected number to n - 1 (a range may wrap
+through 0) and is sent ahead of the frame's status record. If d is negative the status record sets
+``restart`` and no gap is sent. Neither happens when the expected number is unknown.
+
+The frame is released after its close, at least 24 cycles after the previous release, and normally within 6
+cycles of the close. A frame uses the register values in force at its release: a register write whose
+response is given 8 or more cycles before a window closes applies to that frame, and a write whose response
+is given after the close does not.
+
+Frame processing
+----------------
+
+This section gives the exact computation of one frame from its released hits. The lane's hit beats become the
+hit plane ``H[s][l][w]`` of superlayer s. A zero-filled lane has no hits.
+
+Masks
+~~~~~
+
+Each mask bank holds a dead and a hot bit for each of the 9,216 wires (4,608 in the small build). A hot wire's
+hit is removed. A dead wire's hit is removed and the wire gives a dead bit ``D[s][l][w]``. A wire that is both
+is treated as dead.
+
+Noise filter
+~~~~~~~~~~~~
+
+With bleed width b (1 to 3) and filter minimum m (0 to 6), for every layer l the bleed word is
+``B[l][w] = OR of Hm[l][j] for j = w-b .. w+b within 0 .. W-1``, where ``Hm`` is the masked hit plane. Let
+``C[w]`` be the number of layers with ``B[l][w]`` set. A masked hit at ``(l, w)`` is kept when ``C[w] >= m``.
+The kept hits form ``F``. Dead bits are neither counted nor filtered.
+
+Segment finder
+~~~~~~~~~~~~~~
+
+Pattern k of the active shift table holds six signed offsets ``o[k][l]`` in -4 to +3. For cell w and pattern k
+let ``R`` be the number of layers l with ``F[l][w + o[k][l]]`` set and ``Dc`` the number with
+``D[l][w + o[k][l]]`` set. The effective count is ``R + min(Dc, dead credit)``. The layer-hit vector has bit l
+set when ``F[l][w + o[k][l]]`` is set.
+
+The default table, in both banks after reset, is ordered by slope and takes layer 0 as reference. The small
+build uses patterns 0 to 7. Pattern 4 is the reference documents' example pattern.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern
+     - Offsets, layers 0 to 5
+     - Pattern
+     - Offsets, layers 0 to 5
+   * - 0
+     - 0, 0, 0, -1, -1, -2
+     - 8
+     - 0, 0, 0, 0, 0, -1
+   * - 1
+     - 0, -1, -1, -2, -2, -2
+     - 9
+     - 0, -1, -1, -1, -1, -1
+   * - 2
+     - 0, -1, 0, -1, -1, -2
+     - 10
+     - 0, -1, 0, -1, 0, -1
+   * - 3
+     - 0, -1, -1, -2, -1, -2
+     - 11
+     - 0, 0, 0, 0, 0, 0
+   * - 4
+     - 0, 0, 0, -1, -1, -1
+     - 12
+     - 0, -1, 0, -1, 0, 0
+   * - 5
+     - 0, -1, -1, -1, -1, -2
+     - 13
+     - 0, 0, 0, 0, 1, 0
+   * - 6
+     - 0, -1, 0, -1, -1, -1
+     - 14
+     - 0, -1, 0, 0, 0, 0
+   * - 7
+     - 0, 0, 0, -1, 0, -1
+     - 15
+     - 0, 0, 1, 0, 1, 0
+
+These are the wire sequences of straight tracks through hexagonally staggered layers, where a track at wire
+coordinate x in layer 0 with slope m cells per layer hits wire ``floor(x + m l - 0.5 (l mod 2) + 0.5)`` in
+layer l. The large table holds every sequence for m from -0.29 to 0.10, and the small table every sequence
+for m from -0.26 to -0.17.
+
+Suppressor
+~~~~~~~~~~
+
+For each cell the best count is the highest effective count over all patterns. ``lo`` and ``hi`` are the
+lowest and highest pattern indexes that reach it, and the cell's layer-hit vector is that of ``lo``. A cell
+passes when its best count is at least the superlayer minimum (4 to 6). A passing cell w is suppressed when
+cell w+1 passes with a best count greater than or equal to its own, or when cell w-1 passes with a higher
+best count. All cells are judged on the unsuppressed counts. Cells that pass and are not suppressed are the
+superlayer segments. Two neighbouring cells never both survive, so two-cell position ``w div 2`` holds at most
+one segment.
+
+Region pairer
+~~~~~~~~~~~~~
+
+For region r, each axial segment at wire ``wa`` is tried against the stereo segment at ``ws = wa + p - 8`` for
+p = 0 to 15 (when ``ws`` lies in 0 to W-1). With slope tolerance t, the pair is a candidate when
+``lo_a <= hi_s + t``, ``lo_s <= hi_a + t``, and ``count_a + count_s`` is at least the region minimum. The
+candidate with the highest sum wins and a tie goes to the lower p. The region segment holds ``wa``, p, the
+sum, ``lo_a``, ``lo_s`` and both layer-hit vectors. Its wire list is ``cell + o[lo][l]`` for every layer l set
+in the vector.
+
+Compactor
+~~~~~~~~~
+
+The region segments of a region are taken in ascending ``wa`` and the first 8 are kept. The region count is
+the number found, saturating at 15, and the region overflow flag is set when more than 8 were found. The
+position of a kept segment is ``wa div 2``.
+
+Road linker
+~~~~~~~~~~~
+
+Linking runs when the frame's track enable snapshot (``CTRL.TRACK_EN`` and ``STATUS.INIT_DONE`` at release)
+is set. Otherwise the status record sets ``tracking_off`` and the frame has no tracks.
+
+For each kept inner segment in list order, the eight road entries at key ``{wa div 2, lo_a div 2}`` of the
+frame's table bank are read. Entry e matches when it decodes without a double-bit error, its valid bit is set,
+its middle window holds a kept middle segment and its outer window holds a kept outer segment. A window with
+low position ``low`` and length field ``len`` covers positions ``low`` to ``low + len`` (length 1 to 8).
+The matched middle and outer segments are the kept segments with the lowest position in their windows.
+Matches are ordered by inner segment, then entry. The first 16 are the frame's tracks, and the track overflow
+flag is set when there were more. An entry with a double-bit error is ignored and sets ``road_ded``.
+
+Track fitter
+~~~~~~~~~~~~
+
+Each track reads the 21 coefficients of its class from the frame's table bank. The offsets are 9-bit signed
+values measured from references that all roads share:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Value
+   * - x0
+     - ``wa_in - W/2``
+   * - x1
+     - ``p_in - 8``
+   * - x2
+     - ``wa_mid - wa_in``
+   * - x3
+     - ``p_mid - 8``
+   * - x4
+     - ``wa_out - wa_in``
+   * - x5
+     - ``p_out - 8``
+
+For each code c (momentum, polar, azimuth) with signed 16-bit base ``B_c`` and coefficients ``K_c,i``,
+``acc = B_c * 256 + sum of K_c,i * x_i``, and the code is ``(acc + 128) >> 8`` (arithmetic shift), saturated
+to the signed 16-bit range. The saturation bit of the track is set when any of the three codes saturated. A
+double-bit error in any of the class's eleven words sets the track's three codes to zero, sets its
+``coef_error`` bit (with the saturation bit clear) and sets ``coef_ded`` in the status record.
+
+Output records
+--------------
+
+Packets and TUSER
+~~~~~~~~~~~~~~~~~
+
+Every beat is 64 bits. TLAST marks the last beat of a packet. ``m_axis_tvalid_o``, data, TUSER and TLAST hold
+steady while TVALID is high and TREADY is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - Field
+     - Meaning
+   * - 1:0
+     - kind
+     - 0 status, 1 track, 2 gap by FIFO overflow, 3 gap by input loss
+   * - 2
+     - merged
+     - Gap record extended when the gap queue was full
+   * - 3
+     - ecc_error
+     - The beat had an uncorrectable error in the output FIFO
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet
+     - Beats
+   * - Frame
+     - Status beat 0, status beat 1, then one track beat per track
+   * - Gap
+     - One gap beat
+
+Status beat 0
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - Sector frame number
+   * - 49:32
+     - Lane codes, lane l in bits 32+3l+2 to 32+3l
+   * - 55:50
+     - ``lane_seq``, lane l in bit 50+l
+   * - 58:56
+     - Region overflow, region r in bit 56+r
+   * - 59
+     - Track overflow
+   * - 60
+     - ``road_ded``
+   * - 61
+     - ``coef_ded``
+   * - 62
+     - ``tracking_off``
+   * - 63
+     - ``restart``
+
+Status beat 1
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 41:0
+     - Superlayer segment counts, superlayer s in bits 7s+6 to 7s, saturating at 127
+   * - 53:42
+     - Region counts, region r in bits 42+4r+3 to 42+4r
+   * - 58:54
+     - Track count, 0 to 16
+   * - 59
+     - Table bank of the frame
+   * - 60
+     - Mask bank of the frame
+   * - 63:61
+     - Zero
+
+With tracking off, the track count, track overflow, ``road_ded`` and ``coef_ded`` are zero.
+
+Track beat
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - Momentum code, signed
+   * - 31:16
+     - Polar code, signed
+   * - 47:32
+     - Azimuth code, signed
+   * - 50:48
+     - Road entry
+   * - 53:51
+     - Road slope bin (``lo_a div 2`` of the inner segment)
+   * - 60:54
+     - Road position (``wa_in div 2``)
+   * - 61
+     - Saturated
+   * - 62
+     - ``coef_error``
+   * - 63
+     - Zero
+
+Gap beat
+~~~~~~~~
+
+Bits 31:0 hold the first and bits 63:32 the last frame number of the range. The range runs upward from first
+to last modulo 2^32.
+
+Latency
+~~~~~~~
+
+The last beat of a frame packet is transferred exactly ``L = 152`` cycles after ``t_anchor``, at any track
+count, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. When all
+lanes complete within the window, ``t_anchor`` is the last input beat of the frame, so the latency from the
+last input beat to the last output beat is L for every frame. A frame that cannot meet this, because its
+release came more than 40 cycles after its anchor (only after lane time-outs) or because an earlier packet
+still occupies the output, is sent as soon as it can be, in order, and is counted in ``LATE_FRAMES``.
+
+Output FIFO
+~~~~~~~~~~~
+
+The FIFO holds 64 frame packets. A frame packet counts from the moment it enters until its last beat is
+transferred, so with TREADY held low exactly 64 frame packets are kept and the 65th frame is dropped. A frame
+packet that finds 64 packets in the FIFO is dropped whole. Gap records take no frame slot. The FIFO has room
+for 128 gap records besides the frame packets.
+
+Dropped frames form *drop runs*. A run covers consecutive frame numbers only. It is closed when a frame
+arrives whose number does not continue it, when a frame packet is accepted, or when a frame packet leaves the
+FIFO. A closed run becomes a FIFO-overflow gap record naming its first and last frame. Every gap record,
+whether from a drop run or an input loss, takes its place in the output order at the time it is formed and
+leaves after every packet formed before it and before every packet formed after it. When the 128 gap places
+are in use, gap records wait in a gap queue of four. While any gap record waits there, frame packets are
+dropped, and if the queue is full a new gap record is merged into the newest queued one: that record's last
+frame becomes the new record's last frame and its merged bit is set. A merged record is the one case where a
+gap record covers frame numbers that were delivered.
+
+Every input frame number therefore yields exactly one status record, in order, or lies in exactly one gap
+record. Each dropped frame is counted in ``FIFO_DROPPED``, each merge in ``GAP_MERGES``.
+
+Each stored beat is protected by SECDED. A single-bit upset changes no output and is counted in ``FIFO_SEC``.
+A double-bit upset sends the beat as read with TUSER ``ecc_error`` set, counts ``FIFO_DED`` and logs the
+event.
+
+Registers
+---------
+
+AXI4-Lite
+~~~~~~~~~
+
+The slave accepts a write when both ``s_axil_awvalid_i`` and ``s_axil_wvalid_i`` are high, raising
+``s_axil_awready_o`` and ``s_axil_wready_o`` together for one cycle, and it accepts no further write until the
+response has been taken. Reads are accepted one at a time in the same way. A read and a write may be in
+progress together; when both reach one address in the same cycle the write takes effect first. Register
+accesses respond within 4 cycles. Table window accesses respond within 64 cycles after initialization.
+
+A write gets SLVERR and has no effect when its address is unmapped, its strobes are not all set, it targets a
+read-only register or the spy window, a field is out of its range, or it targets a table bank that is not
+writable (see Banks and swaps). A read of an unmapped address returns zero with SLVERR. Reserved bits read as
+zero and are ignored on write. All offsets are byte addresses.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x46535954
+     - Identification
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - 15:0 wires per layer, 23:16 slope patterns, 31:24 version (1)
+   * - 0x008
+     - SIZES
+     - RO
+     - build
+     - 15:0 roads per bank, 31:16 coefficient classes per bank
+   * - 0x00C
+     - CTRL
+     - RW
+     - 0
+     - 0 TRACK_EN. Command bits, write 1 to act, read as 0: 8 TABLE_SWAP, 9 MASK_SWAP, 10 COUNTER_CLEAR,
+       11 SPY_ARM, 12 SPY_REQUEST
+   * - 0x010
+     - STATUS
+     - RO
+     - 0
+     - 0 INIT_DONE, 1 TABLE_SWAP_PENDING, 2 MASK_SWAP_PENDING, 3 TABLE_BANK, 4 MASK_BANK, 5 SPY_ARMED,
+       6 SPY_FROZEN, 13:8 lanes locked, 22:16 frame packets in the output FIFO
+   * - 0x014
+     - SL_MIN
+     - RW
+     - 0x24924
+     - Superlayer minimum, superlayer s in bits 3s+2 to 3s, 4 to 6
+   * - 0x018
+     - REGION_MIN
+     - RW
+     - 0x888
+     - Region minimum, region r in bits 4r+3 to 4r, 8 to 12
+   * - 0x01C
+     - DEAD_CREDIT
+     - RW
+     - 2
+     - 2:0 dead credit, 0 to 6
+   * - 0x020
+     - FILTER
+     - RW
+     - 0x22
+     - 1:0 bleed width, 1 to 3. 6:4 filter minimum, 0 to 6
+   * - 0x024
+     - SLOPE_TOL
+     - RW
+     - 1
+     - 3:0 slope tolerance, 0 to 15
+   * - 0x028
+     - LANE_TIMEOUT
+     - RW
+     - 32
+     - 5:0 time-out in cycles, 8 to 40
+   * - 0x02C
+     - SCRUB_CTRL
+     - RW
+     - 0x101
+     - 0 enable. 11:4 interval, 1 to 255, one scrub read per interval x 16 cycles in each store
+   * - 0x030
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Sticky causes, see Interrupt
+   * - 0x034
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - One enable per cause
+   * - 0x038
+     - SPY_TRIGGER
+     - RW
+     - 0
+     - 10:0 frame summary bits that freeze an armed spy buffer
+   * - 0x03C
+     - SPY_FRAME
+     - RO
+     - 0
+     - Frame number of the frozen capture
+   * - 0x040
+     - LOG_STATUS
+     - RO
+     - 0
+     - 5:0 entries held (0 to 32), 31:16 entries lost, saturating
+   * - 0x044
+     - LOG_HEAD0
+     - RO
+     - 0
+     - Oldest entry, frame number or row address
+   * - 0x048
+     - LOG_HEAD1
+     - RO
+     - 0
+     - Oldest entry, 31 valid, 30:28 kind, 15:0 summary
+   * - 0x04C
+     - LOG_POP
+     - WO
+     -
+     - Any write removes the oldest entry (no effect when empty)
+   * - 0x100
+     - Lane counters
+     - RO
+     - 0
+     - Lane l, counter k at 0x100 + 0x20 l + 4 k
+   * - 0x200
+     - Sector counters
+     - RO
+     - 0
+     - Counter k at 0x200 + 4 k
+
+Out-of-range fields are refused, never clamped. The whole write then has no effect.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits and saturates at 0xFFFFFFFF.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Lane counter
+     - k
+     - Sector counter
+   * - 0
+     - CRC errors (bad trailer, framing error)
+     - 0
+     - FRAMES_RELEASED
+   * - 1
+     - Time-outs in RECEIVE
+     - 1
+     - FRAMES_DISCARDED (no frame number)
+   * - 2
+     - Sequence errors
+     - 2
+     - INPUT_GAPS (input-loss records)
+   * - 3
+     - Cadence errors
+     - 3
+     - RESTARTS
+   * - 4
+     - Overruns
+     - 4
+     - FIFO_DROPPED (frames)
+   * - 5
+     - LATE codes and late completions discarded
+     - 5
+     - GAP_MERGES
+   * - 6
+     - SKEWED codes
+     - 6
+     - REGION_OVERFLOWS (frames)
+   * - 7
+     - MISALIGNED codes
+     - 7
+     - TRACK_OVERFLOWS (frames)
+   * -
+     -
+     - 8, 9
+     - ROAD_SEC, ROAD_DED (pipeline reads, per word)
+   * -
+     -
+     - 10, 11
+     - COEF_SEC, COEF_DED (pipeline reads, per word)
+   * -
+     -
+     - 12, 13
+     - FIFO_SEC, FIFO_DED (per beat)
+   * -
+     -
+     - 14, 15
+     - SPY_SEC, SPY_DED (bus reads, per word)
+   * -
+     -
+     - 16, 17
+     - SCRUB_SEC, SCRUB_DED (per word)
+   * -
+     -
+     - 18
+     - LATE_FRAMES
+   * -
+     -
+     - 19
+     - FRAMES_SENT (status records transferred)
+   * -
+     -
+     - 20
+     - TRACKS_SENT (track records transferred)
+
+``CTRL.COUNTER_CLEAR`` zeroes every counter. An event in the cycle the clear takes effect is not counted.
+
+Frame summary and error log
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each released frame has a summary word, used by the error log and the spy trigger.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Meaning
+   * - 0
+     - A lane code is CRC, TIMEOUT, LATE, SKEWED, MISALIGNED or OVERRUN
+   * - 1
+     - An input-loss gap precedes the frame
+   * - 2
+     - ``restart``
+   * - 3
+     - A ``lane_seq`` bit is set
+   * - 4
+     - Region overflow
+   * - 5
+     - Track overflow
+   * - 6, 7
+     - Road single-bit, double-bit error read by the frame
+   * - 8, 9
+     - Coefficient single-bit, double-bit error read by the frame
+   * - 10
+     - The frame was late (``LATE_FRAMES``)
+
+The log holds 32 entries, oldest first. A frame whose summary is not zero adds an entry (kind 0, LOG_HEAD0 the
+frame number, summary as above) when its status record is formed. A scrub error adds an entry (kind 1 roads,
+kind 2 coefficients, LOG_HEAD0 holds the RAM index in bits 19:16 and the row in bits 11:0, summary bit 0
+single, bit 1 double). An uncorrectable FIFO beat adds kind 3 and an uncorrectable spy word kind 4 (LOG_HEAD0
+holds the beat or word address). When the log is full a new entry is lost and counted in LOG_STATUS. LOG_HEAD1
+bit 31 is clear when the log is empty.
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is high while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit. A cause sets its bit when
+the event happens. Writing 1 clears a bit, and an event in the same cycle wins, so the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - Lane error (any lane code CRC, TIMEOUT, LATE, SKEWED, MISALIGNED or OVERRUN)
+   * - 1
+     - Input-loss gap
+   * - 2
+     - FIFO drop
+   * - 3
+     - Region or track overflow
+   * - 4
+     - Corrected ECC error anywhere
+   * - 5
+     - Uncorrectable ECC error anywhere
+   * - 6
+     - Error log entry lost
+   * - 7
+     - Spy buffer frozen
+   * - 8
+     - Late frame
+   * - 9
+     - Lane sequence error or restart
+   * - 10
+     - Cadence error
+
+Register write against a hardware update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software and hardware never write the same bit except in IRQ_STATUS (the event wins), the counters (the
+clear wins) and the log (a pop and a new entry in one cycle both take effect). A command bit acts once per
+write. A swap command while the same swap is pending has no further effect and gets OKAY.
+
+Tables
+------
+
+Windows
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Address
+     - Word
+   * - Shift table
+     - 0x01000 + 0x100 bank + 4 k, k below S
+     - Six 3-bit signed offsets, layer l in bits 3l+2 to 3l
+   * - Masks
+     - 0x04000 + 0x4000 bank + 0x2000 type + 4 (48 s + 8 l + j), type 0 dead, 1 hot, j below W/32
+     - Bit i is wire 32j + i of layer l of superlayer s
+   * - Roads
+     - 0x20000 + 0x8000 bank + 4 (64 position + 8 bin + entry), position below P, bin below S/2
+     - Road entry
+   * - Coefficients
+     - 0x40000 + 0x10000 bank + 0x40 class + 4 j, j below 11
+     - Coefficients 2j (bits 15:0) and 2j+1 (bits 31:16); word 10 holds coefficient 20 and reads zero above
+   * - Spy hits
+     - 0x80000 + 0x40 row + 8 lane + 4 half, row below HB
+     - Half 0 bits 31:0, half 1 bits 63:32 of the captured hit beat
+   * - Spy segments
+     - 0x81000 + 0x40 s + 4 j, j below W/32
+     - Bit i is set when cell 32j + i of superlayer s is a segment
+   * - Spy region lists
+     - 0x82000 + 0x40 region + 8 entry + 4 half, entry below 8
+     - Kept region segment (``rseg_t``), half 0 bits 31:0, half 1 bits 36:32
+   * - Spy status
+     - 0x83000 + 4 k, k below 4
+     - Status beat 0 bits 31:0, 63:32, status beat 1 bits 31:0, 63:32
+
+Road entry: bit 0 valid, 7:1 middle low position, 10:8 middle length minus 1, 17:11 outer low position,
+20:18 outer length minus 1, 30:21 class, 31 zero.
+
+Coefficient order: 0 momentum base, 1 to 6 the momentum coefficients of x0 to x5, 7 polar base, 8 to 13 polar
+coefficients, 14 azimuth base, 15 to 20 azimuth coefficients.
+
+Banks and swaps
+~~~~~~~~~~~~~~~
+
+Roads and coefficients form one table bank pair and swap together. Masks and shift tables form the other
+pair. Each pair has an active bank, which new frames use, and a shadow bank, which you write.
+
+Writing ``CTRL.TABLE_SWAP`` (or ``MASK_SWAP``) makes the swap pending. At the next release the shadow bank
+becomes active and that frame and all later ones use it. Frames released before keep their bank to the end.
+The swap completes, and the pending bit clears, when the last frame on the old bank has left the track fitter
+(tables) or the segment finder (masks). Without a release the swap stays pending.
+
+A table write to the active bank, or to either bank of a pair while its swap is pending, gets SLVERR and has
+no effect. Reads of either bank are always allowed. The status record names the banks each frame used.
+
+Memory protection
+~~~~~~~~~~~~~~~~~
+
+Road and coefficient words are (39,32) SECDED codewords built as the SECDED guide describes. A single-bit upset
+in any stored word changes no output. A double-bit upset is seen only by the frame that reads the word (flags
+in its status record and, for a coefficient, in its track) or by the scrubber, which logs it and flags no
+frame.
+
+The scrubber reads one row of each store every ``SCRUB_CTRL.interval x 16`` cycles while enabled, walking
+both banks. A single-bit error is written back corrected and counted. A double-bit error is counted and logged
+and left in place. A scrub read-modify-write never has a bus access to the same store between its read and its
+write-back, so a bus write to a row that the scrubber is correcting always leaves the bus write's data. Pipeline
+reads of a store take priority over scrub and bus accesses. Bus reads of table words return corrected data
+without error responses.
+
+Spy buffer
+~~~~~~~~~~
+
+Writing ``CTRL.SPY_ARM`` arms the spy buffer and unfreezes it. While armed it captures every released frame:
+the raw hit beats after zero-fill and before the masks, the superlayer segment bitmaps, the kept region lists
+and the status beats. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
+first frame released after ``CTRL.SPY_REQUEST``, is frozen: the buffer disarms, sets ``SPY_FROZEN`` and
+interrupt cause 7, and SPY_FRAME holds the frame number. The spy windows read the frozen capture and read zero
+when nothing is frozen.
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Bad CRC or markers on the trailer, or any corrupt beat
+     - Completion with a CRC error. It counts for window timing, the lane gets CRC and zero data, the receiver
+       hunts and rejoins on the next good header.
+   * - All lanes of a frame with CRC errors
+     - The frame is released under the expected number with six CRC codes (or discarded when the expected
+       number is unknown).
+   * - Non-header beat where a header is expected
+     - CRC error counted, pending CRC code, hunt.
+   * - Lane silent past its time-out in a frame
+     - Partial frame discarded, time-out counted, pending TIMEOUT code, hunt.
+   * - Trailers less than 26 cycles apart
+     - Cadence error counted, frame used.
+   * - Lane frame number not previous + 1
+     - ``lane_seq`` set, sequence error counted, frame used if it carries the sector number.
+   * - Lane completes more than 8 cycles before the reference
+     - SKEWED, zero data.
+   * - Lane still inside its frame at the close
+     - LATE, zero data, its frame discarded when it completes.
+   * - Lane frame number differs from the sector number
+     - MISALIGNED, zero data.
+   * - Good header while two completions are held
+     - New frame dropped, overrun counted, pending OVERRUN code, hunt.
+   * - No good lane and no expected number
+     - No release, FRAMES_DISCARDED counted.
+   * - Sector number jumps forward
+     - Input-loss gap record ahead of the status record.
+   * - Sector number goes backward or repeats
+     - ``restart`` set, no gap.
+   * - More than 8 region segments in a region, more than 16 matches
+     - First kept, overflow flag set, counts saturate.
+   * - Road or coefficient single-bit error
+     - Corrected, counted, frame summary bit, no record changes.
+   * - Road double-bit error in a read entry
+     - Entry ignored, ``road_ded`` set.
+   * - Coefficient double-bit error
+     - Track codes zero, ``coef_error`` set, ``coef_ded`` set.
+   * - Scrub finds an error
+     - Single-bit written back. Both counted and logged, no frame flagged.
+   * - FIFO or spy double-bit error
+     - Beat sent with TUSER ``ecc_error`` (spy word read as is), counted, logged.
+   * - Output FIFO full
+     - Frame dropped whole, gap record as described.
+   * - AXI-Lite unmapped address, partial strobes, read-only target, out-of-range field, bank not writable
+     - SLVERR, no effect. Unmapped reads return zero.
