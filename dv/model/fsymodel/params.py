@@ -1,0 +1,113 @@
+"""Build constants, default shift table and register defaults."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+LANES = 6
+SUPERLAYERS = 6
+LAYERS = 6
+REGIONS = 3
+BEAT_BITS = 64
+PHI_OFFSETS = 16
+PHI_CENTER = 8
+SEG_CAP = 8
+TRACK_CAP = 16
+ROAD_ENTRIES = 8
+CLASSES = 1024
+COEFS = 21
+CODES = 3
+FIT_TERMS = 6
+FIT_FRAC = 8
+OFFSET_BITS = 9
+CODE_BITS = 16
+
+# Default shift patterns, ordered by slope, layer 0 as reference
+DEFAULT_PATTERNS = (
+    (0, 0, 0, -1, -1, -2),
+    (0, -1, -1, -2, -2, -2),
+    (0, -1, 0, -1, -1, -2),
+    (0, -1, -1, -2, -1, -2),
+    (0, 0, 0, -1, -1, -1),
+    (0, -1, -1, -1, -1, -2),
+    (0, -1, 0, -1, -1, -1),
+    (0, 0, 0, -1, 0, -1),
+    (0, 0, 0, 0, 0, -1),
+    (0, -1, -1, -1, -1, -1),
+    (0, -1, 0, -1, 0, -1),
+    (0, 0, 0, 0, 0, 0),
+    (0, -1, 0, -1, 0, 0),
+    (0, 0, 0, 0, 1, 0),
+    (0, -1, 0, 0, 0, 0),
+    (0, 0, 1, 0, 1, 0),
+)
+
+
+@dataclass(frozen=True)
+class Build:
+    """One build of the block (large or small)."""
+
+    name: str
+    wires: int
+    slopes: int
+    slope_min: float
+    slope_max: float
+
+    @property
+    def positions(self):
+        return self.wires // 2
+
+    @property
+    def slope_bins(self):
+        return self.slopes // 2
+
+    @property
+    def beats_per_layer(self):
+        return self.wires // BEAT_BITS
+
+    @property
+    def hit_beats(self):
+        return LAYERS * self.beats_per_layer
+
+    @property
+    def roads_per_bank(self):
+        return self.positions * self.slope_bins * ROAD_ENTRIES
+
+    def default_shift_table(self):
+        """Return the default table as an int8 array [slopes, layers]."""
+        return np.array(DEFAULT_PATTERNS[: self.slopes], dtype=np.int8)
+
+
+LARGE = Build("large", 256, 16, -0.29, 0.10)
+SMALL = Build("small", 128, 8, -0.26, -0.17)
+BUILDS = {"large": LARGE, "small": SMALL}
+
+
+def default_config():
+    """Return the datapath registers at their reset values."""
+    return {
+        "sl_min": [4] * SUPERLAYERS,
+        "region_min": [8] * REGIONS,
+        "dead_credit": 2,
+        "bleed": 2,
+        "filter_min": 2,
+        "slope_tol": 1,
+        "track_on": True,
+    }
+
+
+def pack_shift_pattern(offsets):
+    """Pack six signed offsets into the 18-bit table word (layer l at 3l)."""
+    word = 0
+    for layer, offset in enumerate(offsets):
+        word |= (int(offset) & 0x7) << (3 * layer)
+    return word
+
+
+def unpack_shift_pattern(word):
+    """Unpack an 18-bit table word into six signed offsets."""
+    offsets = []
+    for layer in range(LAYERS):
+        field = (word >> (3 * layer)) & 0x7
+        offsets.append(field - 8 if field & 0x4 else field)
+    return tuple(offsets)
