@@ -352,6 +352,89 @@ package fsy_pkg;
     logic [AXIL_DATA_W-1:0] rdata;
   } cfg_rsp_t;
 
+  // Scrub port of the road and coefficient stores
+  localparam int unsigned STORE_RAM_W = 4;
+  localparam int unsigned STORE_ROW_W = 12;
+
+  typedef struct packed {
+    logic valid;
+    logic [STORE_RAM_W-1:0] ram;
+    logic [STORE_ROW_W-1:0] row;
+  } scrub_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic single;
+    logic double;
+    logic [STORE_RAM_W-1:0] ram;
+    logic [STORE_ROW_W-1:0] row;
+  } scrub_rsp_t;
+
+  // Counter increments, assembled at the top level
+  typedef struct packed {
+    logic [LANES-1:0] lane_crc;
+    logic [LANES-1:0] lane_timeout;
+    logic [LANES-1:0] lane_seq;
+    logic [LANES-1:0] lane_cadence;
+    logic [LANES-1:0] lane_overrun;
+    logic [LANES-1:0] lane_late;
+    logic [LANES-1:0] lane_skewed;
+    logic [LANES-1:0] lane_misaligned;
+    logic released;
+    logic discarded;
+    logic input_gap;
+    logic restart;
+    logic fifo_dropped;
+    logic gap_merge;
+    logic region_overflow;
+    logic track_overflow;
+    logic [3:0] road_sec;
+    logic [3:0] road_ded;
+    logic [3:0] coef_sec;
+    logic [3:0] coef_ded;
+    logic fifo_sec;
+    logic fifo_ded;
+    logic spy_sec;
+    logic spy_ded;
+    logic scrub_sec;
+    logic scrub_ded;
+    logic late_frame;
+    logic frame_sent;
+    logic track_sent;
+  } count_events_t;
+
+  // Frame summary bits
+  localparam int unsigned SUMMARY_W = 11;
+
+  typedef struct packed {
+    logic late;
+    logic coef_ded;
+    logic coef_sec;
+    logic road_ded;
+    logic road_sec;
+    logic track_overflow;
+    logic region_overflow;
+    logic lane_seq;
+    logic restart;
+    logic input_gap;
+    logic lane_error;
+  } summary_t;
+
+  // Error log entry
+  typedef enum logic [2:0] {
+    LOG_FRAME = 3'd0,
+    LOG_SCRUB_ROAD = 3'd1,
+    LOG_SCRUB_COEF = 3'd2,
+    LOG_FIFO = 3'd3,
+    LOG_SPY = 3'd4
+  } log_kind_e;
+
+  typedef struct packed {
+    log_kind_e kind;
+    logic [15:0] summary;
+    logic [31:0] word;
+  } log_entry_t;
+
   // Shift table entry: layer l offset in bits 3l+2:3l, signed
   localparam int unsigned SHIFT_OFFSET_W = 3;
   typedef logic [LAYERS-1:0][SHIFT_OFFSET_W-1:0] shift_pattern_t;

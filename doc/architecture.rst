@@ -1,0 +1,336 @@
+Architecture guide
+==================
+
+Forsythia-TF is a frame-synchronous pipeline. The lane receivers fill per-lane frame buffers, the aligner
+closes a sector frame when its lanes are in, and every unit after the aligner works on that frame on a fixed
+schedule. The record formatter places every frame packet so that its last beat leaves a fixed time after the
+frame's anchor, so the latency never depends on the data. What is visible at the ports is specified in the
+interface specification. This guide describes the units, what passes between them and the schedule.
+
+.. code-block:: text
+
+   lanes x6 -> lane_rx x6 -> aligner -> wire_mask -> noise_filter -> seg_finder x6 -> suppressor x6
+     -> region_pairer x3 -> compactor -> road_linker -> track_fitter -> record_fmt -> out_fifo -> AXI4-Stream
+   AXI-Lite -> regs (config bus, counters, swaps, interrupt) + err_mgr (log, scrubber) + spy
+
+Frame flow
+----------
+
+Every unit after the aligner receives a one-cycle ``start_i`` strobe with a ``frame_ctl_t`` (context slot,
+banks and the snapshot of every datapath register) and inputs that stay valid for at least 24 cycles. It
+answers with a ``done_o`` strobe and its ``ctl_o`` and holds its outputs until its next ``done_o``. No unit
+backpressures. The initiation interval of every unit is at most 24 cycles, the aligner's release floor.
+
+Each frame takes the next of eight context slots at release (the release count modulo 8). A frame lives at
+most L + 40 cycles after its release, less than 8 x 24, so a slot is never reused while its frame is in
+flight. The record formatter keeps the frame information, the unit flags and the tracks by slot.
+
+A free-running 16-bit cycle counter ``now`` stamps completions. The formatter computes the output time of a
+frame from its anchor stamp.
+
+Units and ports
+---------------
+
+All modules have ``clk_i`` and ``rst_ni``. Types are from ``fsy_pkg``.
+
+Lane receiver (``fsy_lane_rx``, six instances, parameter ``LANE``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``valid_i``, ``data_i``
+     - 1, 64
+     - Lane input, registered inside
+   * - ``now_i``
+     - ``TIME_W``
+     - Cycle counter
+   * - ``timeout_i``
+     - 6
+     - ``LANE_TIMEOUT`` register
+   * - ``buffer_free_i``
+     - 2
+     - Pulse per frame buffer: the aligner has released or discarded it
+   * - ``write_o``
+     - ``lane_write_t``
+     - Hit beat write into the aligner's lane buffer
+   * - ``event_o``
+     - ``lane_event_t``
+     - Completion (``LANE_EV_DONE`` with ``crc_ok``, buffer, frame number, sequence and cadence flags,
+       stamp) or abort (``LANE_EV_ABORT`` with cause CRC for a framing error, TIMEOUT in RECEIVE, OVERRUN)
+   * - ``state_o``
+     - ``lane_state_t``
+     - ``locked`` (RECEIVE or IDLE), ``in_frame``, buffers in use
+
+The receiver owns the allocation of its two buffers. A buffer is taken at a good header and is in use until
+``buffer_free_i`` frees it. The stamp of a completion is ``now_i`` in the cycle the trailer is evaluated, so
+all stamps carry the same offset from the port cycle.
+
+Aligner (``fsy_aligner``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``now_i``
+     - ``TIME_W``
+     - Cycle counter
+   * - ``lane_write_i``, ``lane_event_i``, ``lane_state_i``
+     - arrays of 6
+     - From the receivers
+   * - ``buffer_free_o``
+     - 6 x 2
+     - To the receivers
+   * - ``cfg_i``
+     - ``cfg_t``
+     - Live register values, snapshotted at release
+   * - ``table_bank_i``, ``mask_bank_i``
+     - 1, 1
+     - Banks that a frame released now uses
+   * - ``release_o``, ``ctl_o``, ``info_o``
+     - 1, ``frame_ctl_t``, ``frame_info_t``
+     - Release strobe with the frame's control and information
+   * - ``raw_o``
+     - 6 x ``sl_plane_t``
+     - Raw frame register, zero-filled, held from release to the next release
+   * - ``late_o``, ``skewed_o``, ``misaligned_o``, ``discarded_o``
+     - 6, 6, 6, 1
+     - Counter pulses (a late pulse also for every late completion discarded)
+
+Wire mask (``fsy_wire_mask``) and noise filter (``fsy_noise_filter``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``start_i``, ``ctl_i``
+     - 1, ``frame_ctl_t``
+     - Release strobe (mask) or mask done (filter)
+   * - ``raw_i`` (mask), ``hits_i`` and ``dead_i`` (filter)
+     - 6 x ``sl_plane_t``
+     - Frame planes
+   * - ``cfg_req_i``, ``cfg_rsp_o`` (mask only)
+     - ``cfg_req_t``, ``cfg_rsp_t``
+     - Mask window
+   * - ``done_o``, ``ctl_o``, ``hits_o``, ``dead_o``
+     - 1, ``frame_ctl_t``, 6 x ``sl_plane_t`` each
+     - Registered result, held until the next ``done_o``
+
+The mask holds its four 9,216-bit banks in flops. Each stage is one register stage.
+
+Shift table (``fsy_shift_table``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``cfg_req_i``, ``cfg_rsp_o``
+     - ``cfg_req_t``, ``cfg_rsp_t``
+     - Shift table window
+   * - ``table_o``
+     - 2 x ``shift_table_t``
+     - Both banks, registered. Reset loads ``default_shift_table()`` into both
+
+Segment finder (``fsy_seg_finder``, six instances) and suppressor (``fsy_suppressor``, six instances,
+parameter ``SUPERLAYER``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``start_i``, ``ctl_i``, ``hits_i``, ``dead_i``, ``table_i`` (finder)
+     - 1, ``frame_ctl_t``, ``sl_plane_t``, ``sl_plane_t``, 2 x ``shift_table_t``
+     - Filter done and one superlayer's planes. The finder loads its own frame register at start
+   * - ``pattern_valid_o``, ``pattern_index_o``, ``pattern_last_o``, ``pattern_o``, ``ctl_o`` (finder)
+     - 1, ``SLOPE_W``, 1, W x ``pattern_cell_t``, ``frame_ctl_t``
+     - One pattern per cycle, S cycles per frame
+   * - The same names with ``_i`` (suppressor)
+     -
+     - From its finder
+   * - ``done_o``, ``ctl_o``, ``seg_o``, ``count_o`` (suppressor)
+     - 1, ``frame_ctl_t``, W x ``seg_cell_t``, 7
+     - Superlayer segments (``valid`` set for survivors) and their saturating count
+
+Region pairer (``fsy_region_pairer``, three instances, parameter ``REGION``) and compactor
+(``fsy_compactor``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``start_i``, ``ctl_i``, ``axial_i``, ``stereo_i`` (pairer)
+     - 1, ``frame_ctl_t``, W x ``seg_cell_t`` each
+     - Suppressor done and the two superlayers
+   * - ``done_o``, ``ctl_o``, ``rseg_o`` (pairer)
+     - 1, ``frame_ctl_t``, W x ``rseg_cell_t``
+     - Best pair per axial cell
+   * - ``start_i``, ``ctl_i``, ``rseg_i`` (compactor)
+     - 1, ``frame_ctl_t``, 3 x W x ``rseg_cell_t``
+     - Pairer done
+   * - ``done_o``, ``ctl_o``, ``list_o``, ``flags_o`` (compactor)
+     - 1, ``frame_ctl_t``, 3 x ``rseg_list_t``, ``region_flags_t``
+     - Kept segments in ascending wire order, counts and overflow
+
+Road linker (``fsy_road_linker``) and track fitter (``fsy_track_fitter``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``start_i``, ``ctl_i``, ``list_i`` (linker)
+     - 1, ``frame_ctl_t``, 3 x ``rseg_list_t``
+     - Compactor done
+   * - ``match_valid_o``, ``match_o``, ``match_index_o`` (linker)
+     - 1, ``match_t``, 4
+     - Matches in order, at most one per cycle
+   * - ``done_o``, ``ctl_o``, ``flags_o`` (linker)
+     - 1, ``frame_ctl_t``, ``link_flags_t``
+     - After the last match of the frame, every frame (tracking off gives zero matches)
+   * - ``match_*_i``, ``link_done_i``, ``link_ctl_i`` (fitter)
+     -
+     - From the linker
+   * - ``track_valid_o``, ``track_index_o``, ``track_o``, ``track_ctl_o`` (fitter)
+     - 1, 4, ``track_t``, ``frame_ctl_t``
+     - Fitted tracks
+   * - ``done_o``, ``ctl_o``, ``flags_o`` (fitter)
+     - 1, ``frame_ctl_t``, ``fit_flags_t``
+     - After the last track of the frame, every frame
+   * - ``cfg_req_i``, ``cfg_rsp_o``
+     - ``cfg_req_t``, ``cfg_rsp_t``
+     - Road or coefficient window
+   * - ``scrub_req_i``, ``scrub_ready_o``, ``scrub_rsp_o``
+     - ``scrub_req_t``, 1, ``scrub_rsp_t``
+     - One scrub read-modify-write of one word
+   * - ``init_done_o``
+     - 1
+     - Store initialized
+   * - ``sec_count_o``, ``ded_count_o``
+     - 4, 4
+     - Pipeline-read error counts in this cycle
+
+Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``now_i``, ``release_i``, ``ctl_i``, ``info_i``
+     - 
+     - From the aligner
+   * - ``seg_done_i``, ``seg_ctl_i``, ``seg_count_i``
+     - 1, ``frame_ctl_t``, 6 x 7
+     - From the suppressors
+   * - ``region_done_i``, ``region_ctl_i``, ``region_flags_i``
+     - 
+     - From the compactor
+   * - ``link_done_i``, ``link_ctl_i``, ``link_flags_i``
+     -
+     - From the linker
+   * - ``track_valid_i``, ``track_index_i``, ``track_i``, ``track_ctl_i``, ``fit_done_i``, ``fit_ctl_i``,
+       ``fit_flags_i``
+     -
+     - From the fitter
+   * - ``beat_valid_o``, ``beat_o`` (formatter)
+     - 1, ``beat_t``
+     - Packets into the FIFO, beats of a packet on consecutive cycles
+   * - ``summary_valid_o``, ``summary_o``, ``summary_frame_o``, ``status_o``, ``summary_slot_o``
+     - 1, ``summary_t``, 32, 2 x 64, 3
+     - Per frame, when its status is formed
+   * - ``late_o``
+     - 1
+     - A frame missed its output time
+   * - ``beat_valid_i``, ``beat_i`` (FIFO)
+     -
+     - From the formatter
+   * - ``m_axis_*``
+     -
+     - AXI4-Stream master
+   * - ``frames_o``, ``dropped_o``, ``merge_o``, ``sec_o``, ``ded_o``, ``ded_addr_o``, ``frame_sent_o``,
+       ``track_sent_o``
+     -
+     - Occupancy and counter pulses
+
+Registers, error manager and spy
+--------------------------------
+
+``fsy_axil_slave`` turns the AXI-Lite channels into one request at a time. ``fsy_regs`` decodes it, holds
+the registers, counters, interrupt and swap control, and forwards window accesses on the config bus (one
+``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is not writable before they
+reach the target. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks both stores, and
+``fsy_spy`` captures frames into its two RAMs and serves the spy windows.
+
+Schedule and latency budget
+---------------------------
+
+Planned budget from the anchor trailer at the port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - Lane input register, CRC, completion
+     - 3
+   * - Window close and release
+     - 2
+   * - Release wait reserve
+     - up to 40
+   * - Mask and filter
+     - 2
+   * - Finder, 16 patterns, 2-stage pipe
+     - 18
+   * - Suppressor
+     - 3
+   * - Pairer, 4 offsets per cycle
+     - 6
+   * - Compactor
+     - 3
+   * - Linker, 8 reads, RAM, SECDED, window test
+     - 14
+   * - Fitter, 16 tracks, 6 stages
+     - 22
+   * - Formatter and FIFO
+     - 24
+   * - Total, L = 152
+     - 137 planned
+
+The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
+
+Memories
+--------
+
+All memories sit behind ``fsy_sp_ram``, which maps arrays over 4,096 bits to ASAP7 fakeram macros and
+smaller ones to flops. Every macro-mapped store carries SECDED.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Organization
+   * - Roads
+     - 8 RAMs (entry 0 to 7), row ``{bank, position, slope bin}``, 39 bits
+   * - Coefficients
+     - 11 RAMs, row ``{bank, class}``, 39 bits
+   * - Output FIFO beats
+     - Two single-port banks (even and odd beats), reads first, write staging with read bypass
+   * - Spy hits and spy segments
+     - Two RAMs, so the hit copy and the segment writes never share a port
+
+Each store has one arbiter: pipeline reads first, then a pending scrub write-back, then bus accesses, then scrub
+reads. A scrub read-modify-write is atomic against bus accesses to its store.
