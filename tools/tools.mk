@@ -1,0 +1,27 @@
+# Team tool commands
+# The Makefile names steps and variables only; every command of the team's
+# own tools is set here.
+
+# Tool choice
+SIM ?= poppy
+SYNTH ?= gatesyn
+PNR ?= laypnr
+EQUIV ?= eqcheck
+
+# Simulation
+# The test runner fills {files}, {top} and {seed}. A failed cocotb test still
+# ends the run with exit code 0, so the runner reads the results file.
+COCOTB_VPI_ICARUS = $(shell cocotb-config --lib-name-path vpi icarus)
+SIM_RUN_poppy = poppy sim --timescale 1ns/1ps -vpi $(COCOTB_VPI_ICARUS) --seed {seed} -f {files} --top {top}
+SIM_RANDOM_START_poppy = --two-state=random:{seed} --two-state-module {top}
+
+# Elaboration check
+# $(call ELAB_CHECK,top,sources.f,model files,macro modules)
+# The macro models are read as trusted sources and the macros stay black boxes.
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches \
+	$(foreach macro,$(4),--blackbox $(macro)) \
+	$(foreach model,$(3),--ours $(model)) \
+	-f $(2)
+
+# Versions
+TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
