@@ -1,0 +1,106 @@
+# Forsythia-TF build and checks
+
+PYTHON ?= python3
+BUILD_DIR ?= build
+TOP ?= fsy_top
+BUILD ?= all
+TESTS ?=
+SEED ?= 1
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+JOBS ?= $(NPROC)
+TIMEOUT ?= 1800
+VERILATOR_FLAGS ?=
+
+include tools/tools.mk
+
+BUILDS := large small
+LIST_large := rtl/fsy_large.f
+LIST_small := rtl/fsy_small.f
+MODEL_LIST := rtl/sim/fsy_sim_models.f
+FILELIST := $(PYTHON) scripts/filelist.py
+
+MODEL_SOURCES = $(shell $(FILELIST) sources $(MODEL_LIST))
+MACROS = $(shell $(FILELIST) macros $(MODEL_LIST))
+
+.PHONY: help all check lint elab test format-check coverage formal mutants \
+	mutants-draw synth pnr model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "make lint          Verilator -Wall and slang on both builds"
+	@echo "make elab          elaboration check on both builds (TOP=$(TOP))"
+	@echo "make test          cocotb regression (TESTS=, BUILD=large|small, SIM=verilator, SEED=)"
+	@echo "make check         lint, elab and test"
+	@echo "make format-check  Verible format check of rtl/"
+	@echo "make mutants       run the mutation table"
+
+all check: lint elab test
+
+# Lint
+# Check each build with Verilator and slang. Until the top module exists,
+# every module of the list is linted as its own top.
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: $* build"
+	@$(FILELIST) same-sources $(LIST_large) $(LIST_small)
+	@$(FILELIST) expand $(LIST_$*) -o $(BUILD_DIR)/lint/$*/sources.f
+	@$(FILELIST) expand $(MODEL_LIST) -o $(BUILD_DIR)/lint/$*/models.f
+	@sed -e '/^+/!s/^/-v /' $(BUILD_DIR)/lint/$*/models.f > $(BUILD_DIR)/lint/$*/library.f
+	@if $(FILELIST) has-module $(LIST_$*) $(TOP); then \
+		vlt_top="--top-module $(TOP)"; slang_top="--top $(TOP)"; \
+	else \
+		echo "lint: $(TOP) is not in $(LIST_$*) yet, linting every module as a top"; \
+		vlt_top="-Wno-MULTITOP"; slang_top="--lint-only"; \
+	fi; \
+	echo "lint: Verilator ($* build)"; \
+	verilator --lint-only -Wall rtl/lint/verilator.vlt $$vlt_top \
+		-f $(BUILD_DIR)/lint/$*/sources.f -f $(BUILD_DIR)/lint/$*/library.f \
+		> $(BUILD_DIR)/lint/$*/verilator.log 2>&1; vlt=$$?; \
+	cat $(BUILD_DIR)/lint/$*/verilator.log; \
+	echo "lint: slang ($* build)"; \
+	slang -q -f rtl/lint/slang.f $$slang_top \
+		-f $(BUILD_DIR)/lint/$*/sources.f -f $(BUILD_DIR)/lint/$*/library.f \
+		> $(BUILD_DIR)/lint/$*/slang.log 2>&1; sl=$$?; \
+	cat $(BUILD_DIR)/lint/$*/slang.log; \
+	echo "lint: $* build: Verilator exit $$vlt, slang exit $$sl"; \
+	test $$vlt -eq 0 -a $$sl -eq 0
+
+# Elaboration
+# Refuse latches, loops, and undriven or multiply driven nets.
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "elab: $* build, top $(TOP)"
+	@$(FILELIST) expand $(LIST_$*) -o $(BUILD_DIR)/elab/$*/sources.f
+	@$(FILELIST) expand $(MODEL_LIST) -o $(BUILD_DIR)/elab/$*/models.f
+	@$(FILELIST) has-module $(LIST_$*) $(TOP) || \
+		{ echo "elab: $(TOP) is not in $(LIST_$*): nothing to elaborate"; exit 1; }
+	@cd $(BUILD_DIR)/elab/$* && $(call ELAB_CHECK,$(TOP),sources.f,$(MODEL_SOURCES),$(MACROS)) \
+		> elab.log 2>&1; rc=$$?; cat elab.log; \
+		echo "elab: $* build: exit $$rc"; test $$rc -eq 0
+
+# Simulation
+test:
+	@$(PYTHON) dv/run_tests.py --sim $(SIM) \
+		--sim-run '$(SIM_RUN_$(SIM))' --random-start '$(SIM_RANDOM_START_$(SIM))' \
+		--build $(BUILD) --tests '$(TESTS)' --seed $(SEED) --jobs $(JOBS) \
+		--build-jobs $(NPROC) --timeout $(TIMEOUT) --verilator-flags '$(VERILATOR_FLAGS)' \
+		--out $(BUILD_DIR)/test
+
+# Format
+format-check:
+	@files=$$(git ls-files 'rtl/*.sv' 'rtl/*.svh'); \
+	test -n "$$files" || { echo "format-check: no sources"; exit 1; }; \
+	verible-verilog-format --verify $$files && echo "format-check: clean"
+
+# Mutation testing
+mutants:
+	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --jobs $(JOBS) \
+		--timeout $(TIMEOUT) -- $(MAKE) --no-print-directory test
+
+# Later steps
+coverage formal synth pnr model:
+	@echo "$@: not yet built"; exit 1
+
+clean:
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/mutants

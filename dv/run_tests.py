@@ -1,0 +1,368 @@
+#!/usr/bin/env python3
+# Test runner
+"""Run the cocotb test modules on the simulator or on Verilator.
+
+Top-level modules are dv/tests/test_*.py with the toplevel fsy_top. Unit
+modules are dv/unit/<unit>/test_*.py; the file dv/unit/<unit>/toplevel names
+their toplevel, and SystemVerilog files in that folder join the sources. A
+module runs on the large build; a module-level ``BUILDS = ["large", "small"]``
+adds the small build, and ``TOPLEVEL = "name"`` overrides the toplevel.
+
+Each run reads the cocotb results file. A run fails when a test failed, when
+the simulator exited with an error or a failed assertion, and when it wrote
+no results. The last line printed is ``N passed, N failed``.
+"""
+
+import argparse
+import ast
+import concurrent.futures
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import threading
+import time
+import xml.etree.ElementTree as ElementTree
+from dataclasses import dataclass, field
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(REPO / "scripts"))
+import filelist  # noqa: E402
+
+BUILD_LISTS = {"large": "rtl/fsy_large.f", "small": "rtl/fsy_small.f"}
+MODEL_LIST = "rtl/sim/fsy_sim_models.f"
+TOP_TESTS = REPO / "dv" / "tests"
+UNIT_TESTS = REPO / "dv" / "unit"
+SIM_ERROR = re.compile(r"^\s*(\[\d+\]\s*)?(ERROR:|%Error|FATAL:|%Fatal)", re.M)
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+@dataclass
+class Module:
+    name: str
+    folder: Path
+    toplevel: str
+    builds: list
+    extra_sources: list = field(default_factory=list)
+
+    @property
+    def label(self):
+        if self.folder == TOP_TESTS:
+            return self.name
+        return f"{self.folder.name}.{self.name}"
+
+
+@dataclass
+class Outcome:
+    label: str
+    build: str
+    passed: int = 0
+    failed: int = 0
+    notes: list = field(default_factory=list)
+
+
+def module_constants(path):
+    """Return the module-level constants TOPLEVEL and BUILDS of a test file."""
+    constants = {}
+    tree = ast.parse(path.read_text(), filename=str(path))
+    for node in tree.body:
+        if isinstance(node, ast.Assign) and len(node.targets) == 1:
+            target = node.targets[0]
+            if isinstance(target, ast.Name) and target.id in ("TOPLEVEL", "BUILDS"):
+                constants[target.id] = ast.literal_eval(node.value)
+    return constants
+
+
+def discover():
+    """Find every test module and its toplevel and builds."""
+    modules = []
+    for path in sorted(TOP_TESTS.glob("test_*.py")):
+        constants = module_constants(path)
+        modules.append(
+            Module(
+                name=path.stem,
+                folder=path.parent,
+                toplevel=constants.get("TOPLEVEL", "fsy_top"),
+                builds=list(constants.get("BUILDS", ["large"])),
+            )
+        )
+    for folder in sorted(p for p in UNIT_TESTS.glob("*") if p.is_dir()):
+        tests = sorted(folder.glob("test_*.py"))
+        if not tests:
+            continue
+        toplevel_file = folder / "toplevel"
+        default_top = toplevel_file.read_text().split()[0] if toplevel_file.is_file() else None
+        extra = sorted(folder.glob("*.sv"))
+        for path in tests:
+            constants = module_constants(path)
+            toplevel = constants.get("TOPLEVEL", default_top)
+            if toplevel is None:
+                raise SystemExit(f"run_tests: {folder.name}: no toplevel file and no TOPLEVEL in {path.name}")
+            modules.append(
+                Module(
+                    name=path.stem,
+                    folder=folder,
+                    toplevel=toplevel,
+                    builds=list(constants.get("BUILDS", ["large"])),
+                    extra_sources=extra,
+                )
+            )
+    return modules
+
+
+def select(modules, wanted, build):
+    """Return the (module, build) runs that the options ask for."""
+    if wanted:
+        names = set(wanted)
+        chosen = [
+            m
+            for m in modules
+            if {m.name, m.name.removeprefix("test_"), m.label, m.folder.name} & names
+        ]
+        unknown = names - {n for m in chosen for n in (m.name, m.name.removeprefix("test_"), m.label, m.folder.name)}
+        if unknown:
+            raise SystemExit(f"run_tests: no test module named {', '.join(sorted(unknown))}")
+    else:
+        chosen = modules
+    runs = []
+    for module in chosen:
+        for name in ("large", "small"):
+            if name in module.builds and build in ("all", name):
+                runs.append((module, name))
+    return runs
+
+
+def cocotb_env(module, build, results, seed, rtl_root):
+    """Return the environment of one cocotb run."""
+    config = [sys.executable, "-m", "cocotb_tools.config"]
+    libpython = subprocess.check_output(config + ["--libpython"], text=True).strip()
+    entry = subprocess.check_output(config + ["--pygpi-entry-point"], text=True).strip()
+    python_path = [str(module.folder), str(REPO / "dv" / "tb"), str(REPO / "dv" / "model"), str(REPO / "dv")]
+    if os.environ.get("PYTHONPATH"):
+        python_path.append(os.environ["PYTHONPATH"])
+    env = dict(os.environ)
+    env.update(
+        COCOTB_TEST_MODULES=module.name,
+        COCOTB_TOPLEVEL=module.toplevel,
+        COCOTB_RESULTS_FILE=str(results),
+        COCOTB_RANDOM_SEED=str(seed),
+        PYGPI_PYTHON_BIN=sys.executable,
+        GPI_USERS=f"{libpython};{entry}",
+        PYTHONPATH=os.pathsep.join(python_path),
+        FSY_BUILD=build,
+        FSY_RTL_ROOT=str(rtl_root),
+    )
+    return env
+
+
+def write_sources(module, build, folder, rtl_root):
+    """Write the expanded source list of one run and return its path."""
+    options, sources = filelist.read_list(rtl_root, MODEL_LIST)
+    build_options, build_sources = filelist.read_list(rtl_root, BUILD_LISTS[build])
+    path = folder / "sources.f"
+    filelist.write_list(options + build_options, sources + build_sources + module.extra_sources, path)
+    return path
+
+
+def read_results(results, outcome):
+    """Count the passed and failed tests of a cocotb results file."""
+    if not results.is_file():
+        outcome.failed += 1
+        outcome.notes.append("no results file")
+        return
+    try:
+        cases = ElementTree.parse(results).getroot().iter("testcase")
+    except ElementTree.ParseError as error:
+        outcome.failed += 1
+        outcome.notes.append(f"unreadable results file ({error})")
+        return
+    count = 0
+    for case in cases:
+        count += 1
+        name = case.get("name")
+        if case.find("failure") is not None or case.find("error") is not None:
+            outcome.failed += 1
+            outcome.notes.append(f"{name} FAIL")
+        elif case.find("skipped") is not None:
+            outcome.notes.append(f"{name} skipped")
+        else:
+            outcome.passed += 1
+    if count == 0:
+        outcome.failed += 1
+        outcome.notes.append("results file holds no test")
+
+
+def run_logged(command, log, env, timeout, cwd):
+    """Run a command into a log file; return its exit code or None on time-out."""
+    with open(log, "a") as handle:
+        handle.write("$ " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
+        handle.flush()
+        try:
+            return subprocess.run(
+                [str(c) for c in command],
+                stdout=handle,
+                stderr=subprocess.STDOUT,
+                stdin=subprocess.DEVNULL,
+                env=env,
+                cwd=cwd,
+                timeout=timeout,
+            ).returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"run_tests: stopped after {timeout} s\n")
+            return None
+
+
+class Runner:
+    def __init__(self, args):
+        self.args = args
+        self.out = Path(args.out).resolve() / args.sim
+        self.rtl_root = Path(args.rtl_root).resolve()
+        self.compile_locks = {}
+        self.lock = threading.Lock()
+
+    def run(self, module, build):
+        folder = self.out / build / module.label
+        folder.mkdir(parents=True, exist_ok=True)
+        log = folder / "run.log"
+        log.write_text("")
+        results = folder / "results.xml"
+        results.unlink(missing_ok=True)
+        outcome = Outcome(module.label, build)
+        started = time.monotonic()
+        say(f"run   {module.label} [{build}] toplevel {module.toplevel}")
+        try:
+            sources = write_sources(module, build, folder, self.rtl_root)
+        except filelist.ListError as error:
+            outcome.failed += 1
+            outcome.notes.append(str(error))
+            return self.report(outcome, started, log)
+        env = cocotb_env(module, build, results, self.args.seed, self.rtl_root)
+        if self.args.sim == "verilator":
+            binary = self.verilate(module, build, sources)
+            if binary is None:
+                outcome.failed += 1
+                outcome.notes.append("Verilator build failed (see the build log beside the run)")
+                return self.report(outcome, started, log)
+            command = [binary, f"+verilator+seed+{self.args.seed}", "+verilator+rand+reset+2"]
+        else:
+            fields = {"files": sources, "top": module.toplevel, "seed": self.args.seed}
+            command = shlex.split(self.args.sim_run.format(**fields))
+            if self.args.random_start:
+                command += shlex.split(self.args.random_start.format(**fields))
+        code = run_logged(command, log, env, self.args.timeout, folder)
+        read_results(results, outcome)
+        if code is None:
+            outcome.failed += 1
+            outcome.notes.append(f"time-out after {self.args.timeout} s")
+        elif code != 0:
+            outcome.failed += 1
+            outcome.notes.append(f"simulator exit code {code}")
+        elif SIM_ERROR.search(log.read_text(errors="replace")):
+            outcome.failed += 1
+            outcome.notes.append("simulator reported an error or a failed assertion")
+        return self.report(outcome, started, log)
+
+    def verilate(self, module, build, sources):
+        """Build one Verilator model per toplevel, build and source set."""
+        key_text = module.toplevel + build + sources.read_text() + self.args.verilator_flags
+        key = hashlib.sha1(key_text.encode()).hexdigest()[:12]
+        with self.lock:
+            lock = self.compile_locks.setdefault(key, threading.Lock())
+        folder = self.out / build / f"model_{module.toplevel}_{key}"
+        binary = folder / "Vtop"
+        with lock:
+            if binary.is_file():
+                return binary
+            folder.mkdir(parents=True, exist_ok=True)
+            log = folder / "build.log"
+            log.write_text("")
+            say(f"build {module.toplevel} [{build}] with Verilator")
+            config = [sys.executable, "-m", "cocotb_tools.config"]
+            lib_dir = subprocess.check_output(config + ["--lib-dir"], text=True).strip()
+            share = subprocess.check_output(config + ["--share"], text=True).strip()
+            command = [
+                "verilator", "--cc", "--exe", "--vpi", "--public-flat-rw",
+                "--prefix", "Vtop", "-o", "Vtop", "-Mdir", folder,
+                "--assert", "--timing", "--timescale", "1ns/1ps",
+                "--x-initial", "unique", "--x-assign", "unique",
+                "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                "--top-module", module.toplevel,
+                "-LDFLAGS", f"-Wl,-rpath,{lib_dir} -L{lib_dir} -lcocotbvpi_verilator",
+                *shlex.split(self.args.verilator_flags),
+                "-f", sources,
+                Path(share) / "lib" / "verilator" / "verilator.cpp",
+            ]
+            if run_logged(command, log, None, None, folder) != 0:
+                return None
+            make = ["make", "-C", folder, "-f", "Vtop.mk", f"-j{self.args.build_jobs}"]
+            if run_logged(make, log, None, None, folder) != 0:
+                return None
+            return binary
+
+    def report(self, outcome, started, log):
+        seconds = time.monotonic() - started
+        state = "FAIL" if outcome.failed else "ok"
+        say(
+            f"{state:5} {outcome.label} [{outcome.build}] "
+            f"{outcome.passed} passed, {outcome.failed} failed, {seconds:.0f} s"
+        )
+        for note in outcome.notes:
+            say(f"        {note}")
+        if outcome.failed:
+            say(f"        log {os.path.relpath(log)}")
+        return outcome
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--sim", default="verilator", help="simulator name; verilator is built in")
+    parser.add_argument("--sim-run", default="", help="simulator command with {files}, {top} and {seed}")
+    parser.add_argument("--random-start", default="", help="options for a random initial state")
+    parser.add_argument("--build", default="all", choices=["all", "large", "small"])
+    parser.add_argument("--tests", default="", help="modules to run, by name, comma or space separated")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds a module")
+    parser.add_argument("--verilator-flags", default="", help="more Verilator build options")
+    parser.add_argument("--rtl-root", default=str(REPO), help="root of the rtl/ folder to simulate")
+    parser.add_argument("--out", default=str(REPO / "build" / "test"))
+    parser.add_argument("--list", action="store_true", help="print the runs and stop")
+    args = parser.parse_args()
+
+    if args.sim != "verilator" and not args.sim_run:
+        parser.error(f"no command known for the simulator {args.sim!r}")
+
+    wanted = [name for name in re.split(r"[,\s]+", args.tests) if name]
+    runs = select(discover(), wanted, args.build)
+    if args.list:
+        for module, build in runs:
+            print(f"{module.label} [{build}] toplevel {module.toplevel}")
+        return 0
+    if not runs:
+        say("no test module to run: the regression cannot run")
+        say("0 passed, 1 failed")
+        return 1
+
+    say(f"{len(runs)} runs on {args.sim}, seed {args.seed}, {args.jobs} at a time")
+    runner = Runner(args)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(lambda run: runner.run(*run), runs))
+
+    passed = sum(o.passed for o in outcomes)
+    failed = sum(o.failed for o in outcomes)
+    say(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
