@@ -1,0 +1,119 @@
+Design review
+=============
+
+The architecture was reviewed twice by reviewers who had only the requirements and the plan. Each row below
+is a failing case they showed, the fix now in the design, and the test that covers it. Tests are named as
+``module::test`` under ``dv/tests``. Whether each test passes today is recorded in the known issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - One lane silent for frame N closes its window by time-out. Frame N+1 arrives clean 32 cycles later but
+       a 26-cycle release floor delays it by 2 cycles.
+     - High
+     - Release floor of 24 cycles. Output is timed from the frame's anchor, with a reserve for release waits.
+     - ``test_lanes::test_timeout_close_keeps_latency``
+   * - R2
+     - A lane 9 to 31 cycles early opens the window alone and the other five lanes are zero-filled on every
+       frame.
+     - High
+     - The window is referenced to the completion that reaches half the locked lanes. Lanes more than 8 cycles
+       earlier are SKEWED.
+     - ``test_lanes::test_early_lane``
+   * - R3
+     - A hunting lane makes every window wait its full 8 cycles.
+     - High
+     - Only lanes locked at the opening are waited for.
+     - ``test_lanes::test_hunting_lane_no_latency``
+   * - R4
+     - A 3:3 frame-number split with ties to the lowest lane picks the wrong number and flags good lanes.
+     - Medium
+     - Ties go to the expected number, then to the lowest lane.
+     - ``test_lanes::test_three_three_split``
+   * - R5
+     - A numbering restart while a drop run is open extends the run over about four billion frames.
+     - Medium
+     - A drop run covers consecutive numbers only. Closed runs wait in a gap queue, and a full queue merges
+       into its newest record, marked merged.
+     - ``test_output::test_restart_while_dropping``
+   * - R6
+     - With an input-loss gap before every frame, gap packets fill the FIFO at 32 frames.
+     - Medium
+     - The FIFO counts frame packets only. Gap records have 128 places of their own.
+     - ``test_output::test_hold_64_with_gaps``
+   * - R7
+     - An upset in an unprotected FIFO beat changes a frame number at the output.
+     - High
+     - Every macro-mapped RAM carries SECDED. A double-bit beat is sent with the TUSER error bit.
+     - ``test_output::test_fifo_upsets``
+   * - R8
+     - In the small build, frames sent with and without gaps make windows 14 cycles apart and a legal gap hits
+       a 16-cycle time-out.
+     - High
+     - Trailers on one lane at least 26 cycles apart in both builds, violations counted. Time-out 32 cycles.
+     - ``test_lanes::test_cadence_violation``
+   * - R9
+     - An armed spy writes 30 rows per frame into one single-port RAM and falls behind.
+     - Medium
+     - Hits and segments go to separate RAMs. Hits are copied from the raw frame register.
+     - ``test_spy::test_spy_request``
+   * - R10
+     - The track beat needs 66 bits.
+     - Medium
+     - 13-bit road address without the bank bit, one saturation bit, 63 bits.
+     - ``test_tracks::test_track_fields``
+   * - R11
+     - Frames 26 cycles apart let the next frame's compactor overwrite lists that the fitter still reads.
+     - High
+     - Each match carries its offsets, class and road address.
+     - ``test_tracks::test_frames_26_apart``
+   * - R12
+     - A steep track with two missing layers loses a hit to the noise filter at bleed width 1.
+     - Medium
+     - Bleed width programmable 1 to 3, default 2. Targets measured at the defaults.
+     - ``test_segments::test_steep_track_filter``
+   * - R13
+     - Tied patterns pick slopes that differ by more than the tolerance, so a real pair is lost.
+     - Medium
+     - Each cell keeps the lowest and highest slope reaching its best count and pairs on the widened ranges.
+     - ``test_segments::test_tied_patterns_pair``
+   * - S1
+     - Roads sharing a coefficient class measured offsets from their own windows, so tracks eight wires apart
+       got identical codes.
+     - High
+     - Offsets are measured from references common to all roads, as 9-bit signed values.
+     - ``test_tracks::test_shared_class_offsets``
+   * - S2
+     - In the small build an idle lane is not locked, so one early lane closes the window alone.
+     - High
+     - A lane stays locked from its first good header until it times out or hunts, also between frames.
+     - ``test_lanes::test_early_lane`` (small build)
+   * - S3
+     - Four lanes lost together delay the window past a 6-cycle reserve and two packets collide.
+     - High
+     - Skew is measured between real completions, output is anchored to the last accepted completion with a
+       40-cycle reserve, and a frame that still misses its time leaves in order and is counted late.
+     - ``test_lanes::test_four_lanes_lost``
+   * - S4
+     - Frames dropped just before the input stops are never reported.
+     - High
+     - A drop run also closes when a frame packet leaves the FIFO.
+     - ``test_output::test_drop_run_closed_without_input``
+   * - S5
+     - A frame with six CRC errors had two conflicting outcomes, one of them silent.
+     - Medium
+     - A completion with a CRC error counts for window timing, so the frame is released under the expected
+       number.
+     - ``test_lanes::test_all_lanes_crc``
+   * - S6
+     - Frame loss across the 32-bit wrap looked like a restart and went unreported.
+     - Medium
+     - Direction is the signed 32-bit difference from the expected number, and gap ranges may wrap.
+     - ``test_lanes::test_number_wrap``

@@ -1,0 +1,140 @@
+Verification plan
+=================
+
+The block is verified at the top level against one transaction-level reference model, written in NumPy from
+the interface specification (``dv/model``). The testbench drives the six lanes and the register bus, collects
+every record on the AXI4-Stream port, and checks each record bit-exact against the model together with three
+invariants:
+
+* every input frame number yields exactly one status record, in order, or lies in exactly one gap record,
+* every record is bit-exact with the model,
+* the latency from the anchor trailer to the last beat of a frame packet is L for every frame that meets the
+  conditions of the specification.
+
+The testbench uses cocotb with pyuvm, cocotb-coverage and cocotbext-axi. Top-level tests start from a random
+two-state initial state, run with assertions on and fixed seeds, and stop through a cycle watchdog if the
+design hangs. The finder and suppressor, the road linker and the output FIFO also have unit testbenches.
+
+Running the tests
+-----------------
+
+``make test`` runs every test module on the simulator for the large build, and the modules marked for the
+small build on the small build. ``make test TESTS=test_lanes`` runs one module. ``make test SIM=verilator``
+runs the same modules under Verilator, which also measures line and branch coverage.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - What it checks
+   * - ``test_frames``
+     - ``test_random_frames``
+     - Random frames with noise and tracks at one frame per 32 cycles, records bit-exact, constant latency
+   * -
+     - ``test_small_build_frames``
+     - The same on the small build
+   * - ``test_lanes``
+     - ``test_crc_error_trailer``
+     - CRC error on the trailer beat, CRC code, recovery within 4 frames
+   * -
+     - ``test_lane_one_frame_late``, ``test_lane_one_frame_early``
+     - MISALIGNED codes and recovery
+   * -
+     - ``test_skew_8_and_9``
+     - A lane 8 cycles late is used, 9 cycles late is LATE, and the same early (SKEWED)
+   * -
+     - ``test_lane_loss_and_return``
+     - Time-out, hunting, rejoin, recovery within 4 frames
+   * -
+     - ``test_timeout_close_keeps_latency``
+     - A clean frame after a time-out close leaves at L
+   * -
+     - ``test_early_lane``
+     - One lane 9 to 31 cycles early is SKEWED and the other five are used, in both builds
+   * -
+     - ``test_hunting_lane_no_latency``
+     - A hunting lane adds no latency
+   * -
+     - ``test_three_three_split``
+     - A 3:3 frame-number split picks the expected number
+   * -
+     - ``test_cadence_violation``
+     - Trailers 25 cycles apart are counted and used
+   * -
+     - ``test_four_lanes_lost``
+     - Four lanes fail together, both following frames come out intact
+   * -
+     - ``test_all_lanes_crc``
+     - A frame with six CRC errors gives a status record under the expected number
+   * -
+     - ``test_number_wrap``
+     - Frames lost across the 32-bit wrap give a wrapping input-loss gap, not a restart
+   * - ``test_output``
+     - ``test_backpressure_drops``
+     - FIFO fills, frames drop whole, gap records, the first frame accepted afterwards
+   * -
+     - ``test_restart_while_dropping``
+     - A numbering restart during drops gives exact gap records
+   * -
+     - ``test_hold_64_with_gaps``
+     - 64 frames are held while every frame also brings an input-loss gap
+   * -
+     - ``test_drop_run_closed_without_input``
+     - A drop run just before the input stops is reported once the FIFO drains
+   * -
+     - ``test_fifo_upsets``
+     - A single-bit upset in a stored beat changes nothing, a double-bit upset sets the TUSER error bit
+   * - ``test_regs``
+     - ``test_reset_values``, ``test_error_responses``, ``test_w1c_and_irq``, ``test_counter_clear``
+     - Register map, SLVERR cases, interrupt, counters
+   * -
+     - ``test_reset_mid_traffic``
+     - Reset under traffic, no transfer in reset, an access in the first cycle after reset
+   * - ``test_segments``
+     - ``test_documents_pattern``
+     - The reference documents' example gives one region segment
+   * -
+     - ``test_region_caps_full_rate``
+     - 8 region segments kept per region on every frame, overflow flags and counts
+   * -
+     - ``test_efficiency``
+     - 5,000 tracks per superlayer, 5% inefficiency, threshold 4, misses within the 99% interval around 11.15
+   * -
+     - ``test_dead_wires``
+     - 10% of one superlayer dead and masked, segment efficiency within 1% of the clean run
+   * -
+     - ``test_steep_track_filter``, ``test_tied_patterns_pair``
+     - Review findings R12 and R13
+   * - ``test_tracks``
+     - ``test_tracks_bit_exact``
+     - Tracks from the model's generated roads and coefficients
+   * -
+     - ``test_latency_caps``
+     - Latency at one frame per 32 cycles with 8 segments per region and 16 tracks, printed
+   * -
+     - ``test_bank_swap_in_flight``
+     - A table swap with a frame in flight
+   * -
+     - ``test_ecc_upsets``
+     - Single-bit upsets in road and coefficient words change nothing, a double-bit upset flags exactly the
+       frame that reads it, including the road entry being read
+   * -
+     - ``test_track_fields``, ``test_frames_26_apart``
+     - Review findings R10 and R11
+   * -
+     - ``test_shared_class_offsets``
+     - Two roads of one class give different codes for tracks eight wires apart
+   * - ``test_spy``
+     - ``test_spy_request``, ``test_spy_trigger``
+     - Spy capture on request and on a selected error
+
+Cover points
+------------
+
+Each lane code, both window close reasons, the release floor wait, each record kind, the merged flag, a drop,
+track counts 0, 16 and overflow, region overflow in each region, single and double errors in each store, a
+swap pending with a frame in flight, and each interrupt cause.
