@@ -1,3 +1,8 @@
 +define+FSY_SMALL
 +incdir+rtl
 rtl/fsy_pkg.sv
+rtl/fsy_shift_table.sv
+rtl/fsy_seg_finder.sv
+rtl/fsy_suppressor.sv
+rtl/fsy_region_pairer.sv
+rtl/fsy_compactor.sv
