@@ -5,11 +5,13 @@ BUILD_DIR ?= build
 TOP ?= fsy_top
 BUILD ?= all
 TESTS ?=
+UNITS ?=
 SEED ?= 1
 NPROC := $(shell nproc 2>/dev/null || echo 2)
 JOBS ?= $(NPROC)
 TIMEOUT ?= 1800
 VERILATOR_FLAGS ?=
+RTL_ROOT ?= .
 
 include tools/tools.mk
 
@@ -31,7 +33,7 @@ help:
 	@echo "make test          cocotb regression (TESTS=, BUILD=large|small, SIM=verilator, SEED=)"
 	@echo "make check         lint, elab and test"
 	@echo "make format-check  Verible format check of rtl/"
-	@echo "make mutants       run the mutation table"
+	@echo "make mutants       run the mutation table (UNITS= to pick units)"
 
 all check: lint elab test
 
@@ -85,7 +87,7 @@ test:
 		--sim-run '$(SIM_RUN_$(SIM))' --random-start '$(SIM_RANDOM_START_$(SIM))' \
 		--build $(BUILD) --tests '$(TESTS)' --seed $(SEED) --jobs $(JOBS) \
 		--build-jobs $(NPROC) --timeout $(TIMEOUT) --verilator-flags '$(VERILATOR_FLAGS)' \
-		--out $(BUILD_DIR)/test
+		--rtl-root $(RTL_ROOT) --out $(BUILD_DIR)/test
 
 # Format
 format-check:
@@ -95,8 +97,8 @@ format-check:
 
 # Mutation testing
 mutants:
-	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --jobs $(JOBS) \
-		--timeout $(TIMEOUT) -- $(MAKE) --no-print-directory test
+	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --timeout $(TIMEOUT) --units $(UNITS) \
+		-- $(MAKE) --no-print-directory test
 
 # Later steps
 coverage formal synth pnr model:
