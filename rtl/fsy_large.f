@@ -7,3 +7,7 @@ rtl/fsy_region_pairer.sv
 rtl/fsy_compactor.sv
 rtl/fsy_road_linker.sv
 rtl/fsy_track_fitter.sv
+rtl/fsy_lane_rx.sv
+rtl/fsy_aligner.sv
+rtl/fsy_wire_mask.sv
+rtl/fsy_noise_filter.sv
