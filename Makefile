@@ -93,7 +93,9 @@ test:
 format-check:
 	@files=$$(git ls-files 'rtl/*.sv' 'rtl/*.svh'); \
 	test -n "$$files" || { echo "format-check: no sources"; exit 1; }; \
-	verible-verilog-format --verify $$files && echo "format-check: clean"
+	bad=0; for file in $$files; do \
+		verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "format-check: $$file needs formatting"; bad=1; }; \
+	done; test $$bad -eq 0 && echo "format-check: clean"
 
 # Mutation testing
 mutants:
