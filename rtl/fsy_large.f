@@ -11,3 +11,9 @@ rtl/fsy_lane_rx.sv
 rtl/fsy_aligner.sv
 rtl/fsy_wire_mask.sv
 rtl/fsy_noise_filter.sv
+rtl/fsy_reg_pkg.sv
+rtl/fsy_err_log.sv
+rtl/fsy_axil_slave.sv
+rtl/fsy_regs.sv
+rtl/fsy_scrubber.sv
+rtl/fsy_spy.sv
