@@ -150,8 +150,8 @@ package fsy_pkg;
   } lane_write_t;
 
   typedef enum logic [1:0] {
-    LANE_EV_NONE = 2'd0,
-    LANE_EV_DONE = 2'd1,
+    LANE_EV_NONE  = 2'd0,
+    LANE_EV_DONE  = 2'd1,
     LANE_EV_ABORT = 2'd2
   } lane_event_e;
 
@@ -196,7 +196,7 @@ package fsy_pkg;
   // Finder output, one pattern per cycle
   typedef struct packed {
     logic [COUNT_W-1:0] count;
-    logic [LAYERS-1:0] hits;
+    logic [LAYERS-1:0]  hits;
   } pattern_cell_t;
 
   // Suppressor output per cell
@@ -246,8 +246,8 @@ package fsy_pkg;
 
   // Road address in the track record
   typedef struct packed {
-    logic [POS_W-1:0] pos;
-    logic [BIN_W-1:0] bin;
+    logic [POS_W-1:0]   pos;
+    logic [BIN_W-1:0]   bin;
     logic [ENTRY_W-1:0] entry;
   } road_addr_t;
 
@@ -303,14 +303,12 @@ package fsy_pkg;
   } gap_record_t;
 
   typedef struct packed {
-    logic reserved;
+    logic   reserved;
     track_t track;
   } track_record_t;
 
   // Per-frame flags reported by the units
-  typedef struct packed {
-    logic [SUPERLAYERS-1:0][6:0] sl_count;
-  } seg_flags_t;
+  typedef struct packed {logic [SUPERLAYERS-1:0][6:0] sl_count;} seg_flags_t;
 
   typedef struct packed {
     logic [REGIONS-1:0] overflow;
@@ -332,10 +330,10 @@ package fsy_pkg;
   // Internal configuration bus
   typedef enum logic [2:0] {
     CFG_SHIFT = 3'd0,
-    CFG_MASK = 3'd1,
-    CFG_ROAD = 3'd2,
-    CFG_COEF = 3'd3,
-    CFG_SPY = 3'd4
+    CFG_MASK  = 3'd1,
+    CFG_ROAD  = 3'd2,
+    CFG_COEF  = 3'd3,
+    CFG_SPY   = 3'd4
   } cfg_target_e;
 
   typedef struct packed {
@@ -364,8 +362,8 @@ package fsy_pkg;
 
   typedef struct packed {
     logic valid;
-    logic single;
-    logic double;
+    logic corrected;
+    logic uncorrectable;
     logic [STORE_RAM_W-1:0] ram;
     logic [STORE_ROW_W-1:0] row;
   } scrub_rsp_t;
@@ -430,7 +428,7 @@ package fsy_pkg;
   } log_kind_e;
 
   typedef struct packed {
-    log_kind_e kind;
+    log_kind_e   kind;
     logic [15:0] summary;
     logic [31:0] word;
   } log_entry_t;
