@@ -1,5 +1,11 @@
 +incdir+rtl
 rtl/fsy_pkg.sv
+rtl/fsy_secded_pkg.sv
+rtl/fsy_reset_sync.sv
+rtl/fsy_crc32_64.sv
+rtl/fsy_secded_enc.sv
+rtl/fsy_secded_dec.sv
+rtl/fsy_sp_ram.sv
 rtl/fsy_shift_table.sv
 rtl/fsy_seg_finder.sv
 rtl/fsy_suppressor.sv
@@ -17,3 +23,6 @@ rtl/fsy_axil_slave.sv
 rtl/fsy_regs.sv
 rtl/fsy_scrubber.sv
 rtl/fsy_spy.sv
+rtl/fsy_record_fmt.sv
+rtl/fsy_out_fifo.sv
+rtl/fsy_top.sv

@@ -1,0 +1,29 @@
+// Reset synchronizer
+
+`include "fsy_assert.svh"
+
+module fsy_reset_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  localparam int unsigned STAGES = 2;
+
+  logic [STAGES-1:0] sync_q;
+
+  // Assert at once, release after two clock edges
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[STAGES-1];
+
+  `FSY_ASSERT(ReleaseInOrder, !rst_no || sync_q[0], clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(OutputKnown, rst_no, clk_i, rst_ni)
+
+endmodule
