@@ -24,3 +24,6 @@ rtl/fsy_axil_slave.sv
 rtl/fsy_regs.sv
 rtl/fsy_scrubber.sv
 rtl/fsy_spy.sv
+rtl/fsy_record_fmt.sv
+rtl/fsy_out_fifo.sv
+rtl/fsy_top.sv
