@@ -19,17 +19,261 @@ module fsy_lane_rx
     output lane_state_t                 state_o
 );
 
-  logic unused_inputs;
-  assign unused_inputs = ^{valid_i, data_i, now_i, timeout_i, buffer_free_i};
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned IDLE_W = 6;
+  localparam int unsigned GAP_W = 5;
+  localparam int unsigned ID_W = 8;
+  localparam int unsigned MARKER_W = 16;
+  localparam int unsigned CRC_W = 32;
+  localparam logic [ID_W-1:0] LANE_ID = ID_W'(LANE);
+  localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(HIT_BEATS);
+  localparam logic [GAP_W-1:0] GAP_MAX = '1;
 
-  assign write_o = '0;
-  assign event_o = '0;
-  assign state_o = '0;
+  typedef enum logic [1:0] {
+    RX_HUNT,
+    RX_RECEIVE,
+    RX_IDLE
+  } rx_state_e;
+
+  // Input register
+  logic                         valid_q;
+  logic        [ BEAT_BITS-1:0] data_q;
+
+  // Receiver state
+  rx_state_e                    state_d;
+  rx_state_e                    state_q;
+  logic        [BEAT_IDX_W-1:0] beat_d;
+  logic        [BEAT_IDX_W-1:0] beat_q;
+  logic                         buffer_d;
+  logic                         buffer_q;
+  logic        [   BUFFERS-1:0] in_use_d;
+  logic        [   BUFFERS-1:0] in_use_q;
+  logic        [   FRAME_W-1:0] frame_q;
+  logic        [    IDLE_W-1:0] idle_d;
+  logic        [    IDLE_W-1:0] idle_q;
+  logic        [     GAP_W-1:0] gap_d;
+  logic        [     GAP_W-1:0] gap_q;
+  logic                         trailer_seen_q;
+  logic                         previous_valid_q;
+  logic        [   FRAME_W-1:0] previous_q;
+
+  // Beat decode
+  logic        [  MARKER_W-1:0] marker;
+  logic        [      ID_W-1:0] lane_id;
+  logic        [     CRC_W-1:0] crc;
+  logic                         good_header;
+  logic                         good_trailer;
+  logic                         locked;
+  logic                         hit_beat;
+  logic                         trailer_beat;
+  logic                         header_seen;
+  logic        [   BUFFERS-1:0] in_use_now;
+  logic                         start;
+  logic                         overrun;
+  logic                         framing_error;
+  logic                         timeout;
+  logic                         timeout_receive;
+  logic                         seq_error;
+  logic                         cadence_error;
+  logic                         free_buffer;
+
+  // Outputs
+  lane_write_t                  write_d;
+  lane_write_t                  write_q;
+  lane_event_t                  event_d;
+  lane_event_t                  event_q;
+
+  // Register the lane input
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      data_q  <= '0;
+    end else begin
+      valid_q <= valid_i;
+      data_q  <= data_i;
+    end
+  end
+
+  // Decode the beat
+  assign marker = data_q[63:48];
+  assign lane_id = data_q[47:40];
+  assign good_header = valid_q && marker == HEADER_MARKER && lane_id == LANE_ID;
+  assign good_trailer = marker == TRAILER_MARKER && lane_id == LANE_ID && data_q[CRC_W-1:0] == crc;
+  assign locked = state_q != RX_HUNT;
+  assign hit_beat = valid_q && state_q == RX_RECEIVE && beat_q != LAST_BEAT;
+  assign trailer_beat = valid_q && state_q == RX_RECEIVE && beat_q == LAST_BEAT;
+  assign header_seen = good_header && state_q != RX_RECEIVE;
+
+  // Allocate a free buffer at a good header
+  assign in_use_now = in_use_q & ~buffer_free_i;
+  assign overrun = header_seen && &in_use_now;
+  assign start = header_seen && !(&in_use_now);
+  assign buffer_d = start ? in_use_now[0] : buffer_q;
+
+  // Flag a beat other than a good header after a frame
+  assign framing_error = valid_q && state_q == RX_IDLE && !good_header;
+
+  // Count beatless cycles while locked
+  assign timeout = locked && !valid_q && 7'(idle_q) + 7'd1 >= 7'(timeout_i);
+  assign timeout_receive = timeout && state_q == RX_RECEIVE;
+  assign idle_d = !locked || valid_q ? '0 : idle_q + IDLE_W'(idle_q != '1);
+
+  // Check the frame number and the trailer spacing
+  assign seq_error = previous_valid_q && frame_q != previous_q + 1'b1;
+  assign cadence_error = trailer_seen_q && gap_q < GAP_W'(CADENCE_MIN);
+  assign gap_d = trailer_beat ? GAP_W'(1) : gap_q + GAP_W'(gap_q != GAP_MAX);
+
+  // Step the receiver
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      RX_HUNT: begin
+        if (start) begin
+          state_d = RX_RECEIVE;
+        end
+      end
+      RX_RECEIVE: begin
+        if (trailer_beat) begin
+          state_d = good_trailer ? RX_IDLE : RX_HUNT;
+        end else if (timeout) begin
+          state_d = RX_HUNT;
+        end
+      end
+      RX_IDLE: begin
+        if (start) begin
+          state_d = RX_RECEIVE;
+        end else if (valid_q || timeout) begin
+          state_d = RX_HUNT;
+        end
+      end
+      default: state_d = RX_HUNT;
+    endcase
+  end
+
+  // Count hit beats
+  always_comb begin
+    beat_d = beat_q;
+    if (start) begin
+      beat_d = '0;
+    end else if (hit_beat) begin
+      beat_d = beat_q + BEAT_IDX_W'(1);
+    end
+  end
+
+  // Take a buffer at a good header, drop a partial frame's buffer at its time-out
+  assign free_buffer = timeout_receive;
+
+  always_comb begin
+    in_use_d = in_use_now;
+    if (start) begin
+      in_use_d[buffer_d] = 1'b1;
+    end
+    if (free_buffer) begin
+      in_use_d[buffer_q] = 1'b0;
+    end
+  end
+
+  // Form the hit beat write
+  always_comb begin
+    write_d.we = hit_beat;
+    write_d.buffer = buffer_q;
+    write_d.beat = beat_q;
+    write_d.data = data_q;
+  end
+
+  // Form the event
+  always_comb begin
+    event_d = '0;
+    event_d.kind = LANE_EV_NONE;
+    event_d.cause = ABORT_CRC;
+    event_d.buffer = buffer_q;
+    event_d.frame = frame_q;
+    event_d.stamp = now_i;
+    if (trailer_beat) begin
+      event_d.kind = LANE_EV_DONE;
+      event_d.crc_ok = good_trailer;
+      event_d.seq_error = good_trailer && seq_error;
+      event_d.cadence_error = cadence_error;
+    end else if (framing_error) begin
+      event_d.kind  = LANE_EV_ABORT;
+      event_d.cause = ABORT_CRC;
+    end else if (overrun) begin
+      event_d.kind  = LANE_EV_ABORT;
+      event_d.cause = ABORT_OVERRUN;
+    end else if (timeout_receive) begin
+      event_d.kind  = LANE_EV_ABORT;
+      event_d.cause = ABORT_TIMEOUT;
+    end
+  end
+
+  // Update the control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RX_HUNT;
+      beat_q <= '0;
+      buffer_q <= 1'b0;
+      in_use_q <= '0;
+      frame_q <= '0;
+      idle_q <= '0;
+      gap_q <= GAP_MAX;
+      trailer_seen_q <= 1'b0;
+      previous_valid_q <= 1'b0;
+      previous_q <= '0;
+      write_q <= '0;
+      event_q <= '0;
+    end else begin
+      state_q <= state_d;
+      beat_q <= beat_d;
+      buffer_q <= buffer_d;
+      in_use_q <= in_use_d;
+      idle_q <= idle_d;
+      gap_q <= gap_d;
+      write_q <= write_d;
+      event_q <= event_d;
+      if (start) begin
+        frame_q <= data_q[FRAME_W-1:0];
+      end
+      if (trailer_beat) begin
+        trailer_seen_q <= 1'b1;
+      end
+      if (trailer_beat && good_trailer) begin
+        previous_valid_q <= 1'b1;
+        previous_q <= frame_q;
+      end
+    end
+  end
+
+  // Check the trailer against the running CRC
+  fsy_crc32_64 u_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(start),
+      .valid_i(start || hit_beat),
+      .data_i (data_q),
+      .crc_o  (crc)
+  );
+
+  assign write_o = write_q;
+  assign event_o = event_q;
+  assign state_o.locked = state_q != RX_HUNT;
+  assign state_o.in_frame = state_q == RX_RECEIVE;
+  assign state_o.held = in_use_q;
 
   if (LANE >= LANES) begin : g_lane_check
     $error("Lane %0d out of range", LANE);
   end
 
   `FSY_ASSERT_KNOWN(ValidKnown, valid_i, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(FreeKnown, buffer_free_i, clk_i, rst_ni)
+  `FSY_ASSERT(FreeOnlyInUse, (buffer_free_i & ~in_use_q) == '0, clk_i, rst_ni)
+  `FSY_ASSERT(FreeNotReceiving, state_q == RX_RECEIVE |-> !buffer_free_i[buffer_q], clk_i, rst_ni)
+  `FSY_ASSERT(NoReallocation, start |-> !in_use_now[buffer_d], clk_i, rst_ni)
+  `FSY_ASSERT(ReceiveOwnsBuffer, state_q == RX_RECEIVE |-> in_use_q[buffer_q], clk_i, rst_ni)
+  `FSY_ASSERT(BeatInRange, beat_q <= LAST_BEAT, clk_i, rst_ni)
+  `FSY_ASSERT(OneEventKind, $onehot0({trailer_beat, framing_error, overrun, timeout_receive}),
+              clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(EventKindValid, event_q.kind == lane_event_e'(2'd3), clk_i, rst_ni)
+  `FSY_ASSERT(TimeoutInRange, 32'(timeout_i) >= TIMEOUT_MIN && 32'(timeout_i) <= TIMEOUT_MAX,
+              clk_i, rst_ni)
 
 endmodule

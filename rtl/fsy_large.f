@@ -14,6 +14,8 @@ rtl/fsy_compactor.sv
 rtl/fsy_road_linker.sv
 rtl/fsy_track_fitter.sv
 rtl/fsy_lane_rx.sv
+rtl/fsy_lane_buffers.sv
+rtl/fsy_align_decide.sv
 rtl/fsy_aligner.sv
 rtl/fsy_wire_mask.sv
 rtl/fsy_noise_filter.sv
