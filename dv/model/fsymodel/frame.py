@@ -308,8 +308,7 @@ class Tables:
         b = self.build
         plane = (P.SUPERLAYERS, P.LAYERS, b.wires)
         if self.shift is None:
-            self.shift = np.broadcast_to(b.default_shift_table(),
-                                         (P.SUPERLAYERS, b.slopes, P.LAYERS))
+            self.shift = b.default_shift_table()
         if self.dead is None:
             self.dead = np.zeros(plane, dtype=bool)
         if self.hot is None:
@@ -332,10 +331,7 @@ def segment_stage(hits, tables, cfg):
     """
     real, dead = apply_mask(hits, tables.dead, tables.hot)
     real = noise_filter(real, cfg["bleed"], cfg["filter_min"])
-    found = [find(real[..., sl, :, :], dead[..., sl, :, :], tables.shift[sl],
-                  cfg["dead_credit"]) for sl in range(P.SUPERLAYERS)]
-    counts = np.stack([counts for counts, _ in found], axis=-3)
-    vectors = np.stack([vectors for _, vectors in found], axis=-3)
+    counts, vectors = find(real, dead, tables.shift, cfg["dead_credit"])
     return suppress(counts, vectors, cfg["sl_min"])
 
 

@@ -92,7 +92,7 @@ def default_config():
         "bleed": 2,
         "filter_min": 2,
         "slope_tol": 1,
-        "track_on": True,
+        "track_on": False,
     }
 
 

@@ -70,6 +70,8 @@ def region_geometry(build, charge, momentum, polar, azimuth):
 
     The model only needs smooth, non-linear dependences: positions follow the
     polar angle and bend with curvature, the stereo shift follows azimuth.
+    The stereo shift is a whole number of wires, so both superlayers of a
+    region see the same wire sequence.
     """
     curvature = charge / momentum
     spread = (polar - 24.0) / 16.0
@@ -78,14 +80,14 @@ def region_geometry(build, charge, momentum, polar, azimuth):
     half = 0.5 * (build.slope_max - build.slope_min)
     axial, stereo, slope = [], [], []
     for region in range(P.REGIONS):
-        bend = (0.0, 10.0, 24.0)[region] * curvature
-        x0 = (build.wires / 2 + scale * ((70.0 + 4.0 * region) * spread
+        bend = (0.0, 16.0, 40.0)[region] * curvature
+        x0 = (build.wires / 2 + scale * ((60.0 + 2.0 * region) * spread
                                          + bend + 4.0 * spread ** 2))
         m = centre + half * (0.5 * curvature * (0.6 + 0.2 * region)
                              + 0.3 * spread)
         shift = 6.0 * azimuth / 20.0 - 0.5 * spread * (1.0 + 0.5 * region)
         axial.append(x0)
-        stereo.append(x0 + shift)
+        stereo.append(x0 + np.round(shift))
         slope.append(m)
     return np.array(axial), np.array(stereo), np.array(slope)
 
@@ -93,7 +95,7 @@ def region_geometry(build, charge, momentum, polar, azimuth):
 def draw_region_track(rng, build):
     """Draw one track through the three regions."""
     charge = int(rng.choice((-1, 1)))
-    momentum = 1.0 / rng.uniform(1.0 / 6.0, 1.0)
+    momentum = 1.0 / rng.uniform(1.0 / 3.0, 1.0)
     polar = rng.uniform(8.0, 40.0)
     azimuth = rng.uniform(-20.0, 20.0)
     axial, stereo, slope = region_geometry(build, charge, momentum, polar,

@@ -1,0 +1,157 @@
+"""Record formatter and output FIFO: drops, gap records and beat timing."""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+from . import records as R
+from .stream import (ENTRY_LEAD, FIFO_FRAMES, GAP_PLACES, GAP_QUEUE, LATENCY,
+                     RELEASE_RESERVE)
+
+MASK32 = 0xFFFFFFFF
+
+
+@dataclass
+class Packet:
+    """One packet, from its entry into the FIFO to its last beat."""
+
+    kind: int
+    beats: list
+    earliest: int
+    frame: int = None
+    first: int = None
+    last: int = None
+    merged: bool = False
+    due: int = None
+    cycles: list = field(default_factory=list)
+
+    def finish(self):
+        """Rebuild a gap beat after a merge."""
+        if self.kind != R.KIND_STATUS:
+            self.beats = R.gap_packet(self.kind, self.first, self.last,
+                                      self.merged)
+
+
+def due_cycle(released):
+    """Cycle the frame packet's last beat leaves with TREADY high."""
+    if released.late:
+        return released.release + LATENCY - RELEASE_RESERVE
+    return released.anchor + LATENCY
+
+
+class OutputFifo:
+    """Frame packet slots, gap places, the gap queue and drop runs."""
+
+    def __init__(self):
+        self.queue = deque()
+        self.frames = 0
+        self.gaps = 0
+        self.waiting = deque()
+        self.run = None
+        self.sent = []
+        self.counters = {"fifo_dropped": 0, "gap_merges": 0}
+
+    def form_gap(self, kind, first, last, cycle, earliest=None):
+        if earliest is None:
+            earliest = cycle + ENTRY_LEAD
+        packet = Packet(kind, [], earliest, first=first, last=last)
+        packet.finish()
+        if self.gaps < GAP_PLACES and not self.waiting:
+            self.enter_gap(packet)
+        elif len(self.waiting) < GAP_QUEUE:
+            self.waiting.append(packet)
+        else:
+            newest = self.waiting[-1]
+            newest.last = last
+            newest.merged = True
+            newest.finish()
+            self.counters["gap_merges"] += 1
+
+    def enter_gap(self, packet):
+        self.gaps += 1
+        self.queue.append(packet)
+
+    def close_run(self, cycle):
+        if self.run is not None:
+            first, last = self.run
+            self.run = None
+            self.form_gap(R.KIND_GAP_FIFO, first, last, cycle)
+
+    def offer(self, packet, cycle, input_gap=None):
+        """A frame packet reaches the FIFO at `cycle`."""
+        number = packet.frame
+        if self.run is not None and number != (self.run[1] + 1) & MASK32:
+            self.close_run(cycle)
+        if input_gap is not None:
+            self.form_gap(R.KIND_GAP_INPUT, *input_gap, cycle,
+                          packet.earliest - 1)
+        if self.frames >= FIFO_FRAMES or self.waiting:
+            self.counters["fifo_dropped"] += 1
+            self.run = (number, number) if self.run is None else (
+                self.run[0], number)
+            return False
+        self.close_run(cycle)
+        self.frames += 1
+        self.queue.append(packet)
+        return True
+
+    def transfer(self, cycle, ready):
+        """Move one beat if TREADY is high and the head beat is due."""
+        if not ready or not self.queue:
+            return None
+        head = self.queue[0]
+        index = len(head.cycles)
+        if head.earliest + index > cycle:
+            return None
+        head.cycles.append(cycle)
+        beat = head.beats[index]
+        if index == len(head.beats) - 1:
+            self.queue.popleft()
+            self.sent.append(head)
+            if head.kind == R.KIND_STATUS:
+                self.frames -= 1
+                self.close_run(cycle)
+            else:
+                self.gaps -= 1
+                while self.waiting and self.gaps < GAP_PLACES:
+                    self.enter_gap(self.waiting.popleft())
+        return beat
+
+
+def run_output(frames, ready=None, until=None):
+    """Play released frames through the formatter and FIFO.
+
+    frames comes from stream.run_lanes; ready(cycle) gives TREADY (high when
+    None). Return (sent packets in order, counters). Each frame packet's
+    `due` is its last beat's cycle with TREADY high, and `cycles` holds the
+    cycle each beat was transferred.
+    """
+    ready = ready or (lambda cycle: True)
+    arrivals = []
+    for released, status, result in frames:
+        beats = R.frame_packet(status, result.tracks)
+        due = due_cycle(released)
+        earliest = due - len(beats) + 1
+        packet = Packet(R.KIND_STATUS, beats, earliest, frame=released.frame,
+                        due=due)
+        arrivals.append((earliest - ENTRY_LEAD, packet, released.gap))
+    fifo = OutputFifo()
+    if not arrivals:
+        return [], fifo.counters
+    cycle = min(a[0] for a in arrivals)
+    until = until or max(a[0] for a in arrivals) + 100_000
+    pending = deque(sorted(arrivals, key=lambda a: a[0]))
+    while cycle <= until and (pending or fifo.queue or fifo.waiting
+                              or fifo.run):
+        while pending and pending[0][0] == cycle:
+            _, packet, gap = pending.popleft()
+            fifo.offer(packet, cycle, gap)
+        fifo.transfer(cycle, ready(cycle))
+        if not pending and not fifo.queue and not fifo.waiting:
+            fifo.close_run(cycle)
+        cycle += 1
+    return fifo.sent, fifo.counters
+
+
+def stream_beats(sent):
+    """Flatten sent packets into (cycle, Beat) pairs in transfer order."""
+    return [(c, b) for p in sent for c, b in zip(p.cycles, p.beats)]

@@ -1,0 +1,298 @@
+"""Cycle-stamped model of the lane receivers, aligner and record stream."""
+
+from collections import deque
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import frame as F
+from . import lanes as LN
+from . import params as P
+from . import records as R
+
+HUNT, RECEIVE, IDLE = "hunt", "receive", "idle"
+SKEW_WINDOW = 8
+RELEASE_FLOOR = 24
+CADENCE_MIN = 26
+LATENCY = 152
+RELEASE_RESERVE = 40
+FIFO_FRAMES = 64
+GAP_PLACES = 128
+GAP_QUEUE = 4
+# Cycles between a packet entering the output FIFO and its first beat's
+# earliest transfer; the specification leaves it open (model assumption).
+ENTRY_LEAD = 3
+LANE_COUNTERS = ("crc", "timeout", "sequence", "cadence", "overrun", "late",
+                 "skewed", "misaligned")
+
+
+@dataclass
+class Completion:
+    cycle: int
+    good: bool
+    frame: int = 0
+    beats: list = None
+    seq_error: bool = False
+
+
+class LaneReceiver:
+    """One lane's HUNT / RECEIVE / IDLE machine."""
+
+    def __init__(self, lane, hit_beats, timeout):
+        self.lane = lane
+        self.hit_beats = hit_beats
+        self.timeout = timeout
+        self.state = HUNT
+        self.beats = []
+        self.last_beat = None
+        self.held = deque()
+        self.pending = None
+        self.late_discard = False
+        self.previous_good = None
+        self.previous_trailer = None
+        self.counters = dict.fromkeys(LANE_COUNTERS, 0)
+
+    @property
+    def locked(self):
+        return self.state in (RECEIVE, IDLE)
+
+    def hunt(self, code=None):
+        self.state = HUNT
+        self.beats = []
+        self.late_discard = False
+        if code is not None:
+            self.pending = code
+
+    def good_header(self, beat):
+        marker, lane_id, _, _ = LN.parse_header(beat)
+        return marker == LN.HEADER_MARKER and lane_id == self.lane
+
+    def step(self, cycle, beat):
+        """Apply one cycle: a beat (or None), then the time-out check."""
+        if beat is not None:
+            self.last_beat = cycle
+            self.accept(cycle, beat)
+        elif self.locked and cycle - self.last_beat >= self.timeout:
+            if self.state == RECEIVE:
+                self.counters["timeout"] += 1
+                self.hunt(R.LANE_TIMEOUT)
+            else:
+                self.hunt()
+
+    def accept(self, cycle, beat):
+        if self.state == RECEIVE:
+            self.beats.append(beat)
+            if len(self.beats) == self.hit_beats + 2:
+                self.complete(cycle)
+            return
+        if self.good_header(beat):
+            if len(self.held) == 2:
+                self.counters["overrun"] += 1
+                self.hunt(R.LANE_OVERRUN)
+            else:
+                self.state = RECEIVE
+                self.beats = [beat]
+        elif self.state == IDLE:
+            self.counters["crc"] += 1
+            self.hunt(R.LANE_CRC)
+
+    def complete(self, cycle):
+        header, hits, trailer = self.beats[0], self.beats[1:-1], self.beats[-1]
+        good = (trailer >> 48 == LN.TRAILER_MARKER
+                and trailer & LN.MASK32 == LN.crc32([header] + hits))
+        if (self.previous_trailer is not None
+                and cycle - self.previous_trailer < CADENCE_MIN):
+            self.counters["cadence"] += 1
+        self.previous_trailer = cycle
+        completion = Completion(cycle, good)
+        if good:
+            completion.frame = header & LN.MASK32
+            completion.beats = hits
+            if (self.previous_good is not None
+                    and completion.frame != (self.previous_good + 1)
+                    & LN.MASK32):
+                completion.seq_error = True
+                self.counters["sequence"] += 1
+            self.previous_good = completion.frame
+        else:
+            self.counters["crc"] += 1
+        discard = self.late_discard
+        if good:
+            self.state = IDLE
+            self.beats = []
+            self.late_discard = False
+        else:
+            self.hunt()
+        if discard:
+            self.counters["late"] += 1
+        else:
+            self.held.append(completion)
+
+
+@dataclass
+class Released:
+    """One released sector frame."""
+
+    frame: int
+    close: int
+    anchor: int
+    release: int
+    lane_code: list
+    lane_seq: list
+    restart: bool
+    gap: tuple
+    hits: np.ndarray
+    late: bool = False
+
+
+class Aligner:
+    """Windows, sector numbers, lane codes, gaps and releases."""
+
+    def __init__(self, receivers, build):
+        self.receivers = receivers
+        self.build = build
+        self.window = None
+        self.last_close = None
+        self.last_release = None
+        self.expected = None
+        self.counters = {"released": 0, "discarded": 0, "input_gaps": 0,
+                         "restarts": 0, "late_frames": 0}
+
+    def step(self, cycle):
+        """Open and close windows; return a Released frame or None."""
+        lanes = self.receivers
+        if self.window is None and (self.last_close is None
+                                    or self.last_close < cycle):
+            holding = [r.lane for r in lanes if r.held]
+            counted = {r.lane for r in lanes if r.locked} | set(holding)
+            half = -(-len(counted) // 2)
+            if holding and len(holding) >= half:
+                oldest = sorted((lanes[l].held[0].cycle, l) for l in holding)
+                self.window = (cycle, oldest[half - 1][0], counted)
+        if self.window is None:
+            return None
+        opening, _, waited = self.window
+        done = all(lanes[l].held or not lanes[l].locked for l in waited)
+        if done or cycle >= opening + SKEW_WINDOW:
+            return self.close(cycle)
+        return None
+
+    def close(self, cycle):
+        _, reference, waited = self.window
+        self.window = None
+        self.last_close = cycle
+        taken = {r.lane: r.held.popleft() for r in self.receivers if r.held}
+        skewed = {l for l, c in taken.items()
+                  if c.cycle < reference - SKEW_WINDOW}
+        numbers = [(taken[l].frame, l) for l in sorted(taken)
+                   if taken[l].good and l not in skewed]
+        number = self.sector_number(numbers)
+        codes, seq = [], []
+        for receiver in self.receivers:
+            lane = receiver.lane
+            completion = taken.get(lane)
+            seq.append(bool(completion and completion.seq_error))
+            if completion is not None:
+                if lane in skewed:
+                    code = R.LANE_SKEWED
+                elif not completion.good:
+                    code = R.LANE_CRC
+                elif completion.frame != number:
+                    code = R.LANE_MISALIGNED
+                else:
+                    code = R.LANE_OK
+            elif lane in waited and receiver.locked:
+                code = R.LANE_LATE
+                receiver.late_discard = True
+            elif receiver.pending is not None:
+                code = receiver.pending
+            else:
+                code = R.LANE_ABSENT
+            name = {R.LANE_SKEWED: "skewed", R.LANE_MISALIGNED: "misaligned",
+                    R.LANE_LATE: "late"}.get(code)
+            if name:
+                receiver.counters[name] += 1
+            codes.append(code)
+        for receiver in self.receivers:
+            receiver.pending = None
+        if number is None:
+            self.counters["discarded"] += 1
+            return None
+
+        # Decide gap or restart against the expected number
+        gap, restart = None, False
+        if self.expected is not None:
+            distance = (number - self.expected) & LN.MASK32
+            if 0 < distance < 1 << 31:
+                gap = (self.expected, (number - 1) & LN.MASK32)
+                self.counters["input_gaps"] += 1
+            elif distance >= 1 << 31:
+                restart = True
+                self.counters["restarts"] += 1
+        self.expected = (number + 1) & LN.MASK32
+
+        hits = np.zeros((P.SUPERLAYERS, P.LAYERS, self.build.wires),
+                        dtype=bool)
+        for lane, code in enumerate(codes):
+            if code == R.LANE_OK:
+                hits[lane] = LN.beats_to_plane(taken[lane].beats,
+                                               self.build.wires)
+        anchor = max(c.cycle for l, c in taken.items() if l not in skewed)
+        release = cycle if self.last_release is None else max(
+            cycle, self.last_release + RELEASE_FLOOR)
+        self.last_release = release
+        self.counters["released"] += 1
+        late = release - anchor > RELEASE_RESERVE
+        self.counters["late_frames"] += late
+        return Released(number, cycle, anchor, release, codes, seq, restart,
+                        gap, hits, late)
+
+    def sector_number(self, numbers):
+        if not numbers:
+            return self.expected
+        votes = {}
+        for number, _ in numbers:
+            votes[number] = votes.get(number, 0) + 1
+        top = max(votes.values())
+        tied = [n for n, _ in numbers if votes[n] == top]
+        if self.expected in tied:
+            return self.expected
+        return tied[0]
+
+
+def run_lanes(lanes, build, tables, cfg, timeout=32, until=None):
+    """Receive and align; return (released frames with their results, stats).
+
+    lanes holds per-lane lists of [cycle, beat]. cfg may be a dict or a
+    callable taking the close cycle and returning (cfg, tables, table bank,
+    mask bank) for frames whose register snapshot changes mid-run.
+    """
+    by_cycle = LN.merge_cycles(lanes)
+    receivers = [LaneReceiver(l, build.hit_beats, timeout)
+                 for l in range(P.LANES)]
+    aligner = Aligner(receivers, build)
+    last = max(by_cycle) if by_cycle else 0
+    until = until if until is not None else last + 2 * timeout + SKEW_WINDOW
+    frames = []
+    for cycle in range(min(by_cycle, default=0), until + 1):
+        beats = by_cycle.get(cycle, {})
+        for receiver in receivers:
+            receiver.step(cycle, beats.get(receiver.lane))
+        released = aligner.step(cycle)
+        if released is None:
+            continue
+        if callable(cfg):
+            frame_cfg, frame_tables, table_bank, mask_bank = cfg(cycle)
+        else:
+            frame_cfg, frame_tables, table_bank, mask_bank = cfg, tables, 0, 0
+        result = F.run_frame(released.hits, frame_tables, frame_cfg)
+        status = R.Status(
+            released.frame, released.lane_code, released.lane_seq,
+            result.region_overflow, result.track_overflow, result.road_ded,
+            result.coef_ded, result.tracking_off, released.restart,
+            result.sl_count, result.region_count, len(result.tracks),
+            table_bank, mask_bank)
+        frames.append((released, status, result))
+    stats = {"sector": aligner.counters,
+             "lanes": [r.counters for r in receivers]}
+    return frames, stats
