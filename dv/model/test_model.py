@@ -172,3 +172,9 @@ def test_fifo_drops_and_gap_records():
     assert counters["fifo_dropped"] == 6
     assert kinds[:64] == [(R.KIND_STATUS, i, None, None) for i in range(64)]
     assert kinds[64] == (R.KIND_GAP_FIFO, None, 64, 69)
+
+
+def test_register_defaults_decode_to_config():
+    assert P.config_from_registers({}) == P.default_config()
+    cfg = P.config_from_registers({"CTRL": 1, "FILTER": 0x33})
+    assert cfg["track_on"] and cfg["bleed"] == 3 and cfg["filter_min"] == 3

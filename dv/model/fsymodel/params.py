@@ -111,3 +111,22 @@ def unpack_shift_pattern(word):
         field = (word >> (3 * layer)) & 0x7
         offsets.append(field - 8 if field & 0x4 else field)
     return tuple(offsets)
+
+
+REGISTER_DEFAULTS = {"SL_MIN": 0x24924, "REGION_MIN": 0x888, "DEAD_CREDIT": 2,
+                     "FILTER": 0x22, "SLOPE_TOL": 1, "CTRL": 0}
+
+
+def config_from_registers(registers, init_done=True):
+    """Decode the datapath registers (name to value) into a config dict."""
+    values = dict(REGISTER_DEFAULTS, **registers)
+    return {
+        "sl_min": [values["SL_MIN"] >> (3 * s) & 7 for s in range(SUPERLAYERS)],
+        "region_min": [values["REGION_MIN"] >> (4 * r) & 15
+                       for r in range(REGIONS)],
+        "dead_credit": values["DEAD_CREDIT"] & 7,
+        "bleed": values["FILTER"] & 3,
+        "filter_min": values["FILTER"] >> 4 & 7,
+        "slope_tol": values["SLOPE_TOL"] & 15,
+        "track_on": bool(values["CTRL"] & 1) and init_done,
+    }
