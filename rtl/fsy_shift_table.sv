@@ -4,15 +4,78 @@
 
 module fsy_shift_table
   import fsy_pkg::*;
-(
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  cfg_req_t           cfg_req_i,
-    output cfg_rsp_t           cfg_rsp_o,
-    output shift_table_t [1:0] table_o
+#(
+    localparam int unsigned BANKS = 2,
+    localparam int unsigned PATTERN_W = $bits(shift_pattern_t),
+    localparam int unsigned INDEX_W = 6
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  cfg_req_t                 cfg_req_i,
+    output cfg_rsp_t                 cfg_rsp_o,
+    output shift_table_t [BANKS-1:0] table_o
 );
 
-  assign cfg_rsp_o = '0;
-  assign table_o   = {default_shift_table(), default_shift_table()};
+  // Window layout
+  localparam logic [AXIL_ADDR_W-1:0] WINDOW_BASE = 20'h0_1000;
+  localparam int unsigned WINDOW_SPAN_W = 9;
+  localparam int unsigned BANK_BIT = 8;
+  localparam int unsigned INDEX_LSB = 2;
+
+  shift_table_t [  BANKS-1:0] table_d;
+  shift_table_t [  BANKS-1:0] table_q;
+  cfg_rsp_t                   rsp_d;
+  cfg_rsp_t                   rsp_q;
+
+  logic                       accept;
+  logic                       in_window;
+  logic                       in_range;
+  logic                       bank;
+  logic         [INDEX_W-1:0] index;
+  logic         [SLOPE_W-1:0] slope;
+
+  // Decode the window address
+  assign bank = cfg_req_i.addr[BANK_BIT];
+  assign index = cfg_req_i.addr[INDEX_LSB+:INDEX_W];
+  assign slope = SLOPE_W'(index);
+  assign in_window = cfg_req_i.target == CFG_SHIFT &&
+      cfg_req_i.addr[AXIL_ADDR_W-1:WINDOW_SPAN_W] == WINDOW_BASE[AXIL_ADDR_W-1:WINDOW_SPAN_W];
+  assign in_range = in_window && 32'(index) < SLOPES;
+
+  // Take a request once; a held request is not taken again while its response is out
+  assign accept = cfg_req_i.valid && !rsp_q.ready;
+
+  always_comb begin
+    table_d = table_q;
+    rsp_d   = '0;
+    if (accept) begin
+      rsp_d.ready = 1'b1;
+      rsp_d.error = !in_range;
+      if (in_range) begin
+        if (cfg_req_i.write) begin
+          table_d[bank][slope] = cfg_req_i.wdata[PATTERN_W-1:0];
+        end else begin
+          rsp_d.rdata = AXIL_DATA_W'(table_q[bank][slope]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q <= {BANKS{default_shift_table()}};
+      rsp_q   <= '0;
+    end else begin
+      table_q <= table_d;
+      rsp_q   <= rsp_d;
+    end
+  end
+
+  assign table_o   = table_q;
+  assign cfg_rsp_o = rsp_q;
+
+  `FSY_ASSERT_KNOWN(RequestKnown, cfg_req_i.valid, clk_i, rst_ni)
+  `FSY_ASSERT(ResponseOnce, rsp_q.ready |=> !rsp_q.ready, clk_i, rst_ni)
+  `FSY_ASSERT(ResponseFollowsRequest, rsp_q.ready |-> $past(cfg_req_i.valid), clk_i, rst_ni)
 
 endmodule
