@@ -220,8 +220,8 @@ Each lane receiver is in one of three states. A lane is *locked* while it is in 
      - RECEIVE. Every other beat is ignored.
    * - RECEIVE
      - HB hit beats, then the trailer beat
-     - At the trailer the lane *completes* the frame. A trailer with both markers right and the CRC right is
-       a good completion and the lane goes to IDLE. Any other beat in the trailer position is a completion
+     - At the trailer the lane *completes* the frame. A trailer with the trailer marker, this lane's id and
+       the right CRC is a good completion and the lane goes to IDLE. Any other beat in the trailer position is a completion
        with a CRC error and the lane goes to HUNT.
    * - IDLE
      - A good header
@@ -239,7 +239,8 @@ pending OVERRUN code and goes to HUNT.
 The sequence check compares the frame number of each good completion with the number of the previous good
 completion on the same lane since reset. A number that is not the previous one plus 1 (modulo 2^32) is counted
 as a lane sequence error and sets the lane's ``lane_seq`` bit in the status record of the frame whose window
-takes that completion. The first good completion after reset is not checked.
+takes that completion. The first good completion after reset is not checked. A CRC error is not a good
+completion, so the good frame after it also sets ``lane_seq``.
 
 Sector frame assembly
 ~~~~~~~~~~~~~~~~~~~~~
@@ -429,7 +430,9 @@ its middle window holds a kept middle segment and its outer window holds a kept 
 low position ``low`` and length field ``len`` covers positions ``low`` to ``low + len`` (length 1 to 8).
 The matched middle and outer segments are the kept segments with the lowest position in their windows.
 Matches are ordered by inner segment, then entry. The first 16 are the frame's tracks, and the track overflow
-flag is set when there were more. An entry with a double-bit error is ignored and sets ``road_ded``.
+flag is set when there were more. The row of every kept inner segment is read, also after the 16th track. An
+entry with a double-bit error is ignored, and a double-bit error in any of the eight entries of a row that the
+frame reads sets ``road_ded``, whether or not the entry is valid.
 
 Track fitter
 ~~~~~~~~~~~~
@@ -583,17 +586,22 @@ Latency
 ~~~~~~~
 
 The last beat of a frame packet is transferred exactly ``L = 152`` cycles after ``t_anchor``, at any track
-count, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. When all
+count, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
+frame's own input-loss gap record, one beat just ahead of the status beat, does not count as older. When all
 lanes complete within the window, ``t_anchor`` is the last input beat of the frame, so the latency from the
 last input beat to the last output beat is L for every frame. A frame that cannot meet this, because its
 release came more than 40 cycles after its anchor (only after lane time-outs) or because an earlier packet
-still occupies the output, is sent as soon as it can be, in order, and is counted in ``LATE_FRAMES``.
+still occupies the output, is sent as soon as it can be, in order, and is counted in ``LATE_FRAMES``. The
+cycle of a late frame is not specified.
 
 Output FIFO
 ~~~~~~~~~~~
 
-The FIFO holds 64 frame packets. A frame packet counts from the moment it enters until its last beat is
-transferred, so with TREADY held low exactly 64 frame packets are kept and the 65th frame is dropped. A frame
+The FIFO holds 64 frame packets. A packet enters the FIFO in the cycle three cycles before its first beat is
+due at the port (for a frame that is on time, ``t_anchor + L - n - 2`` for a packet of n beats, and one cycle
+earlier for its input-loss gap record). A frame packet counts from its entry until the cycle after its last
+beat is transferred, so a packet whose last beat is transferred in the cycle another enters still counts.
+With TREADY held low exactly 64 frame packets are kept and the 65th frame is dropped. A frame
 packet that finds 64 packets in the FIFO is dropped whole. Gap records take no frame slot. The FIFO has room
 for 128 gap records besides the frame packets.
 
