@@ -234,7 +234,8 @@ module fsy_aligner
   end
 
   // Release no earlier than the floor after the previous release
-  assign release_fire = ready_q && since_q >= SINCE_W'(RELEASE_FLOOR - 1);
+  assign release_fire = (ready_q || (decided && !discard)) &&
+      since_q >= SINCE_W'(RELEASE_FLOOR - 1);
   assign discard_fire = decided && discard;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,10 +278,10 @@ module fsy_aligner
         open_held_q <= open_held;
         rank_q <= rank;
       end
-      if (decided && !discard) begin
-        ready_q <= 1'b1;
-      end else if (release_fire) begin
+      if (release_fire) begin
         ready_q <= 1'b0;
+      end else if (decided && !discard) begin
+        ready_q <= 1'b1;
       end
       if (release_fire) begin
         since_q <= '0;
