@@ -61,7 +61,6 @@ package fsy_reg_pkg;
   localparam int unsigned FILTER_BLEED = 0;
   localparam int unsigned FILTER_BLEED_W = 2;
   localparam int unsigned FILTER_BLEED_LOW = 1;
-  localparam int unsigned FILTER_BLEED_HIGH = 3;
   localparam int unsigned FILTER_MIN = 4;
   localparam int unsigned FILTER_MIN_W = 3;
   localparam int unsigned FILTER_MIN_HIGH = 6;
@@ -95,12 +94,9 @@ package fsy_reg_pkg;
   localparam int unsigned LOG_VALID = 31;
   localparam int unsigned LOG_KIND = 28;
   localparam int unsigned LOG_SUMMARY_W = 16;
-  localparam int unsigned LOG_SCRUB_RAM = 16;
-  localparam int unsigned LOG_ENTRIES = 32;
 
   // Counters
   localparam logic [AXIL_ADDR_W-1:0] LANE_COUNTER_BASE = 20'h00100;
-  localparam logic [AXIL_ADDR_W-1:0] LANE_COUNTER_STRIDE = 20'h00020;
   localparam int unsigned LANE_COUNTERS = 8;
   localparam logic [AXIL_ADDR_W-1:0] SECTOR_COUNTER_BASE = 20'h00200;
   localparam int unsigned SECTOR_COUNTERS = 21;
@@ -138,27 +134,15 @@ package fsy_reg_pkg;
 
   // Table windows
   localparam logic [AXIL_ADDR_W-1:0] SHIFT_BASE = 20'h01000;
-  localparam logic [AXIL_ADDR_W-1:0] SHIFT_BANK_STRIDE = 20'h00100;
   localparam logic [AXIL_ADDR_W-1:0] MASK_BASE = 20'h04000;
-  localparam logic [AXIL_ADDR_W-1:0] MASK_BANK_STRIDE = 20'h04000;
-  localparam logic [AXIL_ADDR_W-1:0] MASK_TYPE_STRIDE = 20'h02000;
   localparam int unsigned MASK_SL_WORDS = 48;
-  localparam int unsigned MASK_LAYER_WORDS = 8;
   localparam logic [AXIL_ADDR_W-1:0] ROAD_BASE = 20'h20000;
-  localparam logic [AXIL_ADDR_W-1:0] ROAD_BANK_STRIDE = 20'h08000;
-  localparam int unsigned ROAD_POSITION_WORDS = 64;
   localparam logic [AXIL_ADDR_W-1:0] COEF_BASE = 20'h40000;
-  localparam logic [AXIL_ADDR_W-1:0] COEF_BANK_STRIDE = 20'h10000;
-  localparam int unsigned COEF_CLASS_WORDS = 16;
 
   // Spy windows
   localparam logic [AXIL_ADDR_W-1:0] SPY_HITS_BASE = 20'h80000;
-  localparam int unsigned SPY_HITS_ROW_WORDS = 16;
   localparam logic [AXIL_ADDR_W-1:0] SPY_SEGMENTS_BASE = 20'h81000;
-  localparam int unsigned SPY_SEGMENTS_SL_WORDS = 16;
   localparam logic [AXIL_ADDR_W-1:0] SPY_LISTS_BASE = 20'h82000;
-  localparam int unsigned SPY_LISTS_REGION_WORDS = 16;
-  localparam logic [AXIL_ADDR_W-1:0] SPY_STATUS_BASE = 20'h83000;
   localparam int unsigned SPY_STATUS_WORDS = 4;
 
   // Window word counts in this build

@@ -4,6 +4,7 @@
 
 module fsy_regs
   import fsy_pkg::*;
+  import fsy_reg_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -85,23 +86,742 @@ module fsy_regs
     output logic irq_o
 );
 
-  assign rsp_valid_o = 1'b0;
-  assign rsp_error_o = 1'b0;
-  assign rsp_rdata_o = '0;
-  assign cfg_o = default_cfg();
-  assign timeout_o = 6'(TIMEOUT_DEFAULT);
-  assign table_bank_next_o = 1'b0;
-  assign mask_bank_next_o = 1'b0;
-  assign shift_req_o = '0;
-  assign mask_req_o = '0;
-  assign road_req_o = '0;
-  assign coef_req_o = '0;
-  assign spy_req_o = '0;
-  assign spy_arm_o = 1'b0;
-  assign spy_request_o = 1'b0;
-  assign spy_trigger_o = '0;
-  assign scrub_enable_o = 1'b1;
-  assign scrub_interval_o = 8'd16;
-  assign irq_o = 1'b0;
+  localparam int unsigned COUNTERS = LANES * LANE_COUNTERS + SECTOR_COUNTERS;
+  localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
+  localparam int unsigned SECTOR_FIRST = LANES * LANE_COUNTERS;
+  localparam int unsigned INC_W = 4;
+  localparam int unsigned LOG_SOURCES = 4;
+  localparam logic [LOG_SUMMARY_W-1:0] LOG_DOUBLE = 16'h0002;
+
+  typedef enum logic [1:0] {
+    SWAP_IDLE,
+    SWAP_PENDING,
+    SWAP_DRAINING
+  } swap_state_e;
+
+  // Request decode
+  logic                                                  full_strobes;
+  logic                                                  is_register;
+  logic                                                  is_counter;
+  logic                                                  is_window;
+  logic                                                  window_bank;
+  logic                                                  window_mapped;
+  cfg_target_e                                           window_target;
+  logic          [ COUNTER_INDEX_W-1:0]                  counter_index;
+  logic          [     AXIL_DATA_W-1:0]                  register_rdata;
+  logic                                                  register_mapped;
+  logic                                                  register_writable;
+  logic                                                  field_ok;
+  logic                                                  bank_writable;
+  logic                                                  register_write;
+  logic                                                  window_forward;
+  logic                                                  request_error;
+
+  // Registers
+  logic                                                  track_en_q;
+  logic          [     SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
+  logic          [         REGIONS-1:0][      SUM_W-1:0] region_min_q;
+  logic          [         COUNT_W-1:0]                  dead_credit_q;
+  logic          [                 1:0]                  bleed_q;
+  logic          [         COUNT_W-1:0]                  filter_min_q;
+  logic          [         SLOPE_W-1:0]                  slope_tol_q;
+  logic          [       TIMEOUT_W-1:0]                  timeout_q;
+  logic                                                  scrub_enable_q;
+  logic          [SCRUB_INTERVAL_W-1:0]                  scrub_interval_q;
+  logic          [      IRQ_CAUSES-1:0]                  irq_status_q;
+  logic          [      IRQ_CAUSES-1:0]                  irq_enable_q;
+  summary_t                                              spy_trigger_q;
+  logic                                                  irq_q;
+  logic                                                  init_done_q;
+
+  // Commands
+  logic                                                  table_swap;
+  logic                                                  mask_swap;
+  logic                                                  counter_clear;
+  logic                                                  counter_clear_q;
+  logic                                                  spy_arm_q;
+  logic                                                  spy_request_q;
+  logic                                                  log_pop;
+  logic          [      IRQ_CAUSES-1:0]                  irq_clear;
+
+  // Swaps and drain tracking
+  swap_state_e                                           table_state_q;
+  swap_state_e                                           mask_state_q;
+  logic                                                  table_bank_q;
+  logic                                                  mask_bank_q;
+  logic          [           SLOTS-1:0]                  table_busy_q;
+  logic          [           SLOTS-1:0]                  table_slot_bank_q;
+  logic          [           SLOTS-1:0]                  mask_busy_q;
+  logic          [           SLOTS-1:0]                  mask_slot_bank_q;
+  logic                                                  table_old_busy;
+  logic                                                  mask_old_busy;
+
+  // Config bus
+  logic                                                  forward_q;
+  cfg_target_e                                           forward_target_q;
+  logic                                                  forward_write_q;
+  logic          [     AXIL_ADDR_W-1:0]                  forward_addr_q;
+  logic          [     AXIL_DATA_W-1:0]                  forward_wdata_q;
+  cfg_req_t                                              forward_req;
+  cfg_rsp_t                                              forward_rsp;
+
+  // Response
+  logic                                                  rsp_valid_q;
+  logic                                                  rsp_error_q;
+  logic          [     AXIL_DATA_W-1:0]                  rsp_rdata_q;
+
+  // Counters
+  count_events_t                                         events_q;
+  logic          [        COUNTERS-1:0][      INC_W-1:0] counter_inc;
+  logic          [        COUNTERS-1:0][AXIL_DATA_W-1:0] counters_q;
+
+  // Summary stage
+  logic                                                  summary_valid_q;
+  summary_t                                              summary_q;
+  logic          [         FRAME_W-1:0]                  summary_frame_q;
+  logic                                                  fifo_ded_q;
+  logic          [     AXIL_DATA_W-1:0]                  fifo_ded_addr_q;
+  logic                                                  spy_freeze_q;
+
+  // Error log
+  logic          [     LOG_SOURCES-1:0]                  log_valid;
+  log_entry_t    [     LOG_SOURCES-1:0]                  log_entries;
+  logic                                                  log_head_valid;
+  log_entry_t                                            log_head;
+  logic          [     LOG_COUNT_W-1:0]                  log_count;
+  logic          [      LOG_LOST_W-1:0]                  log_lost;
+  logic                                                  log_lost_event;
+  logic          [      IRQ_CAUSES-1:0]                  irq_events;
+
+  // Decode the address
+  always_comb begin
+    is_register = 1'b0;
+    is_counter = 1'b0;
+    is_window = 1'b0;
+    window_mapped = 1'b0;
+    window_bank = 1'b0;
+    window_target = CFG_SHIFT;
+    counter_index = '0;
+
+    if (req_addr_i[1:0] == 2'b00) begin
+      // Registers
+      if (req_addr_i <= REG_LOG_POP) begin
+        is_register = 1'b1;
+      end
+
+      // Lane counters
+      if (req_addr_i[AXIL_ADDR_W-1:8] == LANE_COUNTER_BASE[AXIL_ADDR_W-1:8] &&
+          32'(req_addr_i[7:5]) < LANES) begin
+        is_counter = 1'b1;
+        counter_index = COUNTER_INDEX_W'(req_addr_i[7:2]);
+      end
+
+      // Sector counters
+      if (req_addr_i[AXIL_ADDR_W-1:8] == SECTOR_COUNTER_BASE[AXIL_ADDR_W-1:8] &&
+          32'(req_addr_i[7:2]) < SECTOR_COUNTERS) begin
+        is_counter = 1'b1;
+        counter_index = COUNTER_INDEX_W'(SECTOR_FIRST + 32'(req_addr_i[7:2]));
+      end
+
+      // Shift table window
+      if (req_addr_i[AXIL_ADDR_W-1:9] == SHIFT_BASE[AXIL_ADDR_W-1:9]) begin
+        window_target = CFG_SHIFT;
+        window_bank   = req_addr_i[8];
+        window_mapped = 32'(req_addr_i[7:2]) < SLOPES;
+      end
+
+      // Mask window
+      if (req_addr_i[AXIL_ADDR_W-1:16] == MASK_BASE[AXIL_ADDR_W-1:16] &&
+          req_addr_i[15:14] != 2'b00 && req_addr_i[15:14] != 2'b11) begin
+        window_target = CFG_MASK;
+        window_bank = req_addr_i[15];
+        window_mapped = 32'(req_addr_i[12:2]) < SUPERLAYERS * MASK_SL_WORDS &&
+            32'(req_addr_i[4:2]) < MASK_WORDS_PER_LAYER;
+      end
+
+      // Road window
+      if (req_addr_i[AXIL_ADDR_W-1:16] == ROAD_BASE[AXIL_ADDR_W-1:16]) begin
+        window_target = CFG_ROAD;
+        window_bank   = req_addr_i[15];
+        window_mapped = 32'(req_addr_i[14:8]) < POSITIONS && 32'(req_addr_i[7:5]) < SLOPE_BINS;
+      end
+
+      // Coefficient window
+      if (req_addr_i[AXIL_ADDR_W-1:17] == COEF_BASE[AXIL_ADDR_W-1:17]) begin
+        window_target = CFG_COEF;
+        window_bank   = req_addr_i[16];
+        window_mapped = 32'(req_addr_i[5:2]) < COEF_WORDS;
+      end
+
+      // Spy windows
+      if (req_addr_i[AXIL_ADDR_W-1:14] == SPY_HITS_BASE[AXIL_ADDR_W-1:14]) begin
+        window_target = CFG_SPY;
+        case (req_addr_i[13:12])
+          2'd0: window_mapped = 32'(req_addr_i[11:6]) < HIT_BEATS && 32'(req_addr_i[5:3]) < LANES;
+          2'd1:
+          window_mapped = 32'(req_addr_i[11:6]) < SUPERLAYERS &&
+              32'(req_addr_i[5:2]) < SEGMENT_WORDS;
+          2'd2: window_mapped = 32'(req_addr_i[11:6]) < REGIONS;
+          default: window_mapped = 32'(req_addr_i[11:2]) < SPY_STATUS_WORDS;
+        endcase
+      end
+      is_window = window_mapped;
+    end
+  end
+
+  // Read the registers
+  always_comb begin
+    register_mapped = 1'b1;
+    register_writable = 1'b0;
+    register_rdata = '0;
+    case (req_addr_i)
+      REG_ID: register_rdata = ID_VALUE;
+      REG_BUILD: register_rdata = BUILD_VALUE;
+      REG_SIZES: register_rdata = SIZES_VALUE;
+      REG_CTRL: begin
+        register_writable = 1'b1;
+        register_rdata[CTRL_TRACK_EN] = track_en_q;
+      end
+      REG_STATUS: begin
+        register_rdata[STATUS_INIT_DONE] = init_done_q;
+        register_rdata[STATUS_TABLE_SWAP_PENDING] = table_state_q != SWAP_IDLE;
+        register_rdata[STATUS_MASK_SWAP_PENDING] = mask_state_q != SWAP_IDLE;
+        register_rdata[STATUS_TABLE_BANK] = table_bank_q;
+        register_rdata[STATUS_MASK_BANK] = mask_bank_q;
+        register_rdata[STATUS_SPY_ARMED] = spy_armed_i;
+        register_rdata[STATUS_SPY_FROZEN] = spy_frozen_i;
+        register_rdata[STATUS_LANES_LOCKED+:LANES] = lane_locked_i;
+        register_rdata[STATUS_FIFO_FRAMES+:STATUS_FIFO_FRAMES_W] = fifo_frames_i;
+      end
+      REG_SL_MIN: begin
+        register_writable = 1'b1;
+        register_rdata = AXIL_DATA_W'(sl_min_q);
+      end
+      REG_REGION_MIN: begin
+        register_writable = 1'b1;
+        register_rdata = AXIL_DATA_W'(region_min_q);
+      end
+      REG_DEAD_CREDIT: begin
+        register_writable = 1'b1;
+        register_rdata = AXIL_DATA_W'(dead_credit_q);
+      end
+      REG_FILTER: begin
+        register_writable = 1'b1;
+        register_rdata[FILTER_BLEED+:FILTER_BLEED_W] = bleed_q;
+        register_rdata[FILTER_MIN+:FILTER_MIN_W] = filter_min_q;
+      end
+      REG_SLOPE_TOL: begin
+        register_writable = 1'b1;
+        register_rdata = AXIL_DATA_W'(slope_tol_q);
+      end
+      REG_LANE_TIMEOUT: begin
+        register_writable = 1'b1;
+        register_rdata = AXIL_DATA_W'(timeout_q);
+      end
+      REG_SCRUB_CTRL: begin
+        register_writable = 1'b1;
+        register_rdata[SCRUB_ENABLE] = scrub_enable_q;
+        register_rdata[SCRUB_INTERVAL+:SCRUB_INTERVAL_W] = scrub_interval_q;
+      end
+      REG_IRQ_STATUS: begin
+        register_writable = 1'b1;
+        register_rdata = AXIL_DATA_W'(irq_status_q);
+      end
+      REG_IRQ_ENABLE: begin
+        register_writable = 1'b1;
+        register_rdata = AXIL_DATA_W'(irq_enable_q);
+      end
+      REG_SPY_TRIGGER: begin
+        register_writable = 1'b1;
+        register_rdata = AXIL_DATA_W'(spy_trigger_q);
+      end
+      REG_SPY_FRAME: register_rdata = spy_frame_i;
+      REG_LOG_STATUS: begin
+        register_rdata[LOG_COUNT_W-1:0] = log_count;
+        register_rdata[LOG_LOST+:LOG_LOST_W] = log_lost;
+      end
+      REG_LOG_HEAD0: register_rdata = log_head.word;
+      REG_LOG_HEAD1: begin
+        register_rdata[LOG_VALID] = log_head_valid;
+        register_rdata[LOG_KIND+:3] = log_head.kind;
+        register_rdata[LOG_SUMMARY_W-1:0] = log_head.summary;
+      end
+      REG_LOG_POP: register_writable = 1'b1;
+      default: register_mapped = 1'b0;
+    endcase
+  end
+
+  // Check the written fields
+  always_comb begin
+    field_ok = 1'b1;
+    case (req_addr_i)
+      REG_SL_MIN: begin
+        for (int s = 0; s < SUPERLAYERS; s++) begin
+          if (32'(req_wdata_i[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) < SL_MIN_LOW ||
+              32'(req_wdata_i[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) > SL_MIN_HIGH) begin
+            field_ok = 1'b0;
+          end
+        end
+      end
+      REG_REGION_MIN: begin
+        for (int r = 0; r < REGIONS; r++) begin
+          if (32'(req_wdata_i[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) < REGION_MIN_LOW ||
+              32'(req_wdata_i[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) > REGION_MIN_HIGH) begin
+            field_ok = 1'b0;
+          end
+        end
+      end
+      REG_DEAD_CREDIT: field_ok = 32'(req_wdata_i[COUNT_W-1:0]) <= DEAD_CREDIT_HIGH;
+      REG_FILTER:
+      field_ok = 32'(req_wdata_i[FILTER_BLEED+:FILTER_BLEED_W]) >= FILTER_BLEED_LOW &&
+          32'(req_wdata_i[FILTER_MIN+:FILTER_MIN_W]) <= FILTER_MIN_HIGH;
+      REG_LANE_TIMEOUT:
+      field_ok = 32'(req_wdata_i[TIMEOUT_W-1:0]) >= TIMEOUT_MIN &&
+          32'(req_wdata_i[TIMEOUT_W-1:0]) <= TIMEOUT_MAX;
+      REG_SCRUB_CTRL: field_ok = req_wdata_i[SCRUB_INTERVAL+:SCRUB_INTERVAL_W] != '0;
+      default: field_ok = 1'b1;
+    endcase
+  end
+
+  // Refuse writes to an active bank or to a pair with a swap pending
+  always_comb begin
+    case (window_target)
+      CFG_SHIFT, CFG_MASK: bank_writable = mask_state_q == SWAP_IDLE && window_bank != mask_bank_q;
+      CFG_ROAD, CFG_COEF: bank_writable = table_state_q == SWAP_IDLE && window_bank != table_bank_q;
+      default: bank_writable = 1'b0;
+    endcase
+  end
+
+  // Judge the request
+  assign full_strobes = req_wstrb_i == 4'hF;
+  assign register_write = req_valid_i && req_write_i && is_register && register_mapped &&
+      register_writable && full_strobes && field_ok;
+  assign window_forward = req_valid_i && is_window && (!req_write_i || (full_strobes && bank_writable));
+
+  always_comb begin
+    if (req_write_i) begin
+      request_error = !(register_write || window_forward);
+    end else begin
+      request_error = !((is_register && register_mapped) || is_counter || is_window);
+    end
+  end
+
+  // Decode the commands
+  assign table_swap = register_write && req_addr_i == REG_CTRL && req_wdata_i[CTRL_TABLE_SWAP];
+  assign mask_swap = register_write && req_addr_i == REG_CTRL && req_wdata_i[CTRL_MASK_SWAP];
+  assign counter_clear = register_write && req_addr_i == REG_CTRL &&
+      req_wdata_i[CTRL_COUNTER_CLEAR];
+  assign log_pop = register_write && req_addr_i == REG_LOG_POP;
+  assign irq_clear = register_write && req_addr_i == REG_IRQ_STATUS ?
+      req_wdata_i[IRQ_CAUSES-1:0] : '0;
+
+  // Write the registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_en_q <= 1'b0;
+      sl_min_q <= {SUPERLAYERS{SL_MIN_DEFAULT}};
+      region_min_q <= {REGIONS{REGION_MIN_DEFAULT}};
+      dead_credit_q <= DEAD_CREDIT_DEFAULT;
+      bleed_q <= BLEED_DEFAULT;
+      filter_min_q <= FILTER_MIN_DEFAULT;
+      slope_tol_q <= SLOPE_TOL_DEFAULT;
+      timeout_q <= TIMEOUT_W'(TIMEOUT_DEFAULT);
+      scrub_enable_q <= 1'b1;
+      scrub_interval_q <= SCRUB_INTERVAL_DEFAULT;
+      irq_enable_q <= '0;
+      spy_trigger_q <= '0;
+      spy_arm_q <= 1'b0;
+      spy_request_q <= 1'b0;
+      counter_clear_q <= 1'b0;
+    end else begin
+      spy_arm_q <= 1'b0;
+      spy_request_q <= 1'b0;
+      counter_clear_q <= counter_clear;
+      if (register_write) begin
+        case (req_addr_i)
+          REG_CTRL: begin
+            track_en_q <= req_wdata_i[CTRL_TRACK_EN];
+            spy_arm_q <= req_wdata_i[CTRL_SPY_ARM];
+            spy_request_q <= req_wdata_i[CTRL_SPY_REQUEST];
+          end
+          REG_SL_MIN: sl_min_q <= req_wdata_i[SUPERLAYERS*COUNT_W-1:0];
+          REG_REGION_MIN: region_min_q <= req_wdata_i[REGIONS*SUM_W-1:0];
+          REG_DEAD_CREDIT: dead_credit_q <= req_wdata_i[COUNT_W-1:0];
+          REG_FILTER: begin
+            bleed_q <= req_wdata_i[FILTER_BLEED+:FILTER_BLEED_W];
+            filter_min_q <= req_wdata_i[FILTER_MIN+:FILTER_MIN_W];
+          end
+          REG_SLOPE_TOL: slope_tol_q <= req_wdata_i[SLOPE_TOL_W-1:0];
+          REG_LANE_TIMEOUT: timeout_q <= req_wdata_i[TIMEOUT_W-1:0];
+          REG_SCRUB_CTRL: begin
+            scrub_enable_q   <= req_wdata_i[SCRUB_ENABLE];
+            scrub_interval_q <= req_wdata_i[SCRUB_INTERVAL+:SCRUB_INTERVAL_W];
+          end
+          REG_IRQ_ENABLE: irq_enable_q <= req_wdata_i[IRQ_CAUSES-1:0];
+          REG_SPY_TRIGGER: spy_trigger_q <= req_wdata_i[SUMMARY_W-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Hold INIT_DONE once every store is initialized
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else if (road_init_done_i && coef_init_done_i && spy_init_done_i) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  // Track the frames on each bank
+  assign table_old_busy = |(table_busy_q & (table_slot_bank_q ^{SLOTS{table_bank_q}}));
+  assign mask_old_busy = |(mask_busy_q & (mask_slot_bank_q ^{SLOTS{mask_bank_q}}));
+  assign table_bank_next_o = table_state_q == SWAP_PENDING ? !table_bank_q : table_bank_q;
+  assign mask_bank_next_o = mask_state_q == SWAP_PENDING ? !mask_bank_q : mask_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_busy_q <= '0;
+      table_slot_bank_q <= '0;
+      mask_busy_q <= '0;
+      mask_slot_bank_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (release_i && release_ctl_i.slot == SLOT_W'(slot)) begin
+          table_busy_q[slot] <= 1'b1;
+          table_slot_bank_q[slot] <= table_bank_next_o;
+          mask_busy_q[slot] <= 1'b1;
+          mask_slot_bank_q[slot] <= mask_bank_next_o;
+        end else begin
+          if (fit_done_i && fit_ctl_i.slot == SLOT_W'(slot)) begin
+            table_busy_q[slot] <= 1'b0;
+          end
+          if (finder_done_i && finder_ctl_i.slot == SLOT_W'(slot)) begin
+            mask_busy_q[slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Swap the table banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_state_q <= SWAP_IDLE;
+      table_bank_q  <= 1'b0;
+    end else begin
+      case (table_state_q)
+        SWAP_IDLE: begin
+          if (table_swap) begin
+            table_state_q <= SWAP_PENDING;
+          end
+        end
+        SWAP_PENDING: begin
+          if (release_i) begin
+            table_state_q <= SWAP_DRAINING;
+            table_bank_q  <= !table_bank_q;
+          end
+        end
+        default: begin
+          if (!table_old_busy) begin
+            table_state_q <= SWAP_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Swap the mask banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_state_q <= SWAP_IDLE;
+      mask_bank_q  <= 1'b0;
+    end else begin
+      case (mask_state_q)
+        SWAP_IDLE: begin
+          if (mask_swap) begin
+            mask_state_q <= SWAP_PENDING;
+          end
+        end
+        SWAP_PENDING: begin
+          if (release_i) begin
+            mask_state_q <= SWAP_DRAINING;
+            mask_bank_q  <= !mask_bank_q;
+          end
+        end
+        default: begin
+          if (!mask_old_busy) begin
+            mask_state_q <= SWAP_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Forward window accesses, held until the stores are initialized
+  always_comb begin
+    forward_req = '0;
+    forward_req.valid = forward_q && init_done_q;
+    forward_req.write = forward_write_q;
+    forward_req.target = forward_target_q;
+    forward_req.addr = forward_addr_q;
+    forward_req.wdata = forward_wdata_q;
+  end
+
+  always_comb begin
+    shift_req_o = '0;
+    mask_req_o  = '0;
+    road_req_o  = '0;
+    coef_req_o  = '0;
+    spy_req_o   = '0;
+    case (forward_target_q)
+      CFG_SHIFT: shift_req_o = forward_req;
+      CFG_MASK:  mask_req_o = forward_req;
+      CFG_ROAD:  road_req_o = forward_req;
+      CFG_COEF:  coef_req_o = forward_req;
+      default:   spy_req_o = forward_req;
+    endcase
+  end
+
+  always_comb begin
+    case (forward_target_q)
+      CFG_SHIFT: forward_rsp = shift_rsp_i;
+      CFG_MASK:  forward_rsp = mask_rsp_i;
+      CFG_ROAD:  forward_rsp = road_rsp_i;
+      CFG_COEF:  forward_rsp = coef_rsp_i;
+      default:   forward_rsp = spy_rsp_i;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= 1'b0;
+      forward_target_q <= CFG_SHIFT;
+      forward_write_q <= 1'b0;
+      forward_addr_q <= '0;
+      forward_wdata_q <= '0;
+    end else if (window_forward) begin
+      forward_q <= 1'b1;
+      forward_target_q <= window_target;
+      forward_write_q <= req_write_i;
+      forward_addr_q <= req_addr_i;
+      forward_wdata_q <= req_wdata_i;
+    end else if (forward_req.valid && forward_rsp.ready) begin
+      forward_q <= 1'b0;
+    end
+  end
+
+  // Respond
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
+      rsp_valid_q <= 1'b0;
+      if (req_valid_i && !window_forward) begin
+        rsp_valid_q <= 1'b1;
+        rsp_error_q <= request_error;
+        rsp_rdata_q <= '0;
+        if (!req_write_i && is_register) begin
+          rsp_rdata_q <= register_rdata;
+        end
+        if (!req_write_i && is_counter) begin
+          rsp_rdata_q <= counters_q[counter_index];
+        end
+      end else if (forward_req.valid && forward_rsp.ready) begin
+        rsp_valid_q <= 1'b1;
+        rsp_error_q <= forward_rsp.error;
+        rsp_rdata_q <= forward_write_q ? '0 : forward_rsp.rdata;
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_error_o = rsp_error_q;
+  assign rsp_rdata_o = rsp_rdata_q;
+
+  // Register the event inputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+      summary_valid_q <= 1'b0;
+      summary_q <= '0;
+      summary_frame_q <= '0;
+      fifo_ded_q <= 1'b0;
+      fifo_ded_addr_q <= '0;
+      spy_freeze_q <= 1'b0;
+    end else begin
+      events_q <= count_events_i;
+      summary_valid_q <= summary_valid_i;
+      summary_q <= summary_i;
+      summary_frame_q <= summary_frame_i;
+      fifo_ded_q <= fifo_ded_i;
+      fifo_ded_addr_q <= fifo_ded_addr_i;
+      spy_freeze_q <= spy_freeze_i;
+    end
+  end
+
+  // Map the events to counters
+  always_comb begin
+    counter_inc = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_CRC] = INC_W'(events_q.lane_crc[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_TIMEOUT] = INC_W'(events_q.lane_timeout[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_SEQUENCE] = INC_W'(events_q.lane_seq[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_CADENCE] = INC_W'(events_q.lane_cadence[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_OVERRUN] = INC_W'(events_q.lane_overrun[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_LATE] = INC_W'(events_q.lane_late[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_SKEWED] = INC_W'(events_q.lane_skewed[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_MISALIGNED] = INC_W'(events_q.lane_misaligned[lane]);
+    end
+    counter_inc[SECTOR_FIRST+CNT_FRAMES_RELEASED] = INC_W'(events_q.released);
+    counter_inc[SECTOR_FIRST+CNT_FRAMES_DISCARDED] = INC_W'(events_q.discarded);
+    counter_inc[SECTOR_FIRST+CNT_INPUT_GAPS] = INC_W'(events_q.input_gap);
+    counter_inc[SECTOR_FIRST+CNT_RESTARTS] = INC_W'(events_q.restart);
+    counter_inc[SECTOR_FIRST+CNT_FIFO_DROPPED] = INC_W'(events_q.fifo_dropped);
+    counter_inc[SECTOR_FIRST+CNT_GAP_MERGES] = INC_W'(events_q.gap_merge);
+    counter_inc[SECTOR_FIRST+CNT_REGION_OVERFLOWS] = INC_W'(events_q.region_overflow);
+    counter_inc[SECTOR_FIRST+CNT_TRACK_OVERFLOWS] = INC_W'(events_q.track_overflow);
+    counter_inc[SECTOR_FIRST+CNT_ROAD_SEC] = events_q.road_sec;
+    counter_inc[SECTOR_FIRST+CNT_ROAD_DED] = events_q.road_ded;
+    counter_inc[SECTOR_FIRST+CNT_COEF_SEC] = events_q.coef_sec;
+    counter_inc[SECTOR_FIRST+CNT_COEF_DED] = events_q.coef_ded;
+    counter_inc[SECTOR_FIRST+CNT_FIFO_SEC] = INC_W'(events_q.fifo_sec);
+    counter_inc[SECTOR_FIRST+CNT_FIFO_DED] = INC_W'(events_q.fifo_ded);
+    counter_inc[SECTOR_FIRST+CNT_SPY_SEC] = INC_W'(events_q.spy_sec);
+    counter_inc[SECTOR_FIRST+CNT_SPY_DED] = INC_W'(events_q.spy_ded);
+    counter_inc[SECTOR_FIRST+CNT_SCRUB_SEC] = INC_W'(events_q.scrub_sec);
+    counter_inc[SECTOR_FIRST+CNT_SCRUB_DED] = INC_W'(events_q.scrub_ded);
+    counter_inc[SECTOR_FIRST+CNT_LATE_FRAMES] = INC_W'(events_q.late_frame);
+    counter_inc[SECTOR_FIRST+CNT_FRAMES_SENT] = INC_W'(events_q.frame_sent);
+    counter_inc[SECTOR_FIRST+CNT_TRACKS_SENT] = INC_W'(events_q.track_sent);
+  end
+
+  // Count, saturating, with the clear winning
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    logic [AXIL_DATA_W:0] sum;
+
+    assign sum = {1'b0, counters_q[index]} + (AXIL_DATA_W + 1)'(counter_inc[index]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counters_q[index] <= '0;
+      end else if (counter_clear_q) begin
+        counters_q[index] <= '0;
+      end else if (counter_inc[index] != '0) begin
+        counters_q[index] <= sum[AXIL_DATA_W] ? '1 : sum[AXIL_DATA_W-1:0];
+      end
+    end
+
+    `FSY_ASSERT(CounterNeverWraps,
+                counters_q[index] == '1 && !counter_clear_q |=> counters_q[index] == '1, clk_i,
+                rst_ni)
+  end
+
+  // Form the log entries
+  always_comb begin
+    log_valid = '0;
+    log_entries = '0;
+
+    log_valid[0] = summary_valid_q && summary_q != '0;
+    log_entries[0].kind = LOG_FRAME;
+    log_entries[0].summary = LOG_SUMMARY_W'(summary_q);
+    log_entries[0].word = summary_frame_q;
+
+    log_valid[1] = scrub_log_valid_i;
+    log_entries[1] = scrub_log_i;
+
+    log_valid[2] = fifo_ded_q;
+    log_entries[2].kind = LOG_FIFO;
+    log_entries[2].summary = LOG_DOUBLE;
+    log_entries[2].word = fifo_ded_addr_q;
+
+    log_valid[3] = spy_log_valid_i;
+    log_entries[3] = spy_log_i;
+  end
+
+  fsy_err_log #(
+      .SOURCES(LOG_SOURCES)
+  ) u_err_log (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .entry_valid_i(log_valid),
+      .entry_i      (log_entries),
+      .pop_i        (log_pop),
+      .head_valid_o (log_head_valid),
+      .head_o       (log_head),
+      .count_o      (log_count),
+      .lost_o       (log_lost),
+      .lost_event_o (log_lost_event)
+  );
+
+  // Collect the interrupt causes
+  always_comb begin
+    irq_events = '0;
+    irq_events[IRQ_LANE_ERROR] = summary_valid_q && summary_q.lane_error;
+    irq_events[IRQ_INPUT_GAP] = summary_valid_q && summary_q.input_gap;
+    irq_events[IRQ_FIFO_DROP] = events_q.fifo_dropped;
+    irq_events[IRQ_OVERFLOW] = summary_valid_q &&
+        (summary_q.region_overflow || summary_q.track_overflow);
+    irq_events[IRQ_ECC_CORRECTED] = events_q.road_sec != '0 || events_q.coef_sec != '0 ||
+        events_q.fifo_sec || events_q.spy_sec || events_q.scrub_sec;
+    irq_events[IRQ_ECC_UNCORRECTABLE] = events_q.road_ded != '0 || events_q.coef_ded != '0 ||
+        events_q.fifo_ded || events_q.spy_ded || events_q.scrub_ded;
+    irq_events[IRQ_LOG_LOST] = log_lost_event;
+    irq_events[IRQ_SPY_FROZEN] = spy_freeze_q;
+    irq_events[IRQ_LATE_FRAME] = events_q.late_frame;
+    irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart);
+    irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;
+  end
+
+  // Set, clear and raise the interrupt, the event winning over the clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    cfg_o = '0;
+    cfg_o.sl_min = sl_min_q;
+    cfg_o.region_min = region_min_q;
+    cfg_o.dead_credit = dead_credit_q;
+    cfg_o.bleed = bleed_q;
+    cfg_o.filter_min = filter_min_q;
+    cfg_o.slope_tol = slope_tol_q;
+    cfg_o.track_on = track_en_q && init_done_q;
+  end
+
+  assign timeout_o = timeout_q;
+  assign spy_arm_o = spy_arm_q;
+  assign spy_request_o = spy_request_q;
+  assign spy_trigger_o = spy_trigger_q;
+  assign scrub_enable_o = scrub_enable_q;
+  assign scrub_interval_o = scrub_interval_q;
+  assign irq_o = irq_q;
+
+  // Only the slot of a frame's control is needed
+  logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
+  assign unused_ctl = {release_ctl_i, finder_ctl_i, fit_ctl_i};
+
+  // The slave sends one request at a time
+  `FSY_ASSERT(OneRequest, req_valid_i |-> !forward_q, clk_i, rst_ni)
+  `FSY_ASSERT(OneTarget, $onehot0({shift_req_o.valid, mask_req_o.valid, road_req_o.valid,
+                                   coef_req_o.valid, spy_req_o.valid}), clk_i, rst_ni)
+  `FSY_ASSERT(ForwardHeld, forward_req.valid && !forward_rsp.ready |=> forward_req.valid && $stable
+                           (forward_req), clk_i, rst_ni)
+  `FSY_ASSERT(SwapBankStable, table_state_q != SWAP_PENDING |-> table_bank_next_o == table_bank_q,
+              clk_i, rst_ni)
+  `FSY_ASSERT(WritableBankOnly, window_forward && req_write_i |-> window_target != CFG_SPY, clk_i,
+              rst_ni)
+  `FSY_ASSERT_KNOWN(OutputsKnown, {rsp_valid_o, irq_o, table_bank_next_o, mask_bank_next_o}, clk_i,
+                    rst_ni)
 
 endmodule

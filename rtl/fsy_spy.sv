@@ -4,6 +4,7 @@
 
 module fsy_spy
   import fsy_pkg::*;
+  import fsy_reg_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -53,15 +54,465 @@ module fsy_spy
     output log_entry_t log_o
 );
 
-  assign cfg_rsp_o = '0;
-  assign init_done_o = 1'b0;
-  assign armed_o = 1'b0;
-  assign frozen_o = 1'b0;
-  assign freeze_o = 1'b0;
-  assign frame_o = '0;
-  assign sec_o = 1'b0;
-  assign ded_o = 1'b0;
-  assign log_valid_o = 1'b0;
-  assign log_o = '0;
+  localparam int unsigned WORD_W = AXIL_DATA_W;
+  localparam int unsigned CHECK_W = fsy_secded_pkg::check_width(WORD_W);
+  localparam int unsigned WORD_CODE_W = WORD_W + CHECK_W;
+
+  // Hit RAM: one row per hit beat of all six lanes
+  localparam int unsigned HIT_ROW_W = $clog2(HIT_BEATS);
+  localparam int unsigned HIT_ROWS = SLOTS * (2 ** HIT_ROW_W);
+  localparam int unsigned HIT_ADDR_W = $clog2(HIT_ROWS);
+  localparam int unsigned HIT_WORDS = LANES * BEAT_BITS / WORD_W;
+  localparam int unsigned HIT_WORD_W = $clog2(HIT_WORDS);
+
+  // Segment RAM: six bitmap rows, six list rows and one status row per slot
+  localparam int unsigned SEG_WORDS = 8;
+  localparam int unsigned SEG_WORD_W = $clog2(SEG_WORDS);
+  localparam int unsigned SEG_ROW_W = 4;
+  localparam int unsigned SEG_ROWS = SLOTS * (2 ** SEG_ROW_W);
+  localparam int unsigned SEG_ADDR_W = $clog2(SEG_ROWS);
+  localparam int unsigned LIST_ROW = SUPERLAYERS;
+  localparam int unsigned LIST_ROWS = 2 * REGIONS;
+  localparam int unsigned STATUS_ROW = LIST_ROW + LIST_ROWS;
+  localparam int unsigned ENTRIES_PER_ROW = SEG_WORDS / 2;
+  localparam int unsigned BURST_W = 3;
+
+  localparam int unsigned INIT_ROWS = HIT_ROWS > SEG_ROWS ? HIT_ROWS : SEG_ROWS;
+  localparam int unsigned INIT_W = $clog2(INIT_ROWS + 1);
+  localparam logic [15:0] LOG_DOUBLE = 16'h0002;
+
+  typedef enum logic [1:0] {
+    BUS_IDLE,
+    BUS_READ,
+    BUS_DONE
+  } bus_state_e;
+
+  // Arming and freezing
+  logic                                           armed_q;
+  logic                                           frozen_q;
+  logic                                           freeze_q;
+  logic                                           request_pending_q;
+  logic       [       SLOTS-1:0]                  captured_q;
+  logic       [       SLOTS-1:0]                  requested_q;
+  logic       [      SLOT_W-1:0]                  frozen_slot_q;
+  logic       [     FRAME_W-1:0]                  frame_q;
+  logic                                           freeze;
+
+  // Initialization
+  logic       [      INIT_W-1:0]                  init_row_q;
+  logic                                           init_done_q;
+
+  // Hit copy
+  logic                                           copy_q;
+  logic       [      SLOT_W-1:0]                  copy_slot_q;
+  logic       [   HIT_ROW_W-1:0]                  copy_beat_q;
+  logic                                           copy_write;
+  logic       [      SLOT_W-1:0]                  copy_slot;
+  logic       [   HIT_ROW_W-1:0]                  copy_beat;
+  logic       [       LANES-1:0][  BEAT_BITS-1:0] copy_data;
+
+  // Segment RAM writers
+  logic                                           seg_burst_q;
+  logic       [      SLOT_W-1:0]                  seg_slot_q;
+  logic       [     BURST_W-1:0]                  seg_row_q;
+  logic                                           list_burst_q;
+  logic       [      SLOT_W-1:0]                  list_slot_q;
+  logic       [     BURST_W-1:0]                  list_row_q;
+  logic                                           status_pending_q;
+  logic       [      SLOT_W-1:0]                  status_slot_q;
+  logic       [STATUS_BEATS-1:0][  BEAT_BITS-1:0] status_q;
+
+  // Bus reads
+  bus_state_e                                     bus_state_q;
+  logic                                           bus_hits_q;
+  logic       [  HIT_WORD_W-1:0]                  bus_word_q;
+  cfg_rsp_t                                       rsp_q;
+  logic                                           hit_bus_start;
+  logic                                           seg_bus_start;
+  logic                                           bus_start;
+  logic                                           bus_hits;
+  logic       [   HIT_ROW_W-1:0]                  bus_hit_row;
+  logic       [  HIT_WORD_W-1:0]                  bus_hit_word;
+  logic       [   SEG_ROW_W-1:0]                  bus_seg_row;
+  logic       [  SEG_WORD_W-1:0]                  bus_seg_word;
+  logic                                           sec_q;
+  logic                                           ded_q;
+  logic                                           log_valid_q;
+  log_entry_t                                     log_q;
+
+  // RAM ports
+  logic                                           hit_req;
+  logic                                           hit_we;
+  logic       [  HIT_ADDR_W-1:0]                  hit_addr;
+  logic       [   HIT_WORDS-1:0][     WORD_W-1:0] hit_wdata;
+  logic       [   HIT_WORDS-1:0][WORD_CODE_W-1:0] hit_wcode;
+  logic       [   HIT_WORDS-1:0][WORD_CODE_W-1:0] hit_rcode;
+  logic                                           seg_req;
+  logic                                           seg_we;
+  logic       [  SEG_ADDR_W-1:0]                  seg_addr;
+  logic       [   SEG_WORDS-1:0][     WORD_W-1:0] seg_wdata;
+  rseg_t                                          list_entry;
+  logic       [   SEG_WORDS-1:0][WORD_CODE_W-1:0] seg_wcode;
+  logic       [   SEG_WORDS-1:0][WORD_CODE_W-1:0] seg_rcode;
+  logic       [ WORD_CODE_W-1:0]                  read_code;
+  logic       [      WORD_W-1:0]                  read_data;
+  logic                                           read_single;
+  logic                                           read_double;
+
+  // Freeze the capture of a triggered or requested frame
+  assign freeze = summary_valid_i && armed_q && !arm_i && !request_i &&
+      captured_q[summary_slot_i] &&
+      (requested_q[summary_slot_i] || (summary_i & trigger_i) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= 1'b0;
+      frozen_q <= 1'b0;
+      freeze_q <= 1'b0;
+      request_pending_q <= 1'b0;
+      captured_q <= '0;
+      requested_q <= '0;
+      frozen_slot_q <= '0;
+      frame_q <= '0;
+    end else begin
+      freeze_q <= freeze;
+
+      // Mark each released frame captured or not
+      if (release_i) begin
+        captured_q[release_ctl_i.slot]  <= armed_q;
+        requested_q[release_ctl_i.slot] <= armed_q && request_pending_q;
+        if (armed_q) begin
+          request_pending_q <= 1'b0;
+        end
+      end
+
+      if (freeze) begin
+        armed_q <= 1'b0;
+        frozen_q <= 1'b1;
+        frozen_slot_q <= summary_slot_i;
+        frame_q <= summary_frame_i;
+      end
+
+      // Arm, and let a request arm an idle buffer too
+      if (arm_i || (request_i && !armed_q)) begin
+        armed_q <= 1'b1;
+        frozen_q <= 1'b0;
+        captured_q <= '0;
+        requested_q <= '0;
+        request_pending_q <= 1'b0;
+      end
+      if (request_i) begin
+        request_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // Clear both RAMs after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_row_q  <= '0;
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      init_row_q  <= init_row_q + 1'b1;
+      init_done_q <= 32'(init_row_q) == INIT_ROWS - 1;
+    end
+  end
+
+  // Copy the raw frame, one hit beat of every lane per cycle from the release on
+  assign copy_write = (release_i && armed_q) || copy_q;
+  assign copy_slot  = release_i ? release_ctl_i.slot : copy_slot_q;
+  assign copy_beat  = release_i ? '0 : copy_beat_q;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      copy_data[lane] = raw_i[lane][32'(copy_beat)/BEATS_PER_LAYER][
+          (32'(copy_beat)%BEATS_PER_LAYER)*BEAT_BITS+:BEAT_BITS];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q <= 1'b0;
+      copy_slot_q <= '0;
+      copy_beat_q <= '0;
+    end else if (copy_write) begin
+      copy_q <= 32'(copy_beat) != HIT_BEATS - 1;
+      copy_slot_q <= copy_slot;
+      copy_beat_q <= copy_beat + 1'b1;
+    end
+  end
+
+  // Queue the segment, list and status writes of captured frames
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_burst_q <= 1'b0;
+      seg_slot_q <= '0;
+      seg_row_q <= '0;
+      list_burst_q <= 1'b0;
+      list_slot_q <= '0;
+      list_row_q <= '0;
+      status_pending_q <= 1'b0;
+      status_slot_q <= '0;
+      status_q <= '0;
+    end else begin
+      if (status_pending_q && init_done_q) begin
+        status_pending_q <= 1'b0;
+      end
+      if (summary_valid_i && captured_q[summary_slot_i]) begin
+        status_pending_q <= 1'b1;
+        status_slot_q <= summary_slot_i;
+        status_q <= status_i;
+      end
+
+      if (list_burst_q && init_done_q && !status_pending_q) begin
+        list_row_q   <= list_row_q + 1'b1;
+        list_burst_q <= 32'(list_row_q) != LIST_ROWS - 1;
+      end
+      if (list_done_i && captured_q[list_ctl_i.slot]) begin
+        list_burst_q <= 1'b1;
+        list_slot_q  <= list_ctl_i.slot;
+        list_row_q   <= '0;
+      end
+
+      if (seg_burst_q && init_done_q && !status_pending_q && !list_burst_q) begin
+        seg_row_q   <= seg_row_q + 1'b1;
+        seg_burst_q <= 32'(seg_row_q) != SUPERLAYERS - 1;
+      end
+      if (seg_done_i && captured_q[seg_ctl_i.slot]) begin
+        seg_burst_q <= 1'b1;
+        seg_slot_q  <= seg_ctl_i.slot;
+        seg_row_q   <= '0;
+      end
+    end
+  end
+
+  // Decode the bus address
+  assign bus_hits = cfg_req_i.addr[13:12] == SPY_HITS_BASE[13:12];
+  assign bus_hit_row = cfg_req_i.addr[6+:HIT_ROW_W];
+  assign bus_hit_word = {cfg_req_i.addr[5:3], cfg_req_i.addr[2]};
+
+  always_comb begin
+    bus_seg_row  = '0;
+    bus_seg_word = '0;
+    case (cfg_req_i.addr[13:12])
+      SPY_SEGMENTS_BASE[13:12]: begin
+        bus_seg_row  = SEG_ROW_W'(cfg_req_i.addr[8:6]);
+        bus_seg_word = cfg_req_i.addr[4:2];
+      end
+      SPY_LISTS_BASE[13:12]: begin
+        bus_seg_row  = SEG_ROW_W'(LIST_ROW + 2 * 32'(cfg_req_i.addr[7:6]) + 32'(cfg_req_i.addr[5]));
+        bus_seg_word = {cfg_req_i.addr[4:3], cfg_req_i.addr[2]};
+      end
+      default: begin
+        bus_seg_row  = SEG_ROW_W'(STATUS_ROW);
+        bus_seg_word = SEG_WORD_W'(cfg_req_i.addr[3:2]);
+      end
+    endcase
+  end
+
+  // Hit RAM port: initialization, then the copy, then bus reads
+  always_comb begin
+    hit_req = 1'b0;
+    hit_we = 1'b0;
+    hit_addr = '0;
+    hit_wdata = '0;
+    hit_bus_start = 1'b0;
+    if (!init_done_q) begin
+      hit_req  = 32'(init_row_q) < HIT_ROWS;
+      hit_we   = 1'b1;
+      hit_addr = HIT_ADDR_W'(init_row_q);
+    end else if (copy_write) begin
+      hit_req   = 1'b1;
+      hit_we    = 1'b1;
+      hit_addr  = {copy_slot, copy_beat};
+      hit_wdata = copy_data;
+    end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
+                 bus_hits) begin
+      hit_req = 1'b1;
+      hit_addr = {frozen_slot_q, bus_hit_row};
+      hit_bus_start = 1'b1;
+    end
+  end
+
+  // Segment RAM port: initialization, status, lists, bitmaps, then bus reads
+  always_comb begin
+    seg_req = 1'b0;
+    seg_we = 1'b0;
+    seg_addr = '0;
+    seg_wdata = '0;
+    seg_bus_start = 1'b0;
+    list_entry = '0;
+    if (!init_done_q) begin
+      seg_req  = 32'(init_row_q) < SEG_ROWS;
+      seg_we   = 1'b1;
+      seg_addr = SEG_ADDR_W'(init_row_q);
+    end else if (status_pending_q) begin
+      seg_req  = 1'b1;
+      seg_we   = 1'b1;
+      seg_addr = {status_slot_q, SEG_ROW_W'(STATUS_ROW)};
+      for (int beat = 0; beat < STATUS_BEATS; beat++) begin
+        seg_wdata[2*beat]   = status_q[beat][WORD_W-1:0];
+        seg_wdata[2*beat+1] = status_q[beat][BEAT_BITS-1:WORD_W];
+      end
+    end else if (list_burst_q) begin
+      seg_req  = 1'b1;
+      seg_we   = 1'b1;
+      seg_addr = {list_slot_q, SEG_ROW_W'(LIST_ROW + 32'(list_row_q))};
+      for (int slot = 0; slot < ENTRIES_PER_ROW; slot++) begin
+        list_entry = list_i[list_row_q/2][ENTRIES_PER_ROW*32'(list_row_q[0])+slot];
+        seg_wdata[2*slot] = list_entry[WORD_W-1:0];
+        seg_wdata[2*slot+1] = WORD_W'(list_entry[$bits(rseg_t)-1:WORD_W]);
+      end
+    end else if (seg_burst_q) begin
+      seg_req   = 1'b1;
+      seg_we    = 1'b1;
+      seg_addr  = {seg_slot_q, SEG_ROW_W'(seg_row_q)};
+      seg_wdata[SEGMENT_WORDS-1:0] = seg_i[seg_row_q];
+    end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
+                 !bus_hits) begin
+      seg_req = 1'b1;
+      seg_addr = {frozen_slot_q, bus_seg_row};
+      seg_bus_start = 1'b1;
+    end
+  end
+
+  assign bus_start = hit_bus_start || seg_bus_start;
+
+  // Encode every written word
+  for (genvar word = 0; word < HIT_WORDS; word++) begin : g_hit_encode
+    logic [CHECK_W-1:0] check;
+
+    fsy_secded_enc #(
+        .DATA_W(WORD_W)
+    ) u_encoder (
+        .data_i (hit_wdata[word]),
+        .check_o(check)
+    );
+
+    assign hit_wcode[word] = {check, hit_wdata[word]};
+  end
+
+  for (genvar word = 0; word < SEG_WORDS; word++) begin : g_seg_encode
+    logic [CHECK_W-1:0] check;
+
+    fsy_secded_enc #(
+        .DATA_W(WORD_W)
+    ) u_encoder (
+        .data_i (seg_wdata[word]),
+        .check_o(check)
+    );
+
+    assign seg_wcode[word] = {check, seg_wdata[word]};
+  end
+
+  // RAMs
+  fsy_sp_ram #(
+      .DEPTH(HIT_ROWS),
+      .WIDTH(HIT_WORDS * WORD_CODE_W)
+  ) u_hit_ram (
+      .clk_i  (clk_i),
+      .req_i  (hit_req),
+      .we_i   (hit_we),
+      .addr_i (hit_addr),
+      .wdata_i(hit_wcode),
+      .rdata_o(hit_rcode)
+  );
+
+  fsy_sp_ram #(
+      .DEPTH(SEG_ROWS),
+      .WIDTH(SEG_WORDS * WORD_CODE_W)
+  ) u_seg_ram (
+      .clk_i  (clk_i),
+      .req_i  (seg_req),
+      .we_i   (seg_we),
+      .addr_i (seg_addr),
+      .wdata_i(seg_wcode),
+      .rdata_o(seg_rcode)
+  );
+
+  // Select and check the word read
+  assign read_code = bus_hits_q ? hit_rcode[bus_word_q] : seg_rcode[SEG_WORD_W'(bus_word_q)];
+
+  fsy_secded_dec #(
+      .DATA_W(WORD_W)
+  ) u_decoder (
+      .data_i  (read_code[WORD_W-1:0]),
+      .check_i (read_code[WORD_CODE_W-1:WORD_W]),
+      .data_o  (read_data),
+      .single_o(read_single),
+      .double_o(read_double)
+  );
+
+  // Serve the spy windows: zero while nothing is frozen, writes refused
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_state_q <= BUS_IDLE;
+      bus_hits_q <= 1'b0;
+      bus_word_q <= '0;
+      rsp_q <= '0;
+      sec_q <= 1'b0;
+      ded_q <= 1'b0;
+      log_valid_q <= 1'b0;
+      log_q <= '0;
+    end else begin
+      rsp_q.ready <= 1'b0;
+      sec_q <= 1'b0;
+      ded_q <= 1'b0;
+      log_valid_q <= 1'b0;
+      case (bus_state_q)
+        BUS_IDLE: begin
+          if (bus_start) begin
+            bus_state_q <= BUS_READ;
+            bus_hits_q  <= bus_hits;
+            bus_word_q  <= bus_hits ? bus_hit_word : HIT_WORD_W'(bus_seg_word);
+          end else if (cfg_req_i.valid && (cfg_req_i.write || !frozen_q)) begin
+            bus_state_q <= BUS_DONE;
+            rsp_q.ready <= 1'b1;
+            rsp_q.error <= cfg_req_i.write;
+            rsp_q.rdata <= '0;
+          end
+        end
+        BUS_READ: begin
+          bus_state_q <= BUS_DONE;
+          rsp_q.ready <= 1'b1;
+          rsp_q.error <= 1'b0;
+          rsp_q.rdata <= read_data;
+          sec_q <= read_single;
+          ded_q <= read_double;
+          log_valid_q <= read_double;
+          log_q.kind <= LOG_SPY;
+          log_q.summary <= LOG_DOUBLE;
+          log_q.word <= 32'(cfg_req_i.addr);
+        end
+        default: bus_state_q <= BUS_IDLE;
+      endcase
+    end
+  end
+
+  // Outputs
+  assign cfg_rsp_o = rsp_q;
+  assign init_done_o = init_done_q;
+  assign armed_o = armed_q;
+  assign frozen_o = frozen_q;
+  assign freeze_o = freeze_q;
+  assign frame_o = frame_q;
+  assign sec_o = sec_q;
+  assign ded_o = ded_q;
+  assign log_valid_o = log_valid_q;
+  assign log_o = log_q;
+
+  // Unused inputs
+  logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
+  assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i};
+
+  `FSY_ASSERT(CopyInTime, release_i |-> !copy_q, clk_i, rst_ni)
+  `FSY_ASSERT(BurstsInTime, seg_done_i |-> !seg_burst_q, clk_i, rst_ni)
+  `FSY_ASSERT(ListsInTime, list_done_i |-> !list_burst_q, clk_i, rst_ni)
+  `FSY_ASSERT(StatusInTime, summary_valid_i |-> !status_pending_q, clk_i, rst_ni)
+  `FSY_ASSERT(RequestHeld, bus_state_q == BUS_READ |-> cfg_req_i.valid && $stable(cfg_req_i),
+              clk_i, rst_ni)
+  `FSY_ASSERT(FrozenNotArmed, frozen_q |-> !armed_q, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(OutputsKnown, {cfg_rsp_o.ready, init_done_o, armed_o, frozen_o, freeze_o},
+                    clk_i, rst_ni)
 
 endmodule
