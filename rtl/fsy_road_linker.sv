@@ -26,17 +26,462 @@ module fsy_road_linker
     output logic        [                  3:0] ded_count_o
 );
 
-  assign match_valid_o = 1'b0;
-  assign match_o = '0;
-  assign match_index_o = '0;
-  assign done_o = 1'b0;
-  assign ctl_o = '0;
-  assign flags_o = '0;
-  assign cfg_rsp_o = '0;
-  assign scrub_ready_o = 1'b0;
-  assign scrub_rsp_o = '0;
-  assign init_done_o = 1'b0;
-  assign sec_count_o = '0;
-  assign ded_count_o = '0;
+  // Every frame sends eight row tokens, one a cycle from start_i, whether or not a road row is
+  // read for it. A token reaches the slot stage a fixed time later, so the frame's end is known
+  // without counting reads. Matches go into one of two 16-slot buffers (by frame parity), because
+  // a frame's last matches may still leave when the next frame's first rows arrive.
+
+  localparam int unsigned INDEX_W = $clog2(SEG_CAP);
+  localparam int unsigned TRACK_W = $clog2(TRACK_CAP);
+  localparam int unsigned TOTAL_W = TRACK_W + 1;
+  localparam int unsigned POS_BITS = $clog2(POSITIONS);
+  localparam int unsigned BIN_BITS = $clog2(SLOPE_BINS);
+  localparam int unsigned ROW_W = 1 + POS_BITS + BIN_BITS;
+  localparam int unsigned STORE_DELAY = 3;
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned RANK_W = $clog2(ROAD_ENTRIES) + 1;
+  localparam int unsigned LEN_W = 3;
+  localparam int unsigned INNER = 0;
+  localparam int unsigned MIDDLE = 1;
+  localparam int unsigned OUTER = 2;
+
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic read;
+    logic [ROW_W-1:0] row;
+    logic [WIRE_W-1:0] axial_wire;
+    logic [PHI_W-1:0] phi;
+    logic [POS_W-1:0] pos;
+    logic [BIN_W-1:0] bin;
+  } token_t;
+
+  // Offsets and class that differ by entry
+  typedef struct packed {
+    logic [OFFSET_W-1:0] middle_wire;
+    logic [OFFSET_W-1:0] middle_phi;
+    logic [OFFSET_W-1:0] outer_wire;
+    logic [OFFSET_W-1:0] outer_phi;
+    logic [CLASS_W-1:0]  class_id;
+  } entry_fit_t;
+
+  // Issue the row tokens
+  logic                     issue_active_q;
+  logic       [INDEX_W-1:0] issue_index_q;
+  frame_ctl_t               issue_ctl_q;
+  logic                     issuing;
+  logic       [INDEX_W-1:0] issue_index;
+  logic                     issue_bank;
+  logic                     issue_track_on;
+  rseg_t                    issue_segment;
+  token_t                   issue_token;
+
+  assign issuing = start_i || issue_active_q;
+  assign issue_index = start_i ? '0 : issue_index_q;
+  assign issue_bank = start_i ? ctl_i.table_bank : issue_ctl_q.table_bank;
+  assign issue_track_on = start_i ? ctl_i.cfg.track_on : issue_ctl_q.cfg.track_on;
+  assign issue_segment = list_i[INNER][issue_index];
+
+  always_comb begin
+    issue_token = '0;
+    issue_token.valid = issuing;
+    issue_token.first = start_i;
+    issue_token.last = issue_index == INDEX_W'(SEG_CAP - 1);
+    issue_token.read = issuing && issue_track_on && issue_segment.valid;
+    issue_token.axial_wire = issue_segment.axial_wire;
+    issue_token.phi = issue_segment.phi;
+    issue_token.pos = issue_segment.axial_wire[WIRE_W-1:1];
+    issue_token.bin = issue_segment.lo_axial[SLOPE_W-1:1];
+    issue_token.row = {issue_bank, issue_token.pos[POS_BITS-1:0], issue_token.bin[BIN_BITS-1:0]};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_active_q <= 1'b0;
+      issue_index_q  <= '0;
+      issue_ctl_q    <= '0;
+    end else begin
+      if (start_i) begin
+        issue_ctl_q <= ctl_i;
+      end
+      if (issuing) begin
+        issue_index_q  <= issue_index + 1'b1;
+        issue_active_q <= issue_index != INDEX_W'(SEG_CAP - 1);
+      end
+    end
+  end
+
+  // Delay the tokens over the store read
+  token_t [STORE_DELAY:0] token_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_q <= '0;
+    end else begin
+      token_q <= {token_q[STORE_DELAY-1:0], issue_token};
+    end
+  end
+
+  // Road store
+  road_t [ROAD_ENTRIES-1:0] road;
+  logic                     road_valid;
+  logic  [ROAD_ENTRIES-1:0] road_single;
+  logic  [ROAD_ENTRIES-1:0] road_double;
+
+  fsy_road_store u_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (token_q[0].read),
+      .read_row_i   (token_q[0].row),
+      .read_valid_o (road_valid),
+      .read_road_o  (road),
+      .read_single_o(road_single),
+      .read_double_o(road_double),
+      .sec_count_o  (sec_count_o),
+      .ded_count_o  (ded_count_o),
+      .cfg_req_i    (cfg_req_i),
+      .cfg_rsp_o    (cfg_rsp_o),
+      .scrub_req_i  (scrub_req_i),
+      .scrub_ready_o(scrub_ready_o),
+      .scrub_rsp_o  (scrub_rsp_o),
+      .init_done_o  (init_done_o)
+  );
+
+  // Window test stage
+  token_t token_window;
+
+  assign token_window = token_q[STORE_DELAY];
+
+  function automatic logic in_window(input logic [POS_W-1:0] position, input logic [POS_W-1:0] low,
+                                     input logic [LEN_W-1:0] length);
+    logic [POS_W:0] distance;
+    distance = {1'b0, position} - {1'b0, low};
+    return !distance[POS_W] && distance[POS_W-1:0] <= POS_W'(length);
+  endfunction
+
+  logic [ROAD_ENTRIES-1:0]              usable;
+  logic [ROAD_ENTRIES-1:0][SEG_CAP-1:0] middle_hit;
+  logic [ROAD_ENTRIES-1:0][SEG_CAP-1:0] outer_hit;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+      usable[e] = token_window.read && road[e].valid && !road_double[e];
+      for (int unsigned j = 0; j < SEG_CAP; j++) begin
+        middle_hit[e][j] = list_i[MIDDLE][j].valid && in_window(
+            list_i[MIDDLE][j].axial_wire[WIRE_W-1:1], road[e].middle_low, road[e].middle_len);
+        outer_hit[e][j] = list_i[OUTER][j].valid && in_window(
+            list_i[OUTER][j].axial_wire[WIRE_W-1:1], road[e].outer_low, road[e].outer_len);
+      end
+    end
+  end
+
+  token_t                                 select_token_q;
+  logic   [ROAD_ENTRIES-1:0]              usable_q;
+  logic   [ROAD_ENTRIES-1:0][SEG_CAP-1:0] middle_hit_q;
+  logic   [ROAD_ENTRIES-1:0][SEG_CAP-1:0] outer_hit_q;
+  logic   [ROAD_ENTRIES-1:0][CLASS_W-1:0] class_q;
+  logic                                   select_sec_q;
+  logic                                   select_ded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_token_q <= '0;
+      usable_q       <= '0;
+      select_sec_q   <= 1'b0;
+      select_ded_q   <= 1'b0;
+    end else begin
+      select_token_q <= token_window;
+      usable_q       <= usable;
+      select_sec_q   <= token_window.read && |road_single;
+      select_ded_q   <= token_window.read && |road_double;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (token_window.read) begin
+      middle_hit_q <= middle_hit;
+      outer_hit_q  <= outer_hit;
+      for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+        class_q[e] <= road[e].class_id;
+      end
+    end
+  end
+
+  // Select stage: lowest kept segment of each window, offsets and rank
+  function automatic logic [SEG_CAP-1:0] lowest_one(input logic [SEG_CAP-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
+  function automatic logic [OFFSET_W-1:0] phi_offset(input logic [PHI_W-1:0] phi);
+    return OFFSET_W'(phi) - OFFSET_W'(PHI_CENTER);
+  endfunction
+
+  logic       [ROAD_ENTRIES-1:0]             entry_match;
+  entry_fit_t [ROAD_ENTRIES-1:0]             entry_fit;
+  logic       [ROAD_ENTRIES-1:0][RANK_W-1:0] entry_rank;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+      logic [SEG_CAP-1:0] middle_pick;
+      logic [SEG_CAP-1:0] outer_pick;
+      logic [ WIRE_W-1:0] middle_wire;
+      logic [  PHI_W-1:0] middle_phi;
+      logic [ WIRE_W-1:0] outer_wire;
+      logic [  PHI_W-1:0] outer_phi;
+
+      entry_match[e] = usable_q[e] && |middle_hit_q[e] && |outer_hit_q[e];
+
+      // Pick the matched segments
+      middle_pick = lowest_one(middle_hit_q[e]);
+      outer_pick = lowest_one(outer_hit_q[e]);
+      middle_wire = '0;
+      middle_phi = '0;
+      outer_wire = '0;
+      outer_phi = '0;
+      for (int unsigned j = 0; j < SEG_CAP; j++) begin
+        middle_wire |= list_i[MIDDLE][j].axial_wire & {WIRE_W{middle_pick[j]}};
+        middle_phi |= list_i[MIDDLE][j].phi & {PHI_W{middle_pick[j]}};
+        outer_wire |= list_i[OUTER][j].axial_wire & {WIRE_W{outer_pick[j]}};
+        outer_phi |= list_i[OUTER][j].phi & {PHI_W{outer_pick[j]}};
+      end
+
+      // Form the offsets from the common references
+      entry_fit[e].middle_wire = OFFSET_W'(middle_wire) - OFFSET_W'(select_token_q.axial_wire);
+      entry_fit[e].middle_phi = phi_offset(middle_phi);
+      entry_fit[e].outer_wire = OFFSET_W'(outer_wire) - OFFSET_W'(select_token_q.axial_wire);
+      entry_fit[e].outer_phi = phi_offset(outer_phi);
+      entry_fit[e].class_id = class_q[e];
+    end
+
+  end
+
+  // Rank each entry among the row's matches
+  always_comb begin
+    logic [RANK_W-1:0] rank;
+    rank = '0;
+    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+      entry_rank[e] = rank;
+      rank += RANK_W'(entry_match[e]);
+    end
+  end
+
+  token_t                                    slot_token_q;
+  logic       [ROAD_ENTRIES-1:0]             slot_match_q;
+  entry_fit_t [ROAD_ENTRIES-1:0]             slot_fit_q;
+  logic       [ROAD_ENTRIES-1:0][RANK_W-1:0] slot_rank_q;
+  logic                                      slot_sec_q;
+  logic                                      slot_ded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_token_q <= '0;
+      slot_match_q <= '0;
+      slot_rank_q  <= '0;
+      slot_sec_q   <= 1'b0;
+      slot_ded_q   <= 1'b0;
+    end else begin
+      slot_token_q <= select_token_q;
+      slot_match_q <= entry_match;
+      slot_rank_q  <= entry_rank;
+      slot_sec_q   <= select_sec_q;
+      slot_ded_q   <= select_ded_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select_token_q.read) begin
+      slot_fit_q <= entry_fit;
+    end
+  end
+
+  // Slot stage: place the row's matches after the frame's earlier ones
+  logic                                   fill_buffer_q;
+  logic   [     TOTAL_W-1:0]              total_q;
+  logic   [ROAD_ENTRIES-1:0][TOTAL_W-1:0] target;
+  logic   [ROAD_ENTRIES-1:0]              keep;
+  logic   [     TOTAL_W-1:0]              row_total;
+  logic                                   row_overflow;
+  logic   [     TOTAL_W-1:0]              new_total;
+  match_t [ROAD_ENTRIES-1:0]              entry_out;
+
+  always_comb begin
+    row_overflow = 1'b0;
+    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+      target[e] = total_q + TOTAL_W'(slot_rank_q[e]);
+      keep[e]   = slot_match_q[e] && target[e] < TOTAL_W'(TRACK_CAP);
+      row_overflow |= slot_match_q[e] && !keep[e];
+    end
+    row_total = TOTAL_W'(slot_rank_q[ROAD_ENTRIES-1]) + TOTAL_W'(slot_match_q[ROAD_ENTRIES-1]);
+    new_total = row_overflow ? TOTAL_W'(TRACK_CAP) : total_q + row_total;
+  end
+
+  // Assemble the match of each entry
+  always_comb begin
+    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+      entry_out[e].offset[0] = OFFSET_W'(slot_token_q.axial_wire) - OFFSET_W'(WIRES / 2);
+      entry_out[e].offset[1] = phi_offset(slot_token_q.phi);
+      entry_out[e].offset[2] = slot_fit_q[e].middle_wire;
+      entry_out[e].offset[3] = slot_fit_q[e].middle_phi;
+      entry_out[e].offset[4] = slot_fit_q[e].outer_wire;
+      entry_out[e].offset[5] = slot_fit_q[e].outer_phi;
+      entry_out[e].class_id = slot_fit_q[e].class_id;
+      entry_out[e].road = '{pos: slot_token_q.pos, bin: slot_token_q.bin, entry: ENTRY_W'(e)};
+    end
+  end
+
+  // Buffers and their frame state
+  match_t      [BUFFERS-1:0][TRACK_CAP-1:0] slot_q;
+  logic        [BUFFERS-1:0][  TOTAL_W-1:0] filled_q;
+  logic        [BUFFERS-1:0]                closed_q;
+  frame_ctl_t  [BUFFERS-1:0]                buffer_ctl_q;
+  link_flags_t [BUFFERS-1:0]                buffer_flags_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < TRACK_CAP; s++) begin
+      for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+        if (keep[e] && target[e] == TOTAL_W'(s)) begin
+          slot_q[fill_buffer_q][s] <= entry_out[e];
+        end
+      end
+    end
+  end
+
+  // Emission state
+  logic               emit_buffer_q;
+  logic [TOTAL_W-1:0] emit_pointer_q;
+  logic               emit_match;
+  logic               emit_done;
+
+  assign emit_match = emit_pointer_q < filled_q[emit_buffer_q];
+  assign emit_done  = closed_q[emit_buffer_q] && emit_pointer_q == filled_q[emit_buffer_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_buffer_q  <= 1'b0;
+      total_q        <= '0;
+      filled_q       <= '0;
+      closed_q       <= '0;
+      buffer_ctl_q   <= '0;
+      buffer_flags_q <= '0;
+    end else begin
+      // Fill side
+      if (slot_token_q.valid) begin
+        filled_q[fill_buffer_q] <= new_total;
+        buffer_flags_q[fill_buffer_q].count <= new_total;
+        if (slot_token_q.first) begin
+          buffer_ctl_q[fill_buffer_q] <= issue_ctl_q;
+          buffer_flags_q[fill_buffer_q].overflow <= row_overflow;
+          buffer_flags_q[fill_buffer_q].road_sec <= slot_sec_q;
+          buffer_flags_q[fill_buffer_q].road_ded <= slot_ded_q;
+        end else begin
+          buffer_flags_q[fill_buffer_q].overflow <=
+              buffer_flags_q[fill_buffer_q].overflow || row_overflow;
+          buffer_flags_q[fill_buffer_q].road_sec <=
+              buffer_flags_q[fill_buffer_q].road_sec || slot_sec_q;
+          buffer_flags_q[fill_buffer_q].road_ded <=
+              buffer_flags_q[fill_buffer_q].road_ded || slot_ded_q;
+        end
+        if (slot_token_q.last) begin
+          closed_q[fill_buffer_q] <= 1'b1;
+          fill_buffer_q <= !fill_buffer_q;
+          total_q <= '0;
+        end else begin
+          total_q <= new_total;
+        end
+      end
+
+      // Emission side frees its buffer at the frame's end
+      if (emit_done) begin
+        closed_q[emit_buffer_q] <= 1'b0;
+        filled_q[emit_buffer_q] <= '0;
+      end
+    end
+  end
+
+  // Emit one match a cycle
+  match_t                    match_q;
+  logic                      match_valid_q;
+  logic        [TRACK_W-1:0] match_index_q;
+  logic                      done_q;
+  frame_ctl_t                ctl_q;
+  link_flags_t               flags_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_buffer_q  <= 1'b0;
+      emit_pointer_q <= '0;
+      match_valid_q  <= 1'b0;
+      match_index_q  <= '0;
+      done_q         <= 1'b0;
+      ctl_q          <= '0;
+      flags_q        <= '0;
+    end else begin
+      match_valid_q <= emit_match;
+      done_q <= emit_done;
+      if (emit_match) begin
+        match_index_q  <= emit_pointer_q[TRACK_W-1:0];
+        emit_pointer_q <= emit_pointer_q + 1'b1;
+        ctl_q          <= buffer_ctl_q[emit_buffer_q];
+      end
+      if (emit_done) begin
+        emit_buffer_q  <= !emit_buffer_q;
+        emit_pointer_q <= '0;
+        ctl_q          <= buffer_ctl_q[emit_buffer_q];
+        flags_q        <= buffer_flags_q[emit_buffer_q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_match) begin
+      match_q <= slot_q[emit_buffer_q][emit_pointer_q];
+    end
+  end
+
+  assign match_valid_o = match_valid_q;
+  assign match_o = match_q;
+  assign match_index_o = match_index_q;
+  assign done_o = done_q;
+  assign ctl_o = ctl_q;
+  assign flags_o = flags_q;
+
+  // Unused fields
+  logic unused_fields;
+
+  always_comb begin
+    unused_fields = ^{issue_segment, slot_token_q.read, slot_token_q.row};
+    for (int unsigned r = 0; r < REGIONS; r++) begin
+      for (int unsigned j = 0; j < SEG_CAP; j++) begin
+        unused_fields ^= ^{list_i[r][j].sum, list_i[r][j].lo_stereo, list_i[r][j].hits_axial,
+                         list_i[r][j].hits_stereo, list_i[r][j].axial_wire[0]};
+        if (r != INNER) begin
+          unused_fields ^= ^list_i[r][j].lo_axial;
+        end
+      end
+    end
+  end
+
+  // Frame and order checks
+  `FSY_ASSERT_NEVER(StartWhileIssuing, start_i && issue_active_q, clk_i, rst_ni)
+  `FSY_ASSERT(ReadAligned, token_window.read == road_valid, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(FillIntoBusyBuffer,
+                    slot_token_q.valid && slot_token_q.first && closed_q[fill_buffer_q], clk_i,
+                    rst_ni)
+  `FSY_ASSERT_NEVER(
+      FillOverEmission,
+      slot_token_q.valid && slot_token_q.first && fill_buffer_q == emit_buffer_q && emit_pointer_q != '0,
+      clk_i, rst_ni)
+  `FSY_ASSERT(MatchesInOrder, match_valid_q && $past(match_valid_q) |-> match_index_q == $past
+                              (match_index_q) + 1'b1, clk_i, rst_ni)
+  `FSY_ASSERT(MatchesAtMostCap, emit_match |-> emit_pointer_q < TOTAL_W'(TRACK_CAP), clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(MatchWithDone, match_valid_q && done_q, clk_i, rst_ni)
+  `FSY_ASSERT(FilledAtMostCap,
+              filled_q[0] <= TOTAL_W'(TRACK_CAP) && filled_q[1] <= TOTAL_W'(TRACK_CAP), clk_i,
+              rst_ni)
+  `FSY_ASSERT(CountMatchesFlags, done_q |-> flags_q.count <= 5'(TRACK_CAP), clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(MatchAndDone, emit_match && emit_done, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(OutputsKnown, {match_valid_o, done_o}, clk_i, rst_ni)
 
 endmodule

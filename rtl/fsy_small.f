@@ -12,6 +12,9 @@ rtl/fsy_seg_finder.sv
 rtl/fsy_suppressor.sv
 rtl/fsy_region_pairer.sv
 rtl/fsy_compactor.sv
+rtl/fsy_table_store.sv
+rtl/fsy_road_store.sv
+rtl/fsy_coef_store.sv
 rtl/fsy_road_linker.sv
 rtl/fsy_track_fitter.sv
 rtl/fsy_lane_rx.sv
