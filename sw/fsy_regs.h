@@ -1,0 +1,251 @@
+/* Forsythia-TF registers */
+
+#ifndef FSY_REGS_H
+#define FSY_REGS_H
+
+#include <stdint.h>
+
+/* Build sizes: define FSY_SMALL for the small build */
+#ifdef FSY_SMALL
+#define FSY_WIRES 128u
+#define FSY_SLOPES 8u
+#else
+#define FSY_WIRES 256u
+#define FSY_SLOPES 16u
+#endif
+#define FSY_LANES 6u
+#define FSY_SUPERLAYERS 6u
+#define FSY_LAYERS 6u
+#define FSY_REGIONS 3u
+#define FSY_HIT_BEATS (FSY_LAYERS * FSY_WIRES / 64u)
+#define FSY_POSITIONS (FSY_WIRES / 2u)
+#define FSY_SLOPE_BINS (FSY_SLOPES / 2u)
+#define FSY_ROAD_ENTRIES 8u
+#define FSY_ROADS_PER_BANK (FSY_POSITIONS * FSY_SLOPE_BINS * FSY_ROAD_ENTRIES)
+#define FSY_CLASSES 1024u
+#define FSY_COEF_WORDS 11u
+#define FSY_SEG_CAP 8u
+
+/* Register offsets */
+#define FSY_ID 0x000u
+#define FSY_BUILD 0x004u
+#define FSY_SIZES 0x008u
+#define FSY_CTRL 0x00Cu
+#define FSY_STATUS 0x010u
+#define FSY_SL_MIN 0x014u
+#define FSY_REGION_MIN 0x018u
+#define FSY_DEAD_CREDIT 0x01Cu
+#define FSY_FILTER 0x020u
+#define FSY_SLOPE_TOL 0x024u
+#define FSY_LANE_TIMEOUT 0x028u
+#define FSY_SCRUB_CTRL 0x02Cu
+#define FSY_IRQ_STATUS 0x030u
+#define FSY_IRQ_ENABLE 0x034u
+#define FSY_SPY_TRIGGER 0x038u
+#define FSY_SPY_FRAME 0x03Cu
+#define FSY_LOG_STATUS 0x040u
+#define FSY_LOG_HEAD0 0x044u
+#define FSY_LOG_HEAD1 0x048u
+#define FSY_LOG_POP 0x04Cu
+
+/* Register values */
+#define FSY_ID_VALUE 0x46535954u
+#define FSY_BUILD_WIRES_SHIFT 0u
+#define FSY_BUILD_WIRES_MASK 0x0000FFFFu
+#define FSY_BUILD_SLOPES_SHIFT 16u
+#define FSY_BUILD_SLOPES_MASK 0x00FF0000u
+#define FSY_BUILD_VERSION_SHIFT 24u
+#define FSY_BUILD_VERSION_MASK 0xFF000000u
+#define FSY_SIZES_ROADS_SHIFT 0u
+#define FSY_SIZES_ROADS_MASK 0x0000FFFFu
+#define FSY_SIZES_CLASSES_SHIFT 16u
+#define FSY_SIZES_CLASSES_MASK 0xFFFF0000u
+
+/* CTRL */
+#define FSY_CTRL_TRACK_EN (1u << 0)
+#define FSY_CTRL_TABLE_SWAP (1u << 8)
+#define FSY_CTRL_MASK_SWAP (1u << 9)
+#define FSY_CTRL_COUNTER_CLEAR (1u << 10)
+#define FSY_CTRL_SPY_ARM (1u << 11)
+#define FSY_CTRL_SPY_REQUEST (1u << 12)
+
+/* STATUS */
+#define FSY_STATUS_INIT_DONE (1u << 0)
+#define FSY_STATUS_TABLE_SWAP_PENDING (1u << 1)
+#define FSY_STATUS_MASK_SWAP_PENDING (1u << 2)
+#define FSY_STATUS_TABLE_BANK (1u << 3)
+#define FSY_STATUS_MASK_BANK (1u << 4)
+#define FSY_STATUS_SPY_ARMED (1u << 5)
+#define FSY_STATUS_SPY_FROZEN (1u << 6)
+#define FSY_STATUS_LANES_LOCKED_SHIFT 8u
+#define FSY_STATUS_LANES_LOCKED_MASK 0x00003F00u
+#define FSY_STATUS_FIFO_FRAMES_SHIFT 16u
+#define FSY_STATUS_FIFO_FRAMES_MASK 0x007F0000u
+
+/* SL_MIN: superlayer s in bits 3s+2 to 3s, 4 to 6 */
+#define FSY_SL_MIN_SHIFT(s) (3u * (s))
+#define FSY_SL_MIN_MASK(s) (0x7u << FSY_SL_MIN_SHIFT(s))
+#define FSY_SL_MIN_LOW 4u
+#define FSY_SL_MIN_HIGH 6u
+#define FSY_SL_MIN_RESET 0x00024924u
+
+/* REGION_MIN: region r in bits 4r+3 to 4r, 8 to 12 */
+#define FSY_REGION_MIN_SHIFT(r) (4u * (r))
+#define FSY_REGION_MIN_MASK(r) (0xFu << FSY_REGION_MIN_SHIFT(r))
+#define FSY_REGION_MIN_LOW 8u
+#define FSY_REGION_MIN_HIGH 12u
+#define FSY_REGION_MIN_RESET 0x00000888u
+
+/* DEAD_CREDIT: 0 to 6 */
+#define FSY_DEAD_CREDIT_MASK 0x00000007u
+#define FSY_DEAD_CREDIT_HIGH 6u
+#define FSY_DEAD_CREDIT_RESET 2u
+
+/* FILTER: bleed width 1 to 3, filter minimum 0 to 6 */
+#define FSY_FILTER_BLEED_SHIFT 0u
+#define FSY_FILTER_BLEED_MASK 0x00000003u
+#define FSY_FILTER_BLEED_LOW 1u
+#define FSY_FILTER_BLEED_HIGH 3u
+#define FSY_FILTER_MIN_SHIFT 4u
+#define FSY_FILTER_MIN_MASK 0x00000070u
+#define FSY_FILTER_MIN_HIGH 6u
+#define FSY_FILTER_RESET 0x00000022u
+
+/* SLOPE_TOL: 0 to 15 */
+#define FSY_SLOPE_TOL_MASK 0x0000000Fu
+#define FSY_SLOPE_TOL_RESET 1u
+
+/* LANE_TIMEOUT: 8 to 40 cycles */
+#define FSY_LANE_TIMEOUT_MASK 0x0000003Fu
+#define FSY_LANE_TIMEOUT_LOW 8u
+#define FSY_LANE_TIMEOUT_HIGH 40u
+#define FSY_LANE_TIMEOUT_RESET 32u
+
+/* SCRUB_CTRL: one scrub read per interval x 16 cycles, interval 1 to 255 */
+#define FSY_SCRUB_CTRL_ENABLE (1u << 0)
+#define FSY_SCRUB_CTRL_INTERVAL_SHIFT 4u
+#define FSY_SCRUB_CTRL_INTERVAL_MASK 0x00000FF0u
+#define FSY_SCRUB_CTRL_RESET 0x00000101u
+
+/* Interrupt causes in IRQ_STATUS and IRQ_ENABLE */
+#define FSY_IRQ_LANE_ERROR (1u << 0)
+#define FSY_IRQ_INPUT_GAP (1u << 1)
+#define FSY_IRQ_FIFO_DROP (1u << 2)
+#define FSY_IRQ_OVERFLOW (1u << 3)
+#define FSY_IRQ_ECC_CORRECTED (1u << 4)
+#define FSY_IRQ_ECC_UNCORRECTABLE (1u << 5)
+#define FSY_IRQ_LOG_LOST (1u << 6)
+#define FSY_IRQ_SPY_FROZEN (1u << 7)
+#define FSY_IRQ_LATE_FRAME (1u << 8)
+#define FSY_IRQ_SEQUENCE (1u << 9)
+#define FSY_IRQ_CADENCE (1u << 10)
+#define FSY_IRQ_ALL 0x000007FFu
+
+/* Frame summary bits in SPY_TRIGGER and in frame log entries */
+#define FSY_SUMMARY_LANE_ERROR (1u << 0)
+#define FSY_SUMMARY_INPUT_GAP (1u << 1)
+#define FSY_SUMMARY_RESTART (1u << 2)
+#define FSY_SUMMARY_LANE_SEQ (1u << 3)
+#define FSY_SUMMARY_REGION_OVERFLOW (1u << 4)
+#define FSY_SUMMARY_TRACK_OVERFLOW (1u << 5)
+#define FSY_SUMMARY_ROAD_SEC (1u << 6)
+#define FSY_SUMMARY_ROAD_DED (1u << 7)
+#define FSY_SUMMARY_COEF_SEC (1u << 8)
+#define FSY_SUMMARY_COEF_DED (1u << 9)
+#define FSY_SUMMARY_LATE (1u << 10)
+#define FSY_SUMMARY_ALL 0x000007FFu
+
+/* Error log */
+#define FSY_LOG_ENTRIES 32u
+#define FSY_LOG_STATUS_COUNT_MASK 0x0000003Fu
+#define FSY_LOG_STATUS_LOST_SHIFT 16u
+#define FSY_LOG_STATUS_LOST_MASK 0xFFFF0000u
+#define FSY_LOG_HEAD1_VALID (1u << 31)
+#define FSY_LOG_HEAD1_KIND_SHIFT 28u
+#define FSY_LOG_HEAD1_KIND_MASK 0x70000000u
+#define FSY_LOG_HEAD1_SUMMARY_MASK 0x0000FFFFu
+#define FSY_LOG_KIND_FRAME 0u
+#define FSY_LOG_KIND_SCRUB_ROAD 1u
+#define FSY_LOG_KIND_SCRUB_COEF 2u
+#define FSY_LOG_KIND_FIFO 3u
+#define FSY_LOG_KIND_SPY 4u
+#define FSY_LOG_SCRUB_SINGLE (1u << 0)
+#define FSY_LOG_SCRUB_DOUBLE (1u << 1)
+#define FSY_LOG_SCRUB_RAM_SHIFT 16u
+#define FSY_LOG_SCRUB_RAM_MASK 0x000F0000u
+#define FSY_LOG_SCRUB_ROW_MASK 0x00000FFFu
+
+/* Lane counters: lane l, counter k */
+#define FSY_LANE_COUNTER(l, k) (0x100u + 0x20u * (l) + 4u * (k))
+#define FSY_LANE_CRC 0u
+#define FSY_LANE_TIMEOUTS 1u
+#define FSY_LANE_SEQUENCE 2u
+#define FSY_LANE_CADENCE 3u
+#define FSY_LANE_OVERRUN 4u
+#define FSY_LANE_LATE 5u
+#define FSY_LANE_SKEWED 6u
+#define FSY_LANE_MISALIGNED 7u
+#define FSY_LANE_COUNTERS 8u
+
+/* Sector counters: counter k */
+#define FSY_SECTOR_COUNTER(k) (0x200u + 4u * (k))
+#define FSY_CNT_FRAMES_RELEASED 0u
+#define FSY_CNT_FRAMES_DISCARDED 1u
+#define FSY_CNT_INPUT_GAPS 2u
+#define FSY_CNT_RESTARTS 3u
+#define FSY_CNT_FIFO_DROPPED 4u
+#define FSY_CNT_GAP_MERGES 5u
+#define FSY_CNT_REGION_OVERFLOWS 6u
+#define FSY_CNT_TRACK_OVERFLOWS 7u
+#define FSY_CNT_ROAD_SEC 8u
+#define FSY_CNT_ROAD_DED 9u
+#define FSY_CNT_COEF_SEC 10u
+#define FSY_CNT_COEF_DED 11u
+#define FSY_CNT_FIFO_SEC 12u
+#define FSY_CNT_FIFO_DED 13u
+#define FSY_CNT_SPY_SEC 14u
+#define FSY_CNT_SPY_DED 15u
+#define FSY_CNT_SCRUB_SEC 16u
+#define FSY_CNT_SCRUB_DED 17u
+#define FSY_CNT_LATE_FRAMES 18u
+#define FSY_CNT_FRAMES_SENT 19u
+#define FSY_CNT_TRACKS_SENT 20u
+#define FSY_SECTOR_COUNTERS 21u
+
+/* Table windows: write the shadow bank, never the active one */
+#define FSY_SHIFT_WORD(bank, k) (0x01000u + 0x100u * (bank) + 4u * (k))
+#define FSY_SHIFT_OFFSET_SHIFT(l) (3u * (l))
+#define FSY_SHIFT_OFFSET_MASK(l) (0x7u << FSY_SHIFT_OFFSET_SHIFT(l))
+#define FSY_MASK_DEAD 0u
+#define FSY_MASK_HOT 1u
+#define FSY_MASK_WORD(bank, type, s, l, j) \
+  (0x04000u + 0x4000u * (bank) + 0x2000u * (type) + 4u * (48u * (s) + 8u * (l) + (j)))
+#define FSY_ROAD_WORD(bank, position, bin, entry) \
+  (0x20000u + 0x8000u * (bank) + 4u * (64u * (position) + 8u * (bin) + (entry)))
+#define FSY_COEF_WORD(bank, class_id, j) (0x40000u + 0x10000u * (bank) + 0x40u * (class_id) + 4u * (j))
+
+/* Road entry */
+#define FSY_ROAD_VALID (1u << 0)
+#define FSY_ROAD_MIDDLE_LOW_SHIFT 1u
+#define FSY_ROAD_MIDDLE_LOW_MASK 0x000000FEu
+#define FSY_ROAD_MIDDLE_LEN_SHIFT 8u
+#define FSY_ROAD_MIDDLE_LEN_MASK 0x00000700u
+#define FSY_ROAD_OUTER_LOW_SHIFT 11u
+#define FSY_ROAD_OUTER_LOW_MASK 0x0003F800u
+#define FSY_ROAD_OUTER_LEN_SHIFT 18u
+#define FSY_ROAD_OUTER_LEN_MASK 0x001C0000u
+#define FSY_ROAD_CLASS_SHIFT 21u
+#define FSY_ROAD_CLASS_MASK 0x7FE00000u
+
+/* Coefficient word j: coefficient 2j in bits 15:0, 2j+1 in bits 31:16 */
+#define FSY_COEF_LOW_MASK 0x0000FFFFu
+#define FSY_COEF_HIGH_SHIFT 16u
+
+/* Spy windows, read only, zero while nothing is frozen */
+#define FSY_SPY_HIT_WORD(row, lane, half) (0x80000u + 0x40u * (row) + 8u * (lane) + 4u * (half))
+#define FSY_SPY_SEGMENT_WORD(s, j) (0x81000u + 0x40u * (s) + 4u * (j))
+#define FSY_SPY_LIST_WORD(region, entry, half) \
+  (0x82000u + 0x40u * (region) + 8u * (entry) + 4u * (half))
+#define FSY_SPY_STATUS_WORD(k) (0x83000u + 4u * (k))
+
+#endif
