@@ -67,11 +67,15 @@ module fsy_wire_mask
   assign word = cfg_req_i.addr[4:2];
   assign mapped = in_window && cfg_req_i.addr[1:0] == '0 && 32'(row) < ROWS && 32'(word) < WORDS;
 
-  // Read the addressed word
+  // Read the addressed word, decoding rows and words so no index passes the array
   always_comb begin
     read_word = '0;
-    if (mapped) begin
-      read_word = hot ? hot_mask_q[bank][row][word] : dead_mask_q[bank][row][word];
+    for (int r = 0; r < ROWS; r++) begin
+      for (int j = 0; j < WORDS; j++) begin
+        if (mapped && 32'(row) == r && 32'(word) == j) begin
+          read_word = hot ? hot_mask_q[bank][r][j] : dead_mask_q[bank][r][j];
+        end
+      end
     end
   end
 
@@ -94,11 +98,15 @@ module fsy_wire_mask
       rsp_q <= '0;
     end else begin
       rsp_q <= rsp_d;
-      if (accept && cfg_req_i.write && mapped) begin
-        if (hot) begin
-          hot_mask_q[bank][row][word] <= cfg_req_i.wdata;
-        end else begin
-          dead_mask_q[bank][row][word] <= cfg_req_i.wdata;
+      for (int r = 0; r < ROWS; r++) begin
+        for (int j = 0; j < WORDS; j++) begin
+          if (accept && cfg_req_i.write && mapped && 32'(row) == r && 32'(word) == j) begin
+            if (hot) begin
+              hot_mask_q[bank][r][j] <= cfg_req_i.wdata;
+            end else begin
+              dead_mask_q[bank][r][j] <= cfg_req_i.wdata;
+            end
+          end
         end
       end
     end
