@@ -28,7 +28,8 @@ module fsy_aligner
   // The aligner sees each lane event one cycle after the receiver formed it and decides on the
   // held completions of the cycle before, so every decision carries the same two-cycle offset
   // from the completion cycle. The register values are delayed to match that offset and a few
-  // cycles more, so a write answered after the close never reaches the frame.
+  // cycles more, so a write answered after the close never reaches the frame. A new window opens
+  // only once the previous frame is released or discarded, which the input contract always allows.
 
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned LANE_COUNT_W = 3;

@@ -19,6 +19,9 @@ module fsy_lane_rx
     output lane_state_t                 state_o
 );
 
+  // A completion is stamped with now_i in the cycle after its trailer is at the port, when the
+  // trailer sits in the input register.
+
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned IDLE_W = 6;
   localparam int unsigned GAP_W = 5;
