@@ -29,5 +29,7 @@ rtl/fsy_regs.sv
 rtl/fsy_scrubber.sv
 rtl/fsy_spy.sv
 rtl/fsy_record_fmt.sv
+rtl/fsy_gap_queue.sv
+rtl/fsy_fifo_store.sv
 rtl/fsy_out_fifo.sv
 rtl/fsy_top.sv

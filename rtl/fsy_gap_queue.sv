@@ -1,0 +1,109 @@
+// Gap record queue
+
+`include "fsy_assert.svh"
+
+module fsy_gap_queue
+  import fsy_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned PUSHES  = 2,
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Records formed this cycle, in order, after the pop
+    input logic [PUSHES-1:0] push_i,
+    input rec_type_e [PUSHES-1:0] push_kind_i,
+    input gap_record_t [PUSHES-1:0] push_record_i,
+
+    // Head, taken by the store
+    input  logic  pop_i,
+    output logic  empty_o,
+    output logic  single_o,
+    output beat_t head_o,
+
+    // One pulse per merge
+    output logic merge_o
+);
+
+  typedef struct packed {
+    rec_type_e   kind;
+    logic        merged;
+    gap_record_t record;
+  } entry_t;
+
+  entry_t [DEPTH-1:0] entry_d;
+  entry_t [DEPTH-1:0] entry_q;
+  logic [LEVEL_W-1:0] count_d;
+  logic [LEVEL_W-1:0] count_q;
+  logic [1:0] merges;
+  logic merge_extra_d;
+  logic merge_extra_q;
+
+  // Pop, then push or merge each new record in turn
+  always_comb begin
+    entry_d = entry_q;
+    count_d = count_q;
+    merges  = '0;
+
+    if (pop_i) begin
+      for (int unsigned index = 0; index + 1 < DEPTH; index++) begin
+        entry_d[index] = entry_q[index+1];
+      end
+      count_d = count_q - LEVEL_W'(1);
+    end
+
+    for (int unsigned push = 0; push < PUSHES; push++) begin
+      if (push_i[push]) begin
+        if (count_d == LEVEL_W'(DEPTH)) begin
+          entry_d[DEPTH-1].record.last = push_record_i[push].last;
+          entry_d[DEPTH-1].merged = 1'b1;
+          merges = merges + 2'd1;
+        end else begin
+          entry_d[count_d[LEVEL_W-2:0]] = '{
+              kind: push_kind_i[push],
+              merged: 1'b0,
+              record: push_record_i[push]
+          };
+          count_d = count_d + LEVEL_W'(1);
+        end
+      end
+    end
+  end
+
+  // Send a second merge of one cycle out in the next
+  assign merge_o = merges != 2'd0 || merge_extra_q;
+  assign merge_extra_d = merges == 2'd2;
+
+  // Queue state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      merge_extra_q <= 1'b0;
+    end else begin
+      count_q <= count_d;
+      merge_extra_q <= merge_extra_d;
+    end
+  end
+
+  // Queue entries
+  always_ff @(posedge clk_i) begin
+    entry_q <= entry_d;
+  end
+
+  // Head beat
+  assign empty_o = count_q == '0;
+  assign single_o = count_q == LEVEL_W'(1);
+  assign head_o = '{
+          last: 1'b1,
+          user: '{ecc_error: 1'b0, merged: entry_q[0].merged, kind: entry_q[0].kind},
+          data: entry_q[0].record
+      };
+
+  `FSY_ASSERT_NEVER(PopEmpty, pop_i && empty_o, clk_i, rst_ni)
+  `FSY_ASSERT(CountRange, count_q <= LEVEL_W'(DEPTH), clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(MergeOverlap, merge_extra_q && merges != 2'd0, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(PushGap, push_i == 2'b10, clk_i, rst_ni)
+
+endmodule
