@@ -46,6 +46,8 @@ module fsy_seg_harness
     output logic [$bits(region_flags_t)-1:0]                  flags_o
 );
 
+  logic                                       rst_n;
+  logic                                       armed;
   frame_ctl_t                                 ctl;
   cfg_req_t                                   cfg_req;
   cfg_rsp_t                                   cfg_rsp;
@@ -58,6 +60,14 @@ module fsy_seg_harness
   frame_ctl_t                                 compact_ctl;
   rseg_list_t    [    REGIONS-1:0]            list;
   region_flags_t                              flags;
+
+  // Hold the units in reset until the testbench first asserts it. Verilator starts from a random
+  // clock and reset and can see a clock edge before the testbench drives either.
+  initial armed = 1'b0;
+
+  always @(negedge rst_ni) armed <= 1'b1;
+
+  assign rst_n = rst_ni && armed;
 
   // Assemble the frame control
   always_comb begin
@@ -87,7 +97,7 @@ module fsy_seg_harness
 
   fsy_shift_table u_shift_table (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .cfg_req_i(cfg_req),
       .cfg_rsp_o(cfg_rsp),
       .table_o  (shift_table)
@@ -99,7 +109,7 @@ module fsy_seg_harness
 
     fsy_seg_finder u_finder (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
+        .rst_ni         (rst_n),
         .start_i        (start_i),
         .ctl_i          (ctl),
         .hits_i         (hits_i[s]),
@@ -116,7 +126,7 @@ module fsy_seg_harness
         .SUPERLAYER(s)
     ) u_suppressor (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
+        .rst_ni         (rst_n),
         .pattern_valid_i(pattern_valid_o[s]),
         .pattern_index_i(pattern_index_o[s]),
         .pattern_last_i (pattern_last_o[s]),
@@ -139,7 +149,7 @@ module fsy_seg_harness
         .REGION(r)
     ) u_pairer (
         .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
+        .rst_ni  (rst_n),
         .start_i (seg_done_o[2*r]),
         .ctl_i   (seg_ctl[2*r]),
         .axial_i (seg[2*r]),
@@ -155,7 +165,7 @@ module fsy_seg_harness
 
   fsy_compactor u_compactor (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (rst_n),
       .start_i(pair_done_o[0]),
       .ctl_i  (pair_ctl[0]),
       .rseg_i (rseg),
@@ -168,7 +178,7 @@ module fsy_seg_harness
   assign slot_o  = compact_ctl.slot;
   assign flags_o = flags;
 
-  `FSY_ASSERT(SuperlayersInStep, seg_done_o[0] |-> &seg_done_o, clk_i, rst_ni)
-  `FSY_ASSERT(RegionsInStep, pair_done_o[0] |-> &pair_done_o, clk_i, rst_ni)
+  `FSY_ASSERT(SuperlayersInStep, seg_done_o[0] |-> &seg_done_o, clk_i, rst_n)
+  `FSY_ASSERT(RegionsInStep, pair_done_o[0] |-> &pair_done_o, clk_i, rst_n)
 
 endmodule

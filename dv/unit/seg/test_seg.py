@@ -7,7 +7,7 @@ from collections import deque
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from fsymodel import frame as model
@@ -109,8 +109,11 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        # Hold reset before the first clock edge, because the start state is random
         dut.rst_ni.value = 0
+        dut.clk_i.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
         dut.start_i.value = 0
         dut.cfg_valid_i.value = 0
         dut.cfg_write_i.value = 0
