@@ -1,0 +1,505 @@
+# Road linker unit tests
+"""Road linker and its road store against the frame model's linker."""
+
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+from fsymodel import frame as model
+from fsymodel import params as P
+
+BUILDS = ["large", "small"]
+
+BUILD = P.BUILDS[os.environ.get("FSY_BUILD", "large")]
+WIRES = BUILD.wires
+POSITIONS = BUILD.positions
+BINS = BUILD.slope_bins
+ROWS = 2 * POSITIONS * BINS
+CLOCK_NS = 2
+INIT_CYCLES = 2200
+ROAD_WINDOW = 0x20000
+CFG_ROAD = 2
+
+DATA_W = 32
+CHECK_W = 7
+RSEG_W = 37
+LIST_W = P.SEG_CAP * RSEG_W
+MATCH_OFFSET_LSB = 23
+
+
+def hsiao_columns(data_w=DATA_W, check_w=CHECK_W):
+    """Column of every data bit, chosen as the SECDED guide's construction says."""
+    columns = []
+    used = set()
+    row_weight = [0] * check_w
+    weight = 3
+    for _ in range(data_w):
+        best = None
+        while best is None:
+            for value in range(1, 1 << check_w):
+                if bin(value).count("1") != weight or value in used:
+                    continue
+                score = sum(row_weight[row] for row in range(check_w) if value >> row & 1)
+                if best is None or score < best[0]:
+                    best = (score, value)
+            if best is None:
+                weight += 2
+        used.add(best[1])
+        columns.append(best[1])
+        for row in range(check_w):
+            if best[1] >> row & 1:
+                row_weight[row] += 1
+    return columns
+
+
+COLUMNS = hsiao_columns()
+
+
+def encode(data):
+    """Return the 39-bit codeword, check bits above the data."""
+    check = 0
+    for bit in range(DATA_W):
+        if data >> bit & 1:
+            check ^= COLUMNS[bit]
+    return (check << DATA_W) | data
+
+
+def row_index(bank, position, slope_bin):
+    return (bank * POSITIONS + position) * BINS + slope_bin
+
+
+class RoadTables:
+    """Both road banks as the model sees them, and the stored codewords with their upsets."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.words = np.zeros((2, POSITIONS, BINS, P.ROAD_ENTRIES), dtype=np.uint32)
+        self.state = np.zeros((2, POSITIONS, BINS, P.ROAD_ENTRIES), dtype=np.int8)
+        self.written = np.zeros((2, POSITIONS, BINS), dtype=bool)
+        self.stored = {}
+
+    def ram(self, entry):
+        wrapper = self.dut.u_store.u_store.g_ram[entry].u_ram
+        return wrapper.g_macros.g_row[0].g_column[0].g_macro.u_ram.mem
+
+    def poke(self, bank, position, slope_bin, entry, codeword):
+        self.ram(entry)[row_index(bank, position, slope_bin)].value = codeword
+        self.stored[(bank, position, slope_bin, entry)] = codeword
+
+    def peek(self, bank, position, slope_bin, entry):
+        word = int(self.ram(entry)[row_index(bank, position, slope_bin)].value)
+        self.stored[(bank, position, slope_bin, entry)] = word
+        return word
+
+    def write_row(self, bank, position, slope_bin, words):
+        for entry, word in enumerate(words):
+            self.words[bank, position, slope_bin, entry] = word
+            self.state[bank, position, slope_bin, entry] = 0
+            self.poke(bank, position, slope_bin, entry, encode(int(word)))
+        self.written[bank, position, slope_bin] = True
+
+    def upset(self, rng, bank, position, slope_bin, entry, bits):
+        """Flip `bits` distinct bits of one clean stored codeword (1: SEC, 2: DED)."""
+        # Writes land at the end of the time step, so start from the word last poked or read
+        key = (bank, position, slope_bin, entry)
+        if self.state[key]:
+            return
+        word = self.stored[key] if key in self.stored else self.peek(*key)
+        for bit in rng.sample(range(DATA_W + CHECK_W), bits):
+            word ^= 1 << bit
+        self.poke(bank, position, slope_bin, entry, word)
+        self.state[bank, position, slope_bin, entry] = bits
+
+    def refresh(self, bank, position, slope_bin, entry):
+        """Take a word that the bus has just written as clean."""
+        self.peek(bank, position, slope_bin, entry)
+        self.state[bank, position, slope_bin, entry] = 0
+
+    def model_view(self, bank):
+        return self.words[bank], self.state[bank] >= 2
+
+
+def random_list(rng, count):
+    """Kept region segments in ascending wire order, at distinct positions."""
+    positions = sorted(rng.sample(range(POSITIONS), count))
+    segments = []
+    for position in positions:
+        segments.append(model.RegionSegment(
+            wire=2 * position + rng.randrange(2), phi=rng.randrange(16), sum=rng.randrange(8, 13),
+            lo_axial=rng.randrange(BUILD.slopes), lo_stereo=rng.randrange(BUILD.slopes),
+            hits_axial=rng.randrange(64), hits_stereo=rng.randrange(64)))
+    return segments
+
+
+def pack_segment(segment, valid=True):
+    fields = ((segment.hits_stereo, 6), (segment.hits_axial, 6), (segment.lo_stereo, 4),
+              (segment.lo_axial, 4), (segment.sum, 4), (segment.phi, 4), (segment.wire, 8),
+              (int(valid), 1))
+    word, low = 0, 0
+    for value, size in fields:
+        word |= (int(value) & ((1 << size) - 1)) << low
+        low += size
+    return word
+
+
+def pack_lists(rng, lists):
+    """Pack three kept lists; unused entries carry random fields with valid clear."""
+    value = 0
+    for region, segments in enumerate(lists):
+        for index in range(P.SEG_CAP):
+            if index < len(segments):
+                word = pack_segment(segments[index])
+            else:
+                word = rng.getrandbits(RSEG_W - 1)
+            value |= word << ((region * P.SEG_CAP + index) * RSEG_W)
+    return value
+
+
+def pack_ctl(slot, bank, track_on):
+    return (slot << 45) | (bank << 43) | int(track_on)
+
+
+def random_road(rng, middle, outer, hit_rate):
+    """A road word whose windows often cover a kept segment."""
+    def window(segments):
+        length = rng.randrange(1, 9)
+        if segments and rng.random() < hit_rate:
+            target = rng.choice(segments).position
+            low = max(0, target - rng.randrange(length))
+        else:
+            low = rng.randrange(POSITIONS)
+        return low, length
+    middle_low, middle_len = window(middle)
+    outer_low, outer_len = window(outer)
+    word = model.encode_road(middle_low, middle_len, outer_low, outer_len, rng.randrange(1024))
+    if rng.random() < 0.15:
+        word &= ~1
+    return word
+
+
+def unpack_match(value):
+    value = int(value)
+    entry = value & 7
+    slope_bin = (value >> 3) & 7
+    position = (value >> 6) & 0x7F
+    class_id = (value >> 13) & 0x3FF
+    offsets = []
+    for index in range(P.FIT_TERMS):
+        field = (value >> (MATCH_OFFSET_LSB + 9 * index)) & 0x1FF
+        offsets.append(field - 512 if field & 0x100 else field)
+    return model.Match(tuple(offsets), class_id, position, slope_bin, entry)
+
+
+def unpack_flags(value):
+    value = int(value)
+    return {"count": value & 0x1F, "overflow": bool(value >> 5 & 1),
+            "road_sec": bool(value >> 6 & 1), "road_ded": bool(value >> 7 & 1)}
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.matches = []
+        self.frames = []
+        self.sec_total = 0
+        self.ded_total = 0
+        self.cycle = 0
+        self.starts = []
+        self.latency = []
+
+    async def start(self):
+        dut = self.dut
+
+        # Hold reset before the first clock edge
+        dut.rst_ni.value = 0
+        dut.clk_i.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        dut.start_i.value = 0
+        dut.ctl_i.value = 0
+        dut.list_i.value = 0
+        dut.cfg_req_i.value = 0
+        dut.scrub_req_i.value = 0
+        await ClockCycles(dut.clk_i, 3)
+        dut.rst_ni.value = 1
+        for cycle in range(INIT_CYCLES):
+            await RisingEdge(dut.clk_i)
+            if int(dut.init_done_o.value):
+                break
+        assert int(dut.init_done_o.value), "initializer not done in time"
+        dut._log.info("store initialized after %d cycles", cycle)
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        current = []
+        last_match = None
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            self.sec_total += int(dut.sec_count_o.value)
+            self.ded_total += int(dut.ded_count_o.value)
+            if int(dut.match_valid_o.value):
+                current.append((int(dut.match_index_o.value), unpack_match(dut.match_o.value),
+                                int(dut.ctl_o.value)))
+                last_match = self.cycle
+            if int(dut.done_o.value):
+                start = self.starts[len(self.frames)]
+                self.latency.append((last_match - start if current else None, self.cycle - start))
+                self.frames.append((current, unpack_flags(dut.flags_o.value),
+                                    int(dut.ctl_o.value)))
+                current = []
+
+    async def send_frame(self, lists_value, ctl, gap):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.start_i.value = 1
+        dut.ctl_i.value = ctl
+        dut.list_i.value = lists_value
+        self.starts.append(self.cycle)
+        await FallingEdge(dut.clk_i)
+        dut.start_i.value = 0
+        await ClockCycles(dut.clk_i, gap - 1)
+
+    async def drain(self, frames):
+        for _ in range(200):
+            if len(self.frames) >= frames:
+                return
+            await RisingEdge(self.dut.clk_i)
+        raise AssertionError(f"only {len(self.frames)} of {frames} frames done")
+
+    async def bus(self, write, address, data=0):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.cfg_req_i.value = ((1 << 56) | (int(write) << 55) | (CFG_ROAD << 52) |
+                               (address << 32) | data)
+        for _ in range(200):
+            await FallingEdge(dut.clk_i)
+            response = int(dut.cfg_rsp_o.value)
+            if response >> 33 & 1:
+                dut.cfg_req_i.value = 0
+                return bool(response >> 32 & 1), response & 0xFFFFFFFF
+        raise AssertionError(f"no bus response at {address:#x}")
+
+    async def scrub(self, ram, row):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        while not int(dut.scrub_ready_o.value):
+            await FallingEdge(dut.clk_i)
+        dut.scrub_req_i.value = (1 << 16) | (ram << 12) | row
+        await FallingEdge(dut.clk_i)
+        dut.scrub_req_i.value = 0
+        for _ in range(100):
+            response = int(dut.scrub_rsp_o.value)
+            if response >> 18 & 1:
+                return bool(response >> 17 & 1), bool(response >> 16 & 1), (response >> 12) & 0xF, \
+                    response & 0xFFF
+            await FallingEdge(dut.clk_i)
+        raise AssertionError("no scrub response")
+
+
+def check_frame(log, number, got, expected):
+    """Compare one frame's matches, order, flags and control with the model's."""
+    matches, flags, ctl = got
+    model_matches, overflow, road_ded, road_sec, frame_ctl = expected
+    assert ctl == frame_ctl, f"frame {number}: ctl {ctl:#x}, expected {frame_ctl:#x}"
+    assert [m[0] for m in matches] == list(range(len(matches))), \
+        f"frame {number}: match indexes {[m[0] for m in matches]}"
+    for index, (_, match, match_ctl) in enumerate(matches):
+        assert match_ctl == frame_ctl, f"frame {number}: match {index} ctl {match_ctl:#x}"
+    got_matches = [m[1] for m in matches]
+    if got_matches != model_matches:
+        for index in range(max(len(got_matches), len(model_matches))):
+            left = got_matches[index] if index < len(got_matches) else None
+            right = model_matches[index] if index < len(model_matches) else None
+            if left != right:
+                log.error("frame %d match %d: got %s, model %s", number, index, left, right)
+        raise AssertionError(f"frame {number}: matches differ from the model")
+    assert flags["count"] == len(model_matches), f"frame {number}: count {flags['count']}"
+    assert flags["overflow"] == overflow, f"frame {number}: overflow {flags['overflow']}"
+    assert flags["road_ded"] == road_ded, f"frame {number}: road_ded {flags['road_ded']}"
+    assert flags["road_sec"] == road_sec, f"frame {number}: road_sec {flags['road_sec']}"
+
+
+async def run_frames(bench, tables, rng, frames, make_frame, gaps):
+    """Send frames, then compare every frame with the model."""
+    expected = []
+    sec_expected = 0
+    ded_expected = 0
+    for number in range(frames):
+        lists, bank, track_on, upsets = make_frame(number)
+        inner, middle, outer = lists
+        for segment in inner:
+            key = (bank, segment.position, segment.lo_axial >> 1)
+            if not tables.written[key]:
+                tables.write_row(*key, [random_road(rng, middle, outer, 0.7)
+                                        for _ in range(P.ROAD_ENTRIES)])
+        for segment, entry, bits in upsets(inner):
+            tables.upset(rng, bank, segment.position, segment.lo_axial >> 1, entry, bits)
+        roads, road_ded = tables.model_view(bank)
+        road_sec = False
+        if track_on:
+            matches, overflow, ded_seen = model.link(lists, roads, road_ded, WIRES)
+            for segment in inner:
+                states = tables.state[bank, segment.position, segment.lo_axial >> 1]
+                road_sec |= bool((states == 1).any())
+                sec_expected += int((states == 1).sum())
+                ded_expected += int((states >= 2).sum())
+        else:
+            matches, overflow, ded_seen = [], False, False
+        ctl = pack_ctl(number % 8, bank, track_on)
+        expected.append((matches, overflow, ded_seen, road_sec, ctl))
+        await bench.send_frame(pack_lists(rng, lists), ctl, gaps(number))
+        if number % 10 == 9:
+            bench.dut._log.info("sent %d of %d frames", number + 1, frames)
+    await bench.drain(frames)
+    for number, (got, want) in enumerate(zip(bench.frames, expected)):
+        check_frame(bench.dut._log, number, got, want)
+    total = sum(len(want[0]) for want in expected)
+    bench.dut._log.info("%d frames, %d matches, %d overflows agree with the model", frames, total,
+                        sum(want[1] for want in expected))
+    last_match = max((m for m, _ in bench.latency if m is not None), default=None)
+    bench.dut._log.info("latest last match %s cycles and latest done %d cycles after start",
+                        last_match, max(d for _, d in bench.latency))
+    assert bench.sec_total == sec_expected, f"SEC count {bench.sec_total}, expected {sec_expected}"
+    assert bench.ded_total == ded_expected, f"DED count {bench.ded_total}, expected {ded_expected}"
+
+
+@cocotb.test()
+async def random_frames(dut):
+    """Random kept lists and roads, both banks, SEC and DED upsets, tracking off now and then."""
+    rng = random.Random(101)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+
+    def make_frame(number):
+        lists = [random_list(rng, rng.randrange(P.SEG_CAP + 1)) for _ in range(P.REGIONS)]
+        bank = rng.randrange(2)
+        track_on = rng.random() > 0.1
+
+        def upsets(inner):
+            chosen = []
+            for segment in inner:
+                if rng.random() < 0.2:
+                    chosen.append((segment, rng.randrange(P.ROAD_ENTRIES), rng.choice((1, 1, 2))))
+            return chosen
+        return lists, bank, track_on, upsets
+
+    await run_frames(bench, tables, rng, 120, make_frame,
+                     lambda number: rng.choice((24, 24, 25, 28, 32, 40)))
+
+
+@cocotb.test()
+async def overflow_at_sixteen(dut):
+    """Frames with 16 matches, with more, and with all 16 in the last two rows, 24 cycles apart."""
+    rng = random.Random(202)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    wide = model.encode_road(0, 8, 0, 8, 5)
+    # Matching entries of each inner row; the last plan puts all 16 matches in the last two rows
+    plan = [[8, 8], [6, 6, 6], [8] * 8, [8], [4] * 4, [2] * 8, [0] * 6 + [8, 8]]
+
+    def make_frame(number):
+        row_entries = plan[number % len(plan)]
+        inner = random_list(rng, len(row_entries))
+        middle = [model.RegionSegment(2 * rng.randrange(8), rng.randrange(16), 8, 0, 0, 0, 0)]
+        outer = [model.RegionSegment(2 * rng.randrange(8) + 1, rng.randrange(16), 8, 0, 0, 0, 0)]
+        for segment, entries in zip(inner, row_entries):
+            key = (0, segment.position, segment.lo_axial >> 1)
+            words = [wide if entry < entries else 0 for entry in range(P.ROAD_ENTRIES)]
+            tables.write_row(*key, words)
+        return [inner, middle, outer], 0, True, lambda inner: []
+
+    await run_frames(bench, tables, rng, 2 * len(plan), make_frame, lambda number: 24)
+    overflows = [flags["overflow"] for _, flags, _ in bench.frames]
+    counts = [flags["count"] for _, flags, _ in bench.frames]
+    dut._log.info("counts %s, overflows %s", counts, overflows)
+    assert max(counts) == P.TRACK_CAP and any(overflows)
+
+
+@cocotb.test()
+async def bus_and_scrub(dut):
+    """Window writes and reads, range errors, corrected reads and scrub write-back."""
+    rng = random.Random(303)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+
+    # Write and read back words in both banks
+    written = {}
+    for _ in range(40):
+        bank, position, slope_bin, entry = (rng.randrange(2), rng.randrange(POSITIONS),
+                                            rng.randrange(BINS), rng.randrange(P.ROAD_ENTRIES))
+        address = ROAD_WINDOW + 0x8000 * bank + 4 * (64 * position + 8 * slope_bin + entry)
+        data = rng.getrandbits(32)
+        error, _ = await bench.bus(True, address, data)
+        assert not error, f"write error at {address:#x}"
+        written[(bank, position, slope_bin, entry)] = (address, data & 0x7FFFFFFF)
+    for key, (address, data) in written.items():
+        error, value = await bench.bus(False, address)
+        assert not error and value == data, f"read {value:#x} at {address:#x}, expected {data:#x}"
+        stored = tables.peek(*key)
+        assert stored == encode(data), f"stored word {stored:#x} at {address:#x}"
+    dut._log.info("%d window writes read back", len(written))
+
+    # Read corrected data after a single upset
+    for key, (address, data) in list(written.items())[:10]:
+        tables.upset(rng, *key, 1)
+        error, value = await bench.bus(False, address)
+        assert not error and value == data, f"corrected read {value:#x} at {address:#x}"
+
+    # Refuse addresses outside the build
+    if BUILD.name == "small":
+        for position, slope_bin in ((64, 0), (0, 4), (127, 7)):
+            address = ROAD_WINDOW + 4 * (64 * position + 8 * slope_bin)
+            error, value = await bench.bus(False, address)
+            assert error and value == 0, f"read at {address:#x} not refused"
+            error, _ = await bench.bus(True, address, 1)
+            assert error, f"write at {address:#x} not refused"
+        dut._log.info("out-of-range window addresses refused")
+
+    # Scrub: correct a single upset, leave a double one
+    for index, (key, (address, data)) in enumerate(list(written.items())[:16]):
+        bank, position, slope_bin, entry = key
+        row = row_index(bank, position, slope_bin)
+        if index >= 10:
+            tables.upset(rng, *key, 2 if index % 2 else 1)
+        corrected, uncorrectable, ram, got_row = await bench.scrub(entry, row)
+        assert (ram, got_row) == (entry, row), f"scrub response names {ram}/{got_row}"
+        stored = tables.peek(*key)
+        if index >= 10 and index % 2:
+            assert uncorrectable and not corrected, f"scrub of {address:#x}: no double error"
+            assert stored != encode(data), "double upset rewritten"
+        else:
+            assert corrected and not uncorrectable, f"scrub of {address:#x}: no single error"
+            assert stored == encode(data), f"scrub left {stored:#x} at {address:#x}"
+    dut._log.info("scrub corrected singles and left doubles")
+
+    # A clean word scrubs without error
+    key, (address, data) = list(written.items())[20]
+    corrected, uncorrectable, _, _ = await bench.scrub(key[3], row_index(*key[:3]))
+    assert not corrected and not uncorrectable
+
+    # Bus writes against scrubs keep the bus data
+    for key in written:
+        tables.refresh(*key)
+    for round_index in range(20):
+        key, (address, _) = list(written.items())[rng.randrange(len(written))]
+        tables.upset(rng, *key, 1)
+        data = rng.getrandbits(31)
+        cocotb.start_soon(bench.scrub(key[3], row_index(*key[:3])))
+        await ClockCycles(dut.clk_i, rng.randrange(4))
+        error, _ = await bench.bus(True, address, data)
+        assert not error
+        await ClockCycles(dut.clk_i, 12)
+        error, value = await bench.bus(False, address)
+        assert not error and value == data, f"round {round_index}: read {value:#x}, wrote {data:#x}"
+        tables.refresh(*key)
+        assert tables.stored[key] == encode(data), f"round {round_index}: stored word differs"
+    dut._log.info("bus writes survive concurrent scrubs")
