@@ -99,6 +99,19 @@ module fsy_regs
     SWAP_DRAINING
   } swap_state_e;
 
+  // Request, possibly held
+  logic                                                  held_q;
+  logic                                                  held_write_q;
+  logic          [     AXIL_ADDR_W-1:0]                  held_addr_q;
+  logic          [     AXIL_DATA_W-1:0]                  held_wdata_q;
+  logic          [                 3:0]                  held_wstrb_q;
+  logic                                                  hold;
+  logic                                                  request_valid;
+  logic                                                  request_write;
+  logic          [     AXIL_ADDR_W-1:0]                  request_addr;
+  logic          [     AXIL_DATA_W-1:0]                  request_wdata;
+  logic          [                 3:0]                  request_wstrb;
+
   // Request decode
   logic                                                  full_strobes;
   logic                                                  is_register;
@@ -193,6 +206,32 @@ module fsy_regs
   logic                                                  log_lost_event;
   logic          [      IRQ_CAUSES-1:0]                  irq_events;
 
+  // Hold a window access until the stores are initialized
+  assign request_valid = req_valid_i || (held_q && init_done_q);
+  assign request_write = held_q ? held_write_q : req_write_i;
+  assign request_addr = held_q ? held_addr_q : req_addr_i;
+  assign request_wdata = held_q ? held_wdata_q : req_wdata_i;
+  assign request_wstrb = held_q ? held_wstrb_q : req_wstrb_i;
+  assign hold = req_valid_i && is_window && !init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      held_write_q <= 1'b0;
+      held_addr_q <= '0;
+      held_wdata_q <= '0;
+      held_wstrb_q <= '0;
+    end else if (hold) begin
+      held_q <= 1'b1;
+      held_write_q <= req_write_i;
+      held_addr_q <= req_addr_i;
+      held_wdata_q <= req_wdata_i;
+      held_wstrb_q <= req_wstrb_i;
+    end else if (init_done_q) begin
+      held_q <= 1'b0;
+    end
+  end
+
   // Decode the address
   always_comb begin
     is_register = 1'b0;
@@ -203,66 +242,67 @@ module fsy_regs
     window_target = CFG_SHIFT;
     counter_index = '0;
 
-    if (req_addr_i[1:0] == 2'b00) begin
+    if (request_addr[1:0] == 2'b00) begin
       // Registers
-      if (req_addr_i <= REG_LOG_POP) begin
+      if (request_addr <= REG_LOG_POP) begin
         is_register = 1'b1;
       end
 
       // Lane counters
-      if (req_addr_i[AXIL_ADDR_W-1:8] == LANE_COUNTER_BASE[AXIL_ADDR_W-1:8] &&
-          32'(req_addr_i[7:5]) < LANES) begin
+      if (request_addr[AXIL_ADDR_W-1:8] == LANE_COUNTER_BASE[AXIL_ADDR_W-1:8] &&
+          32'(request_addr[7:5]) < LANES) begin
         is_counter = 1'b1;
-        counter_index = COUNTER_INDEX_W'(req_addr_i[7:2]);
+        counter_index = COUNTER_INDEX_W'(request_addr[7:2]);
       end
 
       // Sector counters
-      if (req_addr_i[AXIL_ADDR_W-1:8] == SECTOR_COUNTER_BASE[AXIL_ADDR_W-1:8] &&
-          32'(req_addr_i[7:2]) < SECTOR_COUNTERS) begin
+      if (request_addr[AXIL_ADDR_W-1:8] == SECTOR_COUNTER_BASE[AXIL_ADDR_W-1:8] &&
+          32'(request_addr[7:2]) < SECTOR_COUNTERS) begin
         is_counter = 1'b1;
-        counter_index = COUNTER_INDEX_W'(SECTOR_FIRST + 32'(req_addr_i[7:2]));
+        counter_index = COUNTER_INDEX_W'(SECTOR_FIRST + 32'(request_addr[7:2]));
       end
 
       // Shift table window
-      if (req_addr_i[AXIL_ADDR_W-1:9] == SHIFT_BASE[AXIL_ADDR_W-1:9]) begin
+      if (request_addr[AXIL_ADDR_W-1:9] == SHIFT_BASE[AXIL_ADDR_W-1:9]) begin
         window_target = CFG_SHIFT;
-        window_bank   = req_addr_i[8];
-        window_mapped = 32'(req_addr_i[7:2]) < SLOPES;
+        window_bank   = request_addr[8];
+        window_mapped = 32'(request_addr[7:2]) < SLOPES;
       end
 
       // Mask window
-      if (req_addr_i[AXIL_ADDR_W-1:16] == MASK_BASE[AXIL_ADDR_W-1:16] &&
-          req_addr_i[15:14] != 2'b00 && req_addr_i[15:14] != 2'b11) begin
+      if (request_addr[AXIL_ADDR_W-1:16] == MASK_BASE[AXIL_ADDR_W-1:16] &&
+          request_addr[15:14] != 2'b00 && request_addr[15:14] != 2'b11) begin
         window_target = CFG_MASK;
-        window_bank = req_addr_i[15];
-        window_mapped = 32'(req_addr_i[12:2]) < SUPERLAYERS * MASK_SL_WORDS &&
-            32'(req_addr_i[4:2]) < MASK_WORDS_PER_LAYER;
+        window_bank = request_addr[15];
+        window_mapped = 32'(request_addr[12:2]) < SUPERLAYERS * MASK_SL_WORDS &&
+            32'(request_addr[4:2]) < MASK_WORDS_PER_LAYER;
       end
 
       // Road window
-      if (req_addr_i[AXIL_ADDR_W-1:16] == ROAD_BASE[AXIL_ADDR_W-1:16]) begin
+      if (request_addr[AXIL_ADDR_W-1:16] == ROAD_BASE[AXIL_ADDR_W-1:16]) begin
         window_target = CFG_ROAD;
-        window_bank   = req_addr_i[15];
-        window_mapped = 32'(req_addr_i[14:8]) < POSITIONS && 32'(req_addr_i[7:5]) < SLOPE_BINS;
+        window_bank   = request_addr[15];
+        window_mapped = 32'(request_addr[14:8]) < POSITIONS && 32'(request_addr[7:5]) < SLOPE_BINS;
       end
 
       // Coefficient window
-      if (req_addr_i[AXIL_ADDR_W-1:17] == COEF_BASE[AXIL_ADDR_W-1:17]) begin
+      if (request_addr[AXIL_ADDR_W-1:17] == COEF_BASE[AXIL_ADDR_W-1:17]) begin
         window_target = CFG_COEF;
-        window_bank   = req_addr_i[16];
-        window_mapped = 32'(req_addr_i[5:2]) < COEF_WORDS;
+        window_bank   = request_addr[16];
+        window_mapped = 32'(request_addr[5:2]) < COEF_WORDS;
       end
 
       // Spy windows
-      if (req_addr_i[AXIL_ADDR_W-1:14] == SPY_HITS_BASE[AXIL_ADDR_W-1:14]) begin
+      if (request_addr[AXIL_ADDR_W-1:14] == SPY_HITS_BASE[AXIL_ADDR_W-1:14]) begin
         window_target = CFG_SPY;
-        case (req_addr_i[13:12])
-          2'd0: window_mapped = 32'(req_addr_i[11:6]) < HIT_BEATS && 32'(req_addr_i[5:3]) < LANES;
+        case (request_addr[13:12])
+          2'd0:
+          window_mapped = 32'(request_addr[11:6]) < HIT_BEATS && 32'(request_addr[5:3]) < LANES;
           2'd1:
-          window_mapped = 32'(req_addr_i[11:6]) < SUPERLAYERS &&
-              32'(req_addr_i[5:2]) < SEGMENT_WORDS;
-          2'd2: window_mapped = 32'(req_addr_i[11:6]) < REGIONS;
-          default: window_mapped = 32'(req_addr_i[11:2]) < SPY_STATUS_WORDS;
+          window_mapped = 32'(request_addr[11:6]) < SUPERLAYERS &&
+              32'(request_addr[5:2]) < SEGMENT_WORDS;
+          2'd2: window_mapped = 32'(request_addr[11:6]) < REGIONS;
+          default: window_mapped = 32'(request_addr[11:2]) < SPY_STATUS_WORDS;
         endcase
       end
       is_window = window_mapped;
@@ -274,7 +314,7 @@ module fsy_regs
     register_mapped = 1'b1;
     register_writable = 1'b0;
     register_rdata = '0;
-    case (req_addr_i)
+    case (request_addr)
       REG_ID: register_rdata = ID_VALUE;
       REG_BUILD: register_rdata = BUILD_VALUE;
       REG_SIZES: register_rdata = SIZES_VALUE;
@@ -354,31 +394,31 @@ module fsy_regs
   // Check the written fields
   always_comb begin
     field_ok = 1'b1;
-    case (req_addr_i)
+    case (request_addr)
       REG_SL_MIN: begin
         for (int s = 0; s < SUPERLAYERS; s++) begin
-          if (32'(req_wdata_i[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) < SL_MIN_LOW ||
-              32'(req_wdata_i[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) > SL_MIN_HIGH) begin
+          if (32'(request_wdata[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) < SL_MIN_LOW ||
+              32'(request_wdata[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) > SL_MIN_HIGH) begin
             field_ok = 1'b0;
           end
         end
       end
       REG_REGION_MIN: begin
         for (int r = 0; r < REGIONS; r++) begin
-          if (32'(req_wdata_i[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) < REGION_MIN_LOW ||
-              32'(req_wdata_i[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) > REGION_MIN_HIGH) begin
+          if (32'(request_wdata[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) < REGION_MIN_LOW ||
+              32'(request_wdata[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) > REGION_MIN_HIGH) begin
             field_ok = 1'b0;
           end
         end
       end
-      REG_DEAD_CREDIT: field_ok = 32'(req_wdata_i[COUNT_W-1:0]) <= DEAD_CREDIT_HIGH;
+      REG_DEAD_CREDIT: field_ok = 32'(request_wdata[COUNT_W-1:0]) <= DEAD_CREDIT_HIGH;
       REG_FILTER:
-      field_ok = 32'(req_wdata_i[FILTER_BLEED+:FILTER_BLEED_W]) >= FILTER_BLEED_LOW &&
-          32'(req_wdata_i[FILTER_MIN+:FILTER_MIN_W]) <= FILTER_MIN_HIGH;
+      field_ok = 32'(request_wdata[FILTER_BLEED+:FILTER_BLEED_W]) >= FILTER_BLEED_LOW &&
+          32'(request_wdata[FILTER_MIN+:FILTER_MIN_W]) <= FILTER_MIN_HIGH;
       REG_LANE_TIMEOUT:
-      field_ok = 32'(req_wdata_i[TIMEOUT_W-1:0]) >= TIMEOUT_MIN &&
-          32'(req_wdata_i[TIMEOUT_W-1:0]) <= TIMEOUT_MAX;
-      REG_SCRUB_CTRL: field_ok = req_wdata_i[SCRUB_INTERVAL+:SCRUB_INTERVAL_W] != '0;
+      field_ok = 32'(request_wdata[TIMEOUT_W-1:0]) >= TIMEOUT_MIN &&
+          32'(request_wdata[TIMEOUT_W-1:0]) <= TIMEOUT_MAX;
+      REG_SCRUB_CTRL: field_ok = request_wdata[SCRUB_INTERVAL+:SCRUB_INTERVAL_W] != '0;
       default: field_ok = 1'b1;
     endcase
   end
@@ -393,13 +433,13 @@ module fsy_regs
   end
 
   // Judge the request
-  assign full_strobes = req_wstrb_i == 4'hF;
-  assign register_write = req_valid_i && req_write_i && is_register && register_mapped &&
+  assign full_strobes = request_wstrb == 4'hF;
+  assign register_write = request_valid && request_write && is_register && register_mapped &&
       register_writable && full_strobes && field_ok;
-  assign window_forward = req_valid_i && is_window && (!req_write_i || (full_strobes && bank_writable));
+  assign window_forward = request_valid && is_window && init_done_q && (!request_write || (full_strobes && bank_writable));
 
   always_comb begin
-    if (req_write_i) begin
+    if (request_write) begin
       request_error = !(register_write || window_forward);
     end else begin
       request_error = !((is_register && register_mapped) || is_counter || is_window);
@@ -407,13 +447,13 @@ module fsy_regs
   end
 
   // Decode the commands
-  assign table_swap = register_write && req_addr_i == REG_CTRL && req_wdata_i[CTRL_TABLE_SWAP];
-  assign mask_swap = register_write && req_addr_i == REG_CTRL && req_wdata_i[CTRL_MASK_SWAP];
-  assign counter_clear = register_write && req_addr_i == REG_CTRL &&
-      req_wdata_i[CTRL_COUNTER_CLEAR];
-  assign log_pop = register_write && req_addr_i == REG_LOG_POP;
-  assign irq_clear = register_write && req_addr_i == REG_IRQ_STATUS ?
-      req_wdata_i[IRQ_CAUSES-1:0] : '0;
+  assign table_swap = register_write && request_addr == REG_CTRL && request_wdata[CTRL_TABLE_SWAP];
+  assign mask_swap = register_write && request_addr == REG_CTRL && request_wdata[CTRL_MASK_SWAP];
+  assign counter_clear = register_write && request_addr == REG_CTRL &&
+      request_wdata[CTRL_COUNTER_CLEAR];
+  assign log_pop = register_write && request_addr == REG_LOG_POP;
+  assign irq_clear = register_write && request_addr == REG_IRQ_STATUS ?
+      request_wdata[IRQ_CAUSES-1:0] : '0;
 
   // Write the registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -438,27 +478,27 @@ module fsy_regs
       spy_request_q <= 1'b0;
       counter_clear_q <= counter_clear;
       if (register_write) begin
-        case (req_addr_i)
+        case (request_addr)
           REG_CTRL: begin
-            track_en_q <= req_wdata_i[CTRL_TRACK_EN];
-            spy_arm_q <= req_wdata_i[CTRL_SPY_ARM];
-            spy_request_q <= req_wdata_i[CTRL_SPY_REQUEST];
+            track_en_q <= request_wdata[CTRL_TRACK_EN];
+            spy_arm_q <= request_wdata[CTRL_SPY_ARM];
+            spy_request_q <= request_wdata[CTRL_SPY_REQUEST];
           end
-          REG_SL_MIN: sl_min_q <= req_wdata_i[SUPERLAYERS*COUNT_W-1:0];
-          REG_REGION_MIN: region_min_q <= req_wdata_i[REGIONS*SUM_W-1:0];
-          REG_DEAD_CREDIT: dead_credit_q <= req_wdata_i[COUNT_W-1:0];
+          REG_SL_MIN: sl_min_q <= request_wdata[SUPERLAYERS*COUNT_W-1:0];
+          REG_REGION_MIN: region_min_q <= request_wdata[REGIONS*SUM_W-1:0];
+          REG_DEAD_CREDIT: dead_credit_q <= request_wdata[COUNT_W-1:0];
           REG_FILTER: begin
-            bleed_q <= req_wdata_i[FILTER_BLEED+:FILTER_BLEED_W];
-            filter_min_q <= req_wdata_i[FILTER_MIN+:FILTER_MIN_W];
+            bleed_q <= request_wdata[FILTER_BLEED+:FILTER_BLEED_W];
+            filter_min_q <= request_wdata[FILTER_MIN+:FILTER_MIN_W];
           end
-          REG_SLOPE_TOL: slope_tol_q <= req_wdata_i[SLOPE_TOL_W-1:0];
-          REG_LANE_TIMEOUT: timeout_q <= req_wdata_i[TIMEOUT_W-1:0];
+          REG_SLOPE_TOL: slope_tol_q <= request_wdata[SLOPE_TOL_W-1:0];
+          REG_LANE_TIMEOUT: timeout_q <= request_wdata[TIMEOUT_W-1:0];
           REG_SCRUB_CTRL: begin
-            scrub_enable_q   <= req_wdata_i[SCRUB_ENABLE];
-            scrub_interval_q <= req_wdata_i[SCRUB_INTERVAL+:SCRUB_INTERVAL_W];
+            scrub_enable_q   <= request_wdata[SCRUB_ENABLE];
+            scrub_interval_q <= request_wdata[SCRUB_INTERVAL+:SCRUB_INTERVAL_W];
           end
-          REG_IRQ_ENABLE: irq_enable_q <= req_wdata_i[IRQ_CAUSES-1:0];
-          REG_SPY_TRIGGER: spy_trigger_q <= req_wdata_i[SUMMARY_W-1:0];
+          REG_IRQ_ENABLE: irq_enable_q <= request_wdata[IRQ_CAUSES-1:0];
+          REG_SPY_TRIGGER: spy_trigger_q <= request_wdata[SUMMARY_W-1:0];
           default: ;
         endcase
       end
@@ -562,7 +602,7 @@ module fsy_regs
   // Forward window accesses, held until the stores are initialized
   always_comb begin
     forward_req = '0;
-    forward_req.valid = forward_q && init_done_q;
+    forward_req.valid = forward_q;
     forward_req.write = forward_write_q;
     forward_req.target = forward_target_q;
     forward_req.addr = forward_addr_q;
@@ -604,9 +644,9 @@ module fsy_regs
     end else if (window_forward) begin
       forward_q <= 1'b1;
       forward_target_q <= window_target;
-      forward_write_q <= req_write_i;
-      forward_addr_q <= req_addr_i;
-      forward_wdata_q <= req_wdata_i;
+      forward_write_q <= request_write;
+      forward_addr_q <= request_addr;
+      forward_wdata_q <= request_wdata;
     end else if (forward_req.valid && forward_rsp.ready) begin
       forward_q <= 1'b0;
     end
@@ -620,14 +660,14 @@ module fsy_regs
       rsp_rdata_q <= '0;
     end else begin
       rsp_valid_q <= 1'b0;
-      if (req_valid_i && !window_forward) begin
+      if (request_valid && !window_forward && !hold) begin
         rsp_valid_q <= 1'b1;
         rsp_error_q <= request_error;
         rsp_rdata_q <= '0;
-        if (!req_write_i && is_register) begin
+        if (!request_write && is_register) begin
           rsp_rdata_q <= register_rdata;
         end
-        if (!req_write_i && is_counter) begin
+        if (!request_write && is_counter) begin
           rsp_rdata_q <= counters_q[counter_index];
         end
       end else if (forward_req.valid && forward_rsp.ready) begin
@@ -812,15 +852,15 @@ module fsy_regs
   assign unused_ctl = {release_ctl_i, finder_ctl_i, fit_ctl_i};
 
   // The slave sends one request at a time
-  `FSY_ASSERT(OneRequest, req_valid_i |-> !forward_q, clk_i, rst_ni)
+  `FSY_ASSERT(OneRequest, req_valid_i |-> !forward_q && !held_q, clk_i, rst_ni)
   `FSY_ASSERT(OneTarget, $onehot0({shift_req_o.valid, mask_req_o.valid, road_req_o.valid,
                                    coef_req_o.valid, spy_req_o.valid}), clk_i, rst_ni)
   `FSY_ASSERT(ForwardHeld, forward_req.valid && !forward_rsp.ready |=> forward_req.valid && $stable
                            (forward_req), clk_i, rst_ni)
   `FSY_ASSERT(SwapBankStable, table_state_q != SWAP_PENDING |-> table_bank_next_o == table_bank_q,
               clk_i, rst_ni)
-  `FSY_ASSERT(WritableBankOnly, window_forward && req_write_i |-> window_target != CFG_SPY, clk_i,
-              rst_ni)
+  `FSY_ASSERT(WritableBankOnly, window_forward && request_write |-> window_target != CFG_SPY,
+              clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {rsp_valid_o, irq_o, table_bank_next_o, mask_bank_next_o}, clk_i,
                     rst_ni)
 

@@ -37,6 +37,7 @@ module fsy_scrubber
   localparam int unsigned COEF_ROWS = 2 * CLASSES;
 
   logic       [TIMER_W-1:0] timer_q;
+  logic       [TIMER_W-1:0] limit;
   logic                     tick;
 
   scrub_req_t [ STORES-1:0] req;
@@ -51,8 +52,9 @@ module fsy_scrubber
   logic                     log_valid_q;
   log_entry_t               log_q;
 
-  // Tick once per interval x 16 cycles
-  assign tick = enable_i && timer_q == {interval_i, 4'hF};
+  // Tick once per interval x 16 cycles, also after the interval was shortened
+  assign limit = {interval_i, 4'h0} - 1'b1;
+  assign tick  = enable_i && timer_q >= limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
