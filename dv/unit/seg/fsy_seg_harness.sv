@@ -65,7 +65,11 @@ module fsy_seg_harness
   // clock and reset and can see a clock edge before the testbench drives either.
   initial armed = 1'b0;
 
-  always @(negedge rst_ni) armed <= 1'b1;
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
 
   assign rst_n = rst_ni && armed;
 
