@@ -25,8 +25,11 @@ Each frame takes the next of eight context slots at release (the release count m
 most L + 40 cycles after its release, less than 8 x 24, so a slot is never reused while its frame is in
 flight. The record formatter keeps the frame information, the unit flags and the tracks by slot.
 
-A free-running 16-bit cycle counter ``now`` stamps completions. The formatter computes the output time of a
-frame from its anchor stamp.
+A free-running 16-bit cycle counter ``now`` stamps completions. A completion's stamp is the value of ``now``
+in the cycle after its trailer is sampled at the port, when the trailer sits in the receiver's input register.
+Without a floor wait the aligner releases a frame 8 cycles after the anchor trailer is at the port, the wire
+mask finishes one cycle later and the noise filter one cycle after that. The formatter computes the output
+time of a frame from its anchor stamp.
 
 Units and ports
 ---------------
@@ -285,10 +288,8 @@ Planned budget from the anchor trailer at the port:
 
    * - Stage
      - Cycles
-   * - Lane input register, CRC, completion
-     - 3
-   * - Window close and release
-     - 2
+   * - Lane input register, CRC, completion, window decision and release
+     - 8
    * - Release wait reserve
      - up to 40
    * - Mask and filter
@@ -308,7 +309,7 @@ Planned budget from the anchor trailer at the port:
    * - Formatter and FIFO
      - 24
    * - Total, L = 152
-     - 137 planned
+     - 140 planned
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
 
