@@ -83,7 +83,7 @@ class RoadTables:
         self.stored = {}
 
     def ram(self, entry):
-        wrapper = self.dut.u_store.u_store.g_ram[entry].u_ram
+        wrapper = self.dut.u_linker.u_store.u_store.g_ram[entry].u_ram
         return wrapper.g_macros.g_row[0].g_column[0].g_macro.u_ram.mem
 
     def poke(self, bank, position, slope_bin, entry, codeword):
