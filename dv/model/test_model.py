@@ -5,12 +5,17 @@ import zlib
 import numpy as np
 import pytest
 
+from fsymodel import banks as B
 from fsymodel import frame as F
 from fsymodel import lanes as L
 from fsymodel import output as O
 from fsymodel import params as P
 from fsymodel import records as R
+from fsymodel import regs as RG
+from fsymodel import replay as RP
 from fsymodel import runs
+from fsymodel import secded as E
+from fsymodel import spy as SP
 from fsymodel import stream as S
 from fsymodel import tables as TB
 from fsymodel import tracks as T
@@ -178,3 +183,427 @@ def test_register_defaults_decode_to_config():
     assert P.config_from_registers({}) == P.default_config()
     cfg = P.config_from_registers({"CTRL": 1, "FILTER": 0x33})
     assert cfg["track_on"] and cfg["bleed"] == 3 and cfg["filter_min"] == 3
+
+
+# SECDED
+
+GUIDE_CODES = {
+    32: ((0x07, 0x38, 0x43, 0x1C, 0x61, 0x0E, 0x70, 0x0B),
+         ((0x00000001, 0x07), (0xFFFFFFFF, 0x60), (0x89ABCDEF, 0x72))),
+    64: ((0x07, 0x38, 0xC1, 0x0E, 0x70, 0x83, 0x1C, 0xE0),
+         ((0x1, 0x07), ((1 << 64) - 1, 0x00), (0x0123456789ABCDEF, 0x6F))),
+}
+
+
+@pytest.mark.parametrize("width", [32, 64])
+def test_secded_matches_guide(width):
+    first_columns, words = GUIDE_CODES[width]
+    assert E.check_width(width) == {32: 7, 64: 8}[width]
+    assert E.columns(width)[:8] == first_columns
+    for data, check in words:
+        assert E.encode(data, width) == check
+    columns = E.columns(width)
+    assert len(set(columns)) == width
+    assert all(bin(c).count("1") % 2 == 1 and bin(c).count("1") >= 3
+               for c in columns)
+    print(f"({width + E.check_width(width)},{width}) columns and codewords "
+          f"agree with the guide")
+
+
+@pytest.mark.parametrize("width", [32, 64])
+def test_secded_corrects_singles_and_flags_doubles(width):
+    rng = np.random.default_rng(width)
+    data = int(rng.integers(0, 1 << 62)) ^ (1 << (width - 1))
+    data &= (1 << width) - 1
+    bits = width + E.check_width(width)
+    assert E.decode_word(E.codeword(data, width), width) == E.Decoded(
+        data, False, False)
+    for bit in range(bits):
+        result = E.upset(data, [bit], width)
+        assert (result.data, result.single, result.double) == (data, True,
+                                                               False)
+    for first in range(bits):
+        for second in range(first + 1, bits):
+            result = E.upset(data, [first, second], width)
+            assert result.double and not result.single
+            assert result.data == E.flip(data, *(b for b in (first, second)
+                                                  if b < width))
+    print(f"every single upset of {bits} bits corrected, every double flagged")
+
+
+# Registers
+
+def test_register_reset_values_and_access():
+    rf = RG.RegisterFile(P.LARGE)
+    expected = {RG.ID: 0x46535954, RG.BUILD: 0x01100100,
+                RG.SIZES: 0x04002000, RG.CTRL: 0, RG.STATUS: RG.INIT_DONE,
+                RG.SL_MIN: 0x24924, RG.REGION_MIN: 0x888, RG.DEAD_CREDIT: 2,
+                RG.FILTER: 0x22, RG.SLOPE_TOL: 1, RG.LANE_TIMEOUT: 32,
+                RG.SCRUB_CTRL: 0x101, RG.IRQ_STATUS: 0, RG.IRQ_ENABLE: 0,
+                RG.SPY_TRIGGER: 0, RG.SPY_FRAME: 0, RG.LOG_STATUS: 0,
+                RG.LOG_HEAD0: 0, RG.LOG_HEAD1: 0,
+                RG.sector_counter_address(20): 0,
+                RG.lane_counter_address(5, 7): 0}
+    for address, value in expected.items():
+        assert rf.read(address) == (value, RG.OKAY), hex(address)
+    small = RG.RegisterFile(P.SMALL)
+    assert small.read(RG.BUILD)[0] == 0x01080080
+    assert small.read(RG.SIZES)[0] == 0x04000800
+    for address in (0x050, 0x0FC, RG.lane_counter_address(6, 0),
+                    0x1FC, RG.sector_counter_address(21), 0x800):
+        assert rf.read(address) == (0, RG.SLVERR), hex(address)
+        assert rf.write(address, 1) == RG.SLVERR
+    for address in (RG.ID, RG.STATUS, RG.LOG_HEAD1,
+                    RG.sector_counter_address(0), 0x80000):
+        assert rf.write(address, 0) == RG.SLVERR
+    assert rf.write(RG.SLOPE_TOL, 5, strobe=0x7) == RG.SLVERR
+    assert rf.read(RG.SLOPE_TOL)[0] == 1
+    print("reset values, read-only and unmapped addresses as specified")
+
+
+@pytest.mark.parametrize("address,value", [
+    (RG.SL_MIN, 0x24927), (RG.SL_MIN, 0x24923), (RG.REGION_MIN, 0x88D),
+    (RG.REGION_MIN, 0x788), (RG.DEAD_CREDIT, 7), (RG.FILTER, 0x20),
+    (RG.FILTER, 0x71), (RG.LANE_TIMEOUT, 7), (RG.LANE_TIMEOUT, 41),
+    (RG.SCRUB_CTRL, 0x001)])
+def test_out_of_range_fields_are_refused(address, value):
+    rf = RG.RegisterFile(P.LARGE)
+    before = rf.read(address)[0]
+    assert rf.write(address, value) == RG.SLVERR
+    assert rf.read(address)[0] == before
+
+
+def test_register_fields_and_commands():
+    rf = RG.RegisterFile(P.LARGE)
+    assert rf.write(RG.SL_MIN, 0xFFFC0000 | 0x36DB6) == RG.OKAY
+    assert rf.read(RG.SL_MIN)[0] == 0x36DB6
+    assert rf.write(RG.FILTER, 0x8C | 0x63) == RG.OKAY
+    assert rf.read(RG.FILTER)[0] == 0x63
+    assert rf.write(RG.LANE_TIMEOUT, 40) == RG.OKAY
+    assert rf.write(RG.CTRL, RG.TRACK_EN | RG.TABLE_SWAP | 0xFFFF0000) == \
+        RG.OKAY
+    assert rf.read(RG.CTRL)[0] == RG.TRACK_EN
+    assert rf.read(RG.STATUS)[0] & RG.TABLE_SWAP_PENDING
+    assert rf.write(RG.CTRL, RG.TABLE_SWAP) == RG.OKAY
+    assert rf.commands[-1] == RG.TABLE_SWAP
+    assert rf.read(RG.LOG_POP) == (0, RG.OKAY)
+
+
+def test_interrupt_w1c_event_wins_and_level():
+    rf = RG.RegisterFile(P.LARGE)
+    rf.irq_event(RG.IRQ_FIFO_DROP)
+    rf.irq_event(RG.IRQ_LATE_FRAME)
+    assert rf.read(RG.IRQ_STATUS)[0] == 0x104 and not rf.irq
+    rf.write(RG.IRQ_ENABLE, 0xFFFFF004)
+    assert rf.read(RG.IRQ_ENABLE)[0] == 0x004 and rf.irq
+
+    # Clear one cause while the other's event repeats in the same cycle
+    rf.write(RG.IRQ_STATUS, 0x104)
+    rf.irq_event(RG.IRQ_LATE_FRAME)
+    rf.end_cycle()
+    assert rf.read(RG.IRQ_STATUS)[0] == 0x100 and not rf.irq
+    rf.write(RG.IRQ_STATUS, 0x7FF)
+    assert rf.read(RG.IRQ_STATUS)[0] == 0
+
+
+def test_counters_saturate_and_clear():
+    rf = RG.RegisterFile(P.LARGE)
+    rf.count("tracks_sent", amount=0xFFFFFFFE)
+    rf.count("tracks_sent", amount=5)
+    rf.count("misaligned", lane=4)
+    assert rf.read(RG.sector_counter_address(20))[0] == 0xFFFFFFFF
+    assert rf.read(RG.lane_counter_address(4, 7))[0] == 1
+
+    # A clear wins over an event of its own cycle
+    rf.write(RG.CTRL, RG.COUNTER_CLEAR)
+    rf.count("released")
+    rf.end_cycle()
+    assert rf.sector_counters == [0] * 21
+    assert rf.lane_counters == [[0] * 8] * 6
+    rf.count("released")
+    assert rf.read(RG.sector_counter_address(0))[0] == 1
+
+
+def test_error_log_fills_loses_and_pops():
+    rf = RG.RegisterFile(P.LARGE)
+    assert rf.write(RG.LOG_POP, 0) == RG.OKAY
+    for number in range(35):
+        rf.log_add(RG.LogEntry(RG.LOG_FRAME, number, 1))
+    assert rf.read(RG.LOG_STATUS)[0] == 32 | 3 << 16
+    assert rf.read(RG.LOG_HEAD0)[0] == 0
+    assert rf.read(RG.LOG_HEAD1)[0] == 1 << 31 | 1
+    assert rf.irq_status >> RG.IRQ_LOG_LOST & 1
+
+    # A pop and a new entry in one cycle both take effect
+    rf.write(RG.LOG_POP, 0)
+    rf.log_add(RG.scrub_entry("coef", 3, 0x123, True))
+    assert rf.read(RG.LOG_STATUS)[0] == 32 | 3 << 16
+    assert rf.read(RG.LOG_HEAD0)[0] == 1
+    assert rf.log[-1].head1 == 1 << 31 | RG.LOG_SCRUB_COEF << 28 | 2
+    assert rf.log[-1].head0 == 3 << 16 | 0x123
+    for _ in range(32):
+        rf.write(RG.LOG_POP, 0)
+    assert rf.read(RG.LOG_STATUS)[0] == 3 << 16
+    assert rf.read(RG.LOG_HEAD1)[0] == 0
+
+
+# Counters, log and spy at the end of a run
+
+def crc_error_run():
+    rng = np.random.default_rng(4)
+    frames = [(i, T.generate_frame(rng, P.LARGE, 1)[0]) for i in range(4)]
+    lanes = L.sector_stream(frames)
+    lanes[3] = L.bad_crc(lanes[3], 26 + 25)
+    released, stats = S.run_lanes(lanes, P.LARGE, F.Tables(P.LARGE),
+                                  P.default_config())
+    return released, stats
+
+
+def test_run_counters_log_and_interrupts():
+    released, stats = crc_error_run()
+    events = [RP.write(0, RG.IRQ_ENABLE, 1 << RG.IRQ_LANE_ERROR),
+              RP.scrub_error(300, "road", 2, 0x45, False),
+              RP.fifo_error(400, 0x1F, True)]
+    state = RP.expected_registers(released, stats, events=events)
+    sector, lanes = state.counters()
+    assert lanes[3]["crc"] == 1 and lanes[3]["sequence"] == 1
+    assert sum(sum(lane.values()) for lane in lanes) == 2
+    assert (sector["released"], sector["frames_sent"]) == (4, 4)
+    assert (sector["scrub_sec"], sector["fifo_ded"]) == (1, 1)
+    assert state.summaries == [0, 1, 8, 0]
+    assert state.log() == [(RG.LOG_FRAME, 1, 1), (RG.LOG_FRAME, 2, 8),
+                           (RG.LOG_SCRUB_ROAD, 2 << 16 | 0x45, 1),
+                           (RG.LOG_FIFO, 0x1F, 0)]
+    causes = {RG.IRQ_LANE_ERROR, RG.IRQ_SEQUENCE, RG.IRQ_CORRECTED,
+              RG.IRQ_UNCORRECTABLE}
+    assert state.registers.irq_status == sum(1 << c for c in causes)
+    assert state.registers.irq
+    print(f"log {state.log()}")
+
+
+def test_run_backpressure_drops_and_late_frames():
+    rng = np.random.default_rng(6)
+    hits = T.generate_frame(rng, P.LARGE, 1)[0]
+    lanes = L.sector_stream([(i, hits) for i in range(70)])
+    released, stats = S.run_lanes(lanes, P.LARGE, F.Tables(P.LARGE),
+                                  P.default_config())
+    stop = released[-1][0].anchor + 400
+    fifo = O.play_output(released, lambda cycle: cycle > stop)
+    state = RP.expected_registers(released, stats, fifo)
+    sector, _ = state.counters()
+    assert sector["fifo_dropped"] == 6 and sector["frames_sent"] == 64
+    assert sector["late_frames"] == sum(state.late) > 0
+    assert all(state.late[:64]) and not any(state.late[64:])
+    assert state.registers.irq_status >> RG.IRQ_FIFO_DROP & 1
+    assert len(state.registers.log) == 32 and state.registers.log_lost == 32
+    print(f"{sector['late_frames']} late frames, {sector['fifo_dropped']} "
+          f"dropped")
+
+
+def test_counter_clear_and_pop_in_a_run():
+    released, stats = crc_error_run()
+    clear_cycle = released[1][0].release + 1
+    events = [RP.write(clear_cycle, RG.CTRL, RG.COUNTER_CLEAR),
+              RP.write(10_000, RG.LOG_POP, 0)]
+    state = RP.expected_registers(released, stats, events=events)
+    sector, lanes = state.counters()
+    assert sector["released"] == 2 and lanes[3]["crc"] == 0
+    assert lanes[3]["sequence"] == 1
+    assert state.log() == [(RG.LOG_FRAME, 2, 8)]
+
+
+def test_road_and_coefficient_upsets(large_tables):
+    rng = np.random.default_rng(11)
+    cfg = dict(P.default_config(), track_on=True)
+    for _ in range(20):
+        hits = T.generate_frame(rng, P.LARGE, 2)[0]
+        clean = F.run_frame(hits, large_tables, cfg)
+        if clean.tracks:
+            break
+    assert clean.tracks and not clean.road_ded and not clean.road_sec
+    inner = clean.region_lists[0]
+    row = (inner[0].position, inner[0].lo_axial >> 1)
+    track = clean.tracks[0]
+    matched = (track.road_address >> 6, track.road_address >> 3 & 7,
+               track.road_address & 7)
+
+    # Single-bit upsets change nothing but the counts
+    tables = F.Tables(P.LARGE, roads=large_tables.roads,
+                      coefs=large_tables.coefs)
+    tables.road_errors[matched] = 1
+    class_id = F.decode_road(tables.roads[matched])["class_id"]
+    tables.coef_errors[class_id, 4] = 1
+    result = F.run_frame(hits, tables, cfg)
+    assert result.tracks == clean.tracks
+    assert result.road_sec_words == 1 and result.road_sec
+    uses = sum(F.decode_road(tables.roads[t.road_address >> 6,
+                                          t.road_address >> 3 & 7,
+                                          t.road_address & 7])["class_id"]
+               == class_id for t in clean.tracks)
+    assert result.coef_sec_words == uses
+
+    # A double-bit error in any entry of a read row sets road_ded
+    tables = F.Tables(P.LARGE, roads=large_tables.roads,
+                      coefs=large_tables.coefs)
+    spare = [e for e in range(8) if not tables.roads[row][e] & 1]
+    if spare:
+        tables.road_errors[row + (spare[0],)] = 2
+        result = F.run_frame(hits, tables, cfg)
+        assert result.road_ded and result.road_ded_words == 1
+        assert result.tracks == clean.tracks
+    tables.road_errors[matched] = 2
+    result = F.run_frame(hits, tables, cfg)
+    assert result.road_ded and not clean.track_overflow
+    assert result.tracks == [t for t in clean.tracks
+                             if t.road_address != track.road_address]
+
+    # A coefficient double-bit error zeroes the codes of its tracks
+    tables = F.Tables(P.LARGE, roads=large_tables.roads,
+                      coefs=large_tables.coefs)
+    tables.coef_errors[class_id, 10] = 2
+    result = F.run_frame(hits, tables, cfg)
+    assert result.coef_ded and result.coef_ded_words == uses
+    assert result.tracks[0].coef_error and result.tracks[0].momentum == 0
+    summary = RG.frame_summary(S.Released(0, 0, 0, 0, [0] * 6, [False] * 6,
+                                          False, None, hits), result)
+    assert summary == 1 << RG.SUM_COEF_DED | (
+        1 << RG.SUM_TRACK_OVERFLOW if result.track_overflow else 0)
+    print(f"row {row} matched entry {matched}, class {class_id} used "
+          f"{uses} times")
+
+
+def test_ded_fifo_beat():
+    beat = R.Beat(0x1234, R.tuser(R.KIND_TRACK), True)
+    seen = RP.ded_beat(beat, [0, 63])
+    assert seen.data == 0x1234 ^ 1 ^ 1 << 63 and seen.last
+    assert R.split_tuser(seen.user) == (R.KIND_TRACK, False, True)
+
+
+# Spy buffer
+
+def test_spy_trigger_freezes_the_error_frame():
+    released, stats = crc_error_run()
+    events = [RP.write(0, RG.SPY_TRIGGER, 1 << RG.SUM_LANE_ERROR),
+              RP.write(1, RG.CTRL, RG.SPY_ARM)]
+    state = RP.expected_registers(released, stats, events=events)
+    assert state.frozen == 1 and state.spy.frame == 1
+    rf = state.registers
+    assert rf.read(RG.SPY_FRAME)[0] == 1
+    status = rf.read(RG.STATUS)[0]
+    assert status & RG.SPY_FROZEN and not status & RG.SPY_ARMED
+    info, record, result = released[1]
+    beat = L.plane_to_beats(info.hits[2])[5]
+    assert rf.read(SP.hits_address(5, 2, 0))[0] == beat & 0xFFFFFFFF
+    assert rf.read(SP.hits_address(5, 2, 1))[0] == beat >> 32
+    assert rf.read(SP.hits_address(0, 3, 0))[0] == 0
+    for sl in range(6):
+        for j in range(8):
+            word = rf.read(SP.segments_address(sl, j))[0]
+            cells = result.segments.valid[sl, 32 * j: 32 * j + 32]
+            assert word == sum(int(c) << i for i, c in enumerate(cells))
+    for region in range(3):
+        kept = result.region_lists[region]
+        for entry in range(8):
+            low = rf.read(SP.regions_address(region, entry, 0))[0]
+            high = rf.read(SP.regions_address(region, entry, 1))[0]
+            assert high < 32
+            expected = kept[entry] if entry < len(kept) else None
+            assert SP.unpack_rseg(high << 32 | low) == expected
+    beat0, beat1 = record.pack()
+    assert [rf.read(SP.status_address(k))[0] for k in range(4)] == [
+        beat0 & 0xFFFFFFFF, beat0 >> 32, beat1 & 0xFFFFFFFF, beat1 >> 32]
+    assert rf.read(0x80000 + 0x30) == (0, RG.SLVERR)
+    assert rf.write(SP.status_address(0), 0) == RG.SLVERR
+    print(f"spy frozen on frame {state.spy.frame}")
+
+
+def test_spy_request_and_rseg_layout():
+    released, stats = crc_error_run()
+    arm = released[2][0].close - 20
+    events = [RP.write(5, RG.CTRL, RG.SPY_REQUEST),
+              RP.write(arm, RG.CTRL, RG.SPY_ARM | RG.SPY_REQUEST)]
+    state = RP.expected_registers(released, stats, events=events)
+    assert state.frozen == 2
+    assert state.registers.irq_status == 1 << RG.IRQ_SPY_FROZEN | \
+        1 << RG.IRQ_SEQUENCE | 1 << RG.IRQ_LANE_ERROR
+    segment = F.RegionSegment(65, 12, 8, 4, 4, 0b110011, 0b101011)
+    word = SP.pack_rseg(segment)
+    assert word == (1 << 36 | 65 << 28 | 12 << 24 | 8 << 20 | 4 << 16
+                    | 4 << 12 | 0b110011 << 6 | 0b101011)
+    assert SP.unpack_rseg(word) == segment and SP.unpack_rseg(0) is None
+    idle = SP.Spy(P.LARGE)
+    idle.request()
+    assert not idle.offer(*released[0], 0, 0)
+    assert idle.read(SP.status_address(0)) == 0
+    events = [RP.write(released[2][0].close - 3, RG.CTRL, RG.SPY_ARM)]
+    with pytest.raises(B.AmbiguousTiming):
+        RP.expected_registers(released, stats, events=events)
+
+
+# Banks and swaps
+
+def test_table_windows_and_writability():
+    banks = B.TableBanks(P.LARGE)
+    rf = RG.RegisterFile(P.LARGE, tables=banks)
+    road = F.encode_road(17, 8, 100, 1, 1023)
+    assert rf.write(B.road_address(0, 5, 3, 2), road) == RG.SLVERR
+    assert rf.write(B.road_address(1, 5, 3, 2), road | 1 << 31) == RG.OKAY
+    assert rf.read(B.road_address(1, 5, 3, 2)) == (road, RG.OKAY)
+    assert rf.write(B.coef_address(1, 9, 10), 0xABCD8001) == RG.OKAY
+    assert rf.read(B.coef_address(1, 9, 10)) == (0x8001, RG.OKAY)
+    assert banks.coefs[1][9, 20] == -32767
+    assert rf.write(B.coef_address(1, 9, 11), 0) == RG.SLVERR
+    assert rf.read(B.shift_address(0, 4)) == (
+        P.pack_shift_pattern(P.DEFAULT_PATTERNS[4]), RG.OKAY)
+    assert rf.write(B.mask_address(1, 1, 5, 5, 7), 0x80000001) == RG.OKAY
+    assert banks.hot[1][5, 5, 224] and banks.hot[1][5, 5, 255]
+
+    # Nothing is writable while a swap is pending
+    rf.write(RG.CTRL, RG.TABLE_SWAP)
+    assert rf.write(B.road_address(1, 5, 3, 2), 0) == RG.SLVERR
+    assert rf.write(B.road_address(0, 5, 3, 2), 0) == RG.SLVERR
+    assert rf.write(B.mask_address(1, 0, 0, 0, 0), 1) == RG.OKAY
+    rf.swap_taken("table")
+    rf.swap_done("table")
+    assert rf.write(B.road_address(1, 5, 3, 2), 0) == RG.SLVERR
+    assert rf.write(B.road_address(0, 5, 3, 2), road) == RG.OKAY
+    small = RG.RegisterFile(P.SMALL, tables=B.TableBanks(P.SMALL))
+    assert small.write(B.shift_address(1, 8), 0) == RG.SLVERR
+    assert small.write(B.mask_address(1, 0, 0, 0, 4), 0) == RG.SLVERR
+    assert small.write(B.road_address(1, 64, 0, 0), 0) == RG.SLVERR
+    assert small.write(B.road_address(1, 3, 4, 0), 0) == RG.SLVERR
+    assert small.write(B.road_address(1, 3, 3, 7), 0) == RG.OKAY
+
+
+def test_bank_swap_with_frames_in_flight(large_tables):
+    rng = np.random.default_rng(11)
+    frames = [(i, T.generate_frame(rng, P.LARGE, 2)[0]) for i in range(5)]
+    lanes = L.sector_stream(frames)
+    schedule = B.Schedule(P.LARGE)
+    for address, word in schedule.registers.tables.window_writes(
+            1, roads=large_tables.roads, coefs=large_tables.coefs):
+        assert schedule.write(2, address, word) == RG.OKAY
+    assert schedule.write(3, RG.CTRL, RG.TRACK_EN) == RG.OKAY
+    assert schedule.swap(40, "table") == RG.OKAY
+    assert schedule.write(41, B.road_address(0, 0, 0, 0), 1) == RG.SLVERR
+    assert schedule.swap(45, "table") == RG.OKAY
+    released, _ = S.run_lanes(lanes, P.LARGE, None, schedule)
+    closes = [info.close for info, _, _ in released]
+    assert closes[:2] == [25, 57]
+    assert [status.table_bank for _, status, _ in released] == [0, 1, 1, 1, 1]
+    reference, _ = S.run_lanes(lanes, P.LARGE, large_tables,
+                               dict(P.default_config(), track_on=True))
+    for (_, _, result), (_, _, want) in zip(released[1:], reference[1:]):
+        assert result.tracks == want.tracks
+    assert not released[0][2].tracks
+    schedule.swap_done("table")
+    assert schedule.write(200, B.road_address(0, 0, 0, 0), 1) == RG.OKAY
+    assert schedule.write(201, B.road_address(1, 0, 0, 0), 1) == RG.SLVERR
+
+    # A write answered within 8 cycles of a close leaves that frame open
+    late = B.Schedule(P.LARGE)
+    late.swap(52, "mask")
+    with pytest.raises(B.AmbiguousTiming):
+        S.run_lanes(lanes, P.LARGE, None, late)
+    assert B.applies(40, 57) and B.applies(58, 57) is False
+    print(f"swap at cycle 40 taken by the frame closing at {closes[1]}")

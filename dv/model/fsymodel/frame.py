@@ -303,6 +303,8 @@ class Tables:
     road_ded: np.ndarray = None
     coefs: np.ndarray = None
     coef_ded: np.ndarray = None
+    road_errors: np.ndarray = None
+    coef_errors: np.ndarray = None
 
     def __post_init__(self):
         b = self.build
@@ -322,6 +324,19 @@ class Tables:
             self.coefs = np.zeros((P.CLASSES, P.COEFS), dtype=np.int16)
         if self.coef_ded is None:
             self.coef_ded = np.zeros(P.CLASSES, dtype=bool)
+        if self.road_errors is None:
+            self.road_errors = np.zeros(road_shape, dtype=np.int8)
+        if self.coef_errors is None:
+            self.coef_errors = np.zeros((P.CLASSES, P.COEF_WORDS),
+                                        dtype=np.int8)
+
+    def road_uncorrectable(self):
+        """Road entries that read with a double-bit error."""
+        return self.road_ded | (self.road_errors >= 2)
+
+    def coef_uncorrectable(self):
+        """Classes with a double-bit error in any of their words."""
+        return self.coef_ded | (self.coef_errors >= 2).any(axis=1)
 
 
 def segment_stage(hits, tables, cfg):
@@ -363,6 +378,40 @@ class FrameResult:
     tracking_off: bool = False
     segments: Segments = None
     cells: RegionCells = None
+    road_sec_words: int = 0
+    road_ded_words: int = 0
+    coef_sec_words: int = 0
+    coef_ded_words: int = 0
+
+    @property
+    def road_sec(self):
+        return self.road_sec_words > 0
+
+    @property
+    def coef_sec(self):
+        return self.coef_sec_words > 0
+
+
+def count_reads(result, tables, matches):
+    """Count the road and coefficient words a frame reads with an error.
+
+    Every entry of the row of each kept inner segment is read; each fitted
+    track reads all the words of its class.
+    """
+    road_ded = tables.road_uncorrectable()
+    for segment in result.region_lists[0]:
+        row = (segment.position, segment.lo_axial >> 1)
+        result.road_ded_words += int(road_ded[row].sum())
+        result.road_sec_words += int(((tables.road_errors[row] == 1)
+                                      & ~road_ded[row]).sum())
+    for match in matches:
+        class_id = match.class_id
+        words = tables.coef_errors[class_id]
+        doubles = int((words >= 2).sum())
+        if tables.coef_ded[class_id] and not doubles:
+            doubles = 1
+        result.coef_ded_words += doubles
+        result.coef_sec_words += int((words == 1).sum())
 
 
 def run_frame(hits, tables, cfg, tracking=True):
@@ -385,7 +434,9 @@ def run_frame(hits, tables, cfg, tracking=True):
         result.tracking_off = True
         return result
     matches, result.track_overflow, result.road_ded = link(
-        lists, tables.roads, tables.road_ded, wires)
-    result.tracks = [fit(m, tables.coefs, tables.coef_ded) for m in matches]
+        lists, tables.roads, tables.road_uncorrectable(), wires)
+    coef_ded = tables.coef_uncorrectable()
+    result.tracks = [fit(m, tables.coefs, coef_ded) for m in matches]
     result.coef_ded = any(t.coef_error for t in result.tracks)
+    count_reads(result, tables, matches)
     return result

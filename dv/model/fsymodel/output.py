@@ -23,6 +23,8 @@ class Packet:
     merged: bool = False
     due: int = None
     cycles: list = field(default_factory=list)
+    offered: int = None
+    source: int = None
 
     def finish(self):
         """Rebuild a gap beat after a merge."""
@@ -48,7 +50,14 @@ class OutputFifo:
         self.waiting = deque()
         self.run = None
         self.sent = []
+        self.dropped = []
         self.counters = {"fifo_dropped": 0, "gap_merges": 0}
+        self.events = []
+
+    def count(self, name, cycle):
+        """Count an output event and stamp it with its cycle."""
+        self.counters[name] += 1
+        self.events.append((cycle, None, name))
 
     def form_gap(self, kind, first, last, cycle, earliest=None):
         if earliest is None:
@@ -64,7 +73,7 @@ class OutputFifo:
             newest.last = last
             newest.merged = True
             newest.finish()
-            self.counters["gap_merges"] += 1
+            self.count("gap_merges", cycle)
 
     def enter_gap(self, packet):
         self.gaps += 1
@@ -79,13 +88,15 @@ class OutputFifo:
     def offer(self, packet, cycle, input_gap=None):
         """A frame packet reaches the FIFO at `cycle`."""
         number = packet.frame
+        packet.offered = cycle
         if self.run is not None and number != (self.run[1] + 1) & MASK32:
             self.close_run(cycle)
         if input_gap is not None:
             self.form_gap(R.KIND_GAP_INPUT, *input_gap, cycle,
                           packet.earliest - 1)
         if self.frames >= FIFO_FRAMES or self.waiting:
-            self.counters["fifo_dropped"] += 1
+            self.count("fifo_dropped", cycle)
+            self.dropped.append(packet)
             self.run = (number, number) if self.run is None else (
                 self.run[0], number)
             return False
@@ -125,18 +136,28 @@ def run_output(frames, ready=None, until=None):
     `due` is its last beat's cycle with TREADY high, and `cycles` holds the
     cycle each beat was transferred.
     """
+    fifo = play_output(frames, ready, until)
+    return fifo.sent, fifo.counters
+
+
+def play_output(frames, ready=None, until=None):
+    """Like run_output, but return the whole OutputFifo.
+
+    Besides `sent` and `counters` it holds `dropped` (frame packets dropped
+    whole, with their `offered` cycle) and `events` ([cycle, None, name]).
+    """
     ready = ready or (lambda cycle: True)
     arrivals = []
-    for released, status, result in frames:
+    for index, (released, status, result) in enumerate(frames):
         beats = R.frame_packet(status, result.tracks)
         due = due_cycle(released)
         earliest = due - len(beats) + 1
         packet = Packet(R.KIND_STATUS, beats, earliest, frame=released.frame,
-                        due=due)
+                        due=due, source=index)
         arrivals.append((earliest - ENTRY_LEAD, packet, released.gap))
     fifo = OutputFifo()
     if not arrivals:
-        return [], fifo.counters
+        return fifo
     cycle = min(a[0] for a in arrivals)
     until = until or max(a[0] for a in arrivals) + 100_000
     pending = deque(sorted(arrivals, key=lambda a: a[0]))
@@ -149,7 +170,7 @@ def run_output(frames, ready=None, until=None):
         if not pending and not fifo.queue and not fifo.waiting:
             fifo.close_run(cycle)
         cycle += 1
-    return fifo.sent, fifo.counters
+    return fifo
 
 
 def stream_beats(sent):

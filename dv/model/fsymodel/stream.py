@@ -51,6 +51,12 @@ class LaneReceiver:
         self.previous_good = None
         self.previous_trailer = None
         self.counters = dict.fromkeys(LANE_COUNTERS, 0)
+        self.events = []
+
+    def count(self, name, cycle):
+        """Count a lane event and stamp it with its cycle."""
+        self.counters[name] += 1
+        self.events.append((cycle, self.lane, name))
 
     @property
     def locked(self):
@@ -74,7 +80,7 @@ class LaneReceiver:
             self.accept(cycle, beat)
         elif self.locked and cycle - self.last_beat >= self.timeout:
             if self.state == RECEIVE:
-                self.counters["timeout"] += 1
+                self.count("timeout", cycle)
                 self.hunt(R.LANE_TIMEOUT)
             else:
                 self.hunt()
@@ -87,13 +93,13 @@ class LaneReceiver:
             return
         if self.good_header(beat):
             if len(self.held) == 2:
-                self.counters["overrun"] += 1
+                self.count("overrun", cycle)
                 self.hunt(R.LANE_OVERRUN)
             else:
                 self.state = RECEIVE
                 self.beats = [beat]
         elif self.state == IDLE:
-            self.counters["crc"] += 1
+            self.count("crc", cycle)
             self.hunt(R.LANE_CRC)
 
     def complete(self, cycle):
@@ -102,7 +108,7 @@ class LaneReceiver:
                 and trailer & LN.MASK32 == LN.crc32([header] + hits))
         if (self.previous_trailer is not None
                 and cycle - self.previous_trailer < CADENCE_MIN):
-            self.counters["cadence"] += 1
+            self.count("cadence", cycle)
         self.previous_trailer = cycle
         completion = Completion(cycle, good)
         if good:
@@ -112,10 +118,10 @@ class LaneReceiver:
                     and completion.frame != (self.previous_good + 1)
                     & LN.MASK32):
                 completion.seq_error = True
-                self.counters["sequence"] += 1
+                self.count("sequence", cycle)
             self.previous_good = completion.frame
         else:
-            self.counters["crc"] += 1
+            self.count("crc", cycle)
         discard = self.late_discard
         if good:
             self.state = IDLE
@@ -124,7 +130,7 @@ class LaneReceiver:
         else:
             self.hunt()
         if discard:
-            self.counters["late"] += 1
+            self.count("late", cycle)
         else:
             self.held.append(completion)
 
@@ -157,6 +163,12 @@ class Aligner:
         self.expected = None
         self.counters = {"released": 0, "discarded": 0, "input_gaps": 0,
                          "restarts": 0, "late_frames": 0}
+        self.events = []
+
+    def count(self, name, cycle):
+        """Count a sector event and stamp it with its cycle."""
+        self.counters[name] += 1
+        self.events.append((cycle, None, name))
 
     def step(self, cycle):
         """Open and close windows; return a Released frame or None."""
@@ -211,24 +223,26 @@ class Aligner:
             name = {R.LANE_SKEWED: "skewed", R.LANE_MISALIGNED: "misaligned",
                     R.LANE_LATE: "late"}.get(code)
             if name:
-                receiver.counters[name] += 1
+                receiver.count(name, cycle)
             codes.append(code)
         for receiver in self.receivers:
             receiver.pending = None
         if number is None:
-            self.counters["discarded"] += 1
+            self.count("discarded", cycle)
             return None
 
         # Decide gap or restart against the expected number
+        release = cycle if self.last_release is None else max(
+            cycle, self.last_release + RELEASE_FLOOR)
         gap, restart = None, False
         if self.expected is not None:
             distance = (number - self.expected) & LN.MASK32
             if 0 < distance < 1 << 31:
                 gap = (self.expected, (number - 1) & LN.MASK32)
-                self.counters["input_gaps"] += 1
+                self.count("input_gaps", release)
             elif distance >= 1 << 31:
                 restart = True
-                self.counters["restarts"] += 1
+                self.count("restarts", release)
         self.expected = (number + 1) & LN.MASK32
 
         hits = np.zeros((P.SUPERLAYERS, P.LAYERS, self.build.wires),
@@ -238,12 +252,11 @@ class Aligner:
                 hits[lane] = LN.beats_to_plane(taken[lane].beats,
                                                self.build.wires)
         anchor = max(c.cycle for l, c in taken.items() if l not in skewed)
-        release = cycle if self.last_release is None else max(
-            cycle, self.last_release + RELEASE_FLOOR)
         self.last_release = release
-        self.counters["released"] += 1
+        self.count("released", release)
         late = release - anchor > RELEASE_RESERVE
-        self.counters["late_frames"] += late
+        if late:
+            self.count("late_frames", release)
         return Released(number, cycle, anchor, release, codes, seq, restart,
                         gap, hits, late)
 
@@ -293,6 +306,8 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None):
             result.sl_count, result.region_count, len(result.tracks),
             table_bank, mask_bank)
         frames.append((released, status, result))
+    events = sorted(aligner.events + [e for r in receivers for e in r.events],
+                    key=lambda e: (e[0], -1 if e[1] is None else e[1]))
     stats = {"sector": aligner.counters,
-             "lanes": [r.counters for r in receivers]}
+             "lanes": [r.counters for r in receivers], "events": events}
     return frames, stats

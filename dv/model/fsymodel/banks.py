@@ -1,0 +1,283 @@
+"""Table banks, window words and bank swaps."""
+
+import copy
+
+import numpy as np
+
+from . import frame as F
+from . import params as P
+from . import regs as RG
+
+SHIFT_BASE = 0x01000
+MASK_BASE = 0x04000
+ROAD_BASE = 0x20000
+COEF_BASE = 0x40000
+ROAD_WORD_MASK = 0x7FFFFFFF
+COEF_WORD10_MASK = 0xFFFF
+PAIRS = ("table", "mask")
+
+# Register writes reach a frame whose window closes 8 or more cycles later
+APPLY_LEAD = 8
+
+
+class AmbiguousTiming(Exception):
+    """A write's response fell within the cycles where the rule is open."""
+
+
+def applies(response_cycle, close_cycle):
+    """True, False, or None when the specification leaves it open."""
+    if close_cycle >= response_cycle + APPLY_LEAD:
+        return True
+    if close_cycle < response_cycle:
+        return False
+    return None
+
+
+def writable(active, pending, bank):
+    """A bank takes bus writes when it is shadow and no swap is pending."""
+    return not pending and bank != active
+
+
+def signed3(value):
+    return value - 8 if value & 4 else value
+
+
+def decode_window(address, build):
+    """Return (pair, bank, store, index) of a table window word, or None."""
+    address &= ~3
+    if SHIFT_BASE <= address < SHIFT_BASE + 0x200:
+        offset = address - SHIFT_BASE
+        bank, k = offset >> 8, (offset & 0xFF) >> 2
+        return ("mask", bank, "shift", k) if k < build.slopes else None
+    if MASK_BASE <= address < MASK_BASE + 0x8000:
+        offset = address - MASK_BASE
+        bank, kind = offset >> 14, offset >> 13 & 1
+        index = (offset & 0x1FFF) >> 2
+        sl, rest = divmod(index, 48)
+        layer, j = divmod(rest, 8)
+        if sl >= P.SUPERLAYERS or j >= build.wires // 32:
+            return None
+        return ("mask", bank, ("dead", "hot")[kind], (sl, layer, j))
+    if ROAD_BASE <= address < ROAD_BASE + 0x10000:
+        offset = address - ROAD_BASE
+        bank, index = offset >> 15, (offset & 0x7FFF) >> 2
+        position, slope_bin, entry = index >> 6, index >> 3 & 7, index & 7
+        if position >= build.positions or slope_bin >= build.slope_bins:
+            return None
+        return ("table", bank, "road", (position, slope_bin, entry))
+    if COEF_BASE <= address < COEF_BASE + 0x20000:
+        offset = address - COEF_BASE
+        bank, class_id, j = offset >> 16, (offset & 0xFFFF) >> 6, \
+            (offset & 0x3F) >> 2
+        return ("table", bank, "coef", (class_id, j)) if j < P.COEF_WORDS \
+            else None
+    return None
+
+
+def shift_address(bank, k):
+    return SHIFT_BASE + 0x100 * bank + 4 * k
+
+
+def mask_address(bank, kind, sl, layer, j):
+    return MASK_BASE + 0x4000 * bank + 0x2000 * kind + 4 * (48 * sl + 8 * layer
+                                                            + j)
+
+
+def road_address(bank, position, slope_bin, entry):
+    return ROAD_BASE + 0x8000 * bank + 4 * (64 * position + 8 * slope_bin
+                                            + entry)
+
+
+def coef_address(bank, class_id, j):
+    return COEF_BASE + 0x10000 * bank + 0x40 * class_id + 4 * j
+
+
+class TableBanks:
+    """Both banks of every table, as bus words and as frame tables.
+
+    Reset contents: the default shift table in both banks, clear masks, zero
+    roads and coefficients. Upsets are kept as error levels per stored word
+    (road_errors, coef_errors) since bus reads return corrected data.
+    """
+
+    def __init__(self, build=P.LARGE):
+        self.build = build
+        plane = (P.SUPERLAYERS, P.LAYERS, build.wires)
+        road_shape = (build.positions, build.slope_bins, P.ROAD_ENTRIES)
+        self.shift = [build.default_shift_table().copy() for _ in range(2)]
+        self.dead = [np.zeros(plane, dtype=bool) for _ in range(2)]
+        self.hot = [np.zeros(plane, dtype=bool) for _ in range(2)]
+        self.roads = [np.zeros(road_shape, dtype=np.uint32) for _ in range(2)]
+        self.coefs = [np.zeros((P.CLASSES, P.COEFS), dtype=np.int16)
+                      for _ in range(2)]
+        self.road_errors = [np.zeros(road_shape, dtype=np.int8)
+                            for _ in range(2)]
+        self.coef_errors = [np.zeros((P.CLASSES, P.COEF_WORDS), dtype=np.int8)
+                            for _ in range(2)]
+
+    def copy(self):
+        return copy.deepcopy(self)
+
+    def tables(self, table_bank, mask_bank):
+        """Return the F.Tables a frame on these banks reads."""
+        return F.Tables(self.build, shift=self.shift[mask_bank].copy(),
+                        dead=self.dead[mask_bank].copy(),
+                        hot=self.hot[mask_bank].copy(),
+                        roads=self.roads[table_bank].copy(),
+                        coefs=self.coefs[table_bank].copy(),
+                        road_errors=self.road_errors[table_bank].copy(),
+                        coef_errors=self.coef_errors[table_bank].copy())
+
+    def store(self, address, data):
+        """Write a window word with no bank check; False when unmapped."""
+        where = decode_window(address, self.build)
+        if where is None:
+            return False
+        _, bank, store, index = where
+        if store == "shift":
+            self.shift[bank][index] = [signed3(data >> (3 * l) & 7)
+                                       for l in range(P.LAYERS)]
+        elif store in ("dead", "hot"):
+            sl, layer, j = index
+            bits = [(data >> i) & 1 for i in range(32)]
+            getattr(self, store)[bank][sl, layer, 32 * j: 32 * j + 32] = bits
+        elif store == "road":
+            self.roads[bank][index] = data & ROAD_WORD_MASK
+            self.road_errors[bank][index] = 0
+        else:
+            class_id, j = index
+            low, high = data & 0xFFFF, data >> 16 & 0xFFFF
+            row = self.coefs[bank][class_id]
+            row[2 * j] = np.int16(low - 0x10000 if low & 0x8000 else low)
+            if 2 * j + 1 < P.COEFS:
+                row[2 * j + 1] = np.int16(high - 0x10000 if high & 0x8000
+                                          else high)
+            self.coef_errors[bank][class_id, j] = 0
+        return True
+
+    def load(self, address):
+        """Return the corrected word at a window address, None if unmapped."""
+        where = decode_window(address, self.build)
+        if where is None:
+            return None
+        _, bank, store, index = where
+        if store == "shift":
+            return P.pack_shift_pattern(self.shift[bank][index])
+        if store in ("dead", "hot"):
+            sl, layer, j = index
+            bits = getattr(self, store)[bank][sl, layer, 32 * j: 32 * j + 32]
+            return int(sum(int(b) << i for i, b in enumerate(bits)))
+        if store == "road":
+            return int(self.roads[bank][index])
+        class_id, j = index
+        row = self.coefs[bank][class_id].astype(np.int32) & 0xFFFF
+        high = int(row[2 * j + 1]) if 2 * j + 1 < P.COEFS else 0
+        return int(row[2 * j]) | high << 16
+
+    def bus_write(self, address, data, active, pending):
+        """Bus write with the bank rule; active and pending are per pair."""
+        where = decode_window(address, self.build)
+        if where is None:
+            return RG.SLVERR
+        pair, bank = where[0], where[1]
+        if not writable(active[pair], pending[pair], bank):
+            return RG.SLVERR
+        self.store(address, data)
+        return RG.OKAY
+
+    def bus_read(self, address):
+        value = self.load(address)
+        return (0, RG.SLVERR) if value is None else (value, RG.OKAY)
+
+    def window_writes(self, bank, roads=None, coefs=None, shift=None):
+        """Return [(address, word)] that load whole tables into a bank."""
+        writes = []
+        if shift is not None:
+            writes += [(shift_address(bank, k), P.pack_shift_pattern(row))
+                       for k, row in enumerate(shift)]
+        if roads is not None:
+            for (position, slope_bin, entry), word in np.ndenumerate(roads):
+                writes.append((road_address(bank, position, slope_bin, entry),
+                               int(word)))
+        if coefs is not None:
+            values = coefs.astype(np.int32) & 0xFFFF
+            for class_id in range(coefs.shape[0]):
+                for j in range(P.COEF_WORDS):
+                    high = values[class_id, 2 * j + 1] \
+                        if 2 * j + 1 < P.COEFS else 0
+                    writes.append((coef_address(bank, class_id, j),
+                                   int(values[class_id, 2 * j] | high << 16)))
+        return writes
+
+
+class Schedule:
+    """Register and table writes over time, as the frames see them.
+
+    Call write(), swap() and swap_done() in the order the test makes them;
+    each write returns the response the block must give. Pass the Schedule
+    as the cfg of stream.run_lanes: it is called with each window's close
+    cycle, in order, and returns (cfg, tables, table bank, mask bank) with
+    every write whose response came 8 or more cycles before the close.
+    A write whose response lies within the 8 cycles up to the close raises
+    AmbiguousTiming, since the specification leaves that frame open.
+    """
+
+    def __init__(self, build=P.LARGE, banks=None, init_done=True):
+        self.build = build
+        self.init_done = init_done
+        self.registers = RG.RegisterFile(build, tables=(
+            banks or TableBanks(build)).copy())
+        self.history = []
+        self.frame_banks = (banks or TableBanks(build)).copy()
+        self.frame_values = RG.register_reset(build)
+        self.frame_active = {"table": 0, "mask": 0}
+        self.swaps_waiting = []
+        self.applied = 0
+
+    def write(self, cycle, address, data, strobe=RG.FULL_STROBE):
+        """Record a bus write whose response came in `cycle`."""
+        before = dict(self.registers.pending)
+        response = self.registers.write(address, data, strobe)
+        if response == RG.OKAY:
+            swaps = [pair for pair in PAIRS
+                     if self.registers.pending[pair] and not before[pair]]
+            self.history.append((cycle, address & ~3, data, swaps))
+        return response
+
+    def swap(self, cycle, pair):
+        bit = RG.TABLE_SWAP if pair == "table" else RG.MASK_SWAP
+        return self.write(cycle, RG.CTRL, self.registers.values["CTRL"] | bit)
+
+    def swap_done(self, pair):
+        """The test saw the pending bit clear: the shadow bank is active."""
+        self.registers.swap_taken(pair)
+        self.registers.swap_done(pair)
+
+    def __call__(self, close):
+        while self.applied < len(self.history):
+            cycle, address, data, swaps = self.history[self.applied]
+            decision = applies(cycle, close)
+            if decision is None and not RG.is_table_window(address):
+                raise AmbiguousTiming(
+                    f"write to {address:#x} answered in cycle {cycle}, "
+                    f"window closes in cycle {close}")
+            if not decision:
+                break
+            self.applied += 1
+            if RG.is_table_window(address):
+                self.frame_banks.store(address, data)
+                continue
+            register = RG.BY_OFFSET[address]
+            if register.access == "RW":
+                self.frame_values[register.name] = data & register.mask
+            self.swaps_waiting += swaps
+        for pair in self.swaps_waiting:
+            self.frame_active[pair] ^= 1
+        self.swaps_waiting = []
+        cfg = P.config_from_registers(
+            {name: self.frame_values[name] for name in P.REGISTER_DEFAULTS},
+            self.init_done)
+        tables = self.frame_banks.tables(self.frame_active["table"],
+                                         self.frame_active["mask"])
+        return cfg, tables, self.frame_active["table"], \
+            self.frame_active["mask"]

@@ -1,0 +1,171 @@
+"""Spy buffer: capture, freeze and window words."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import frame as F
+from . import lanes as LN
+from . import params as P
+
+HITS_BASE = 0x80000
+SEGMENTS_BASE = 0x81000
+REGIONS_BASE = 0x82000
+STATUS_BASE = 0x83000
+ROW_STRIDE = 0x40
+RSEG_BITS = 37
+
+# rseg_t fields, most significant first: (name, width)
+RSEG_FIELDS = (("valid", 1), ("wire", 8), ("phi", 4), ("sum", 4),
+               ("lo_axial", 4), ("lo_stereo", 4), ("hits_axial", 6),
+               ("hits_stereo", 6))
+
+
+def pack_rseg(segment):
+    """Pack a kept region segment as rseg_t (37 bits); None packs to zero."""
+    if segment is None:
+        return 0
+    word = 0
+    for name, width in RSEG_FIELDS:
+        value = 1 if name == "valid" else int(getattr(segment, name))
+        assert 0 <= value < 1 << width, name
+        word = word << width | value
+    return word
+
+
+def unpack_rseg(word):
+    """Return the RegionSegment of an rseg_t word, or None when not valid."""
+    values = {}
+    for name, width in reversed(RSEG_FIELDS):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    if not values.pop("valid"):
+        return None
+    return F.RegionSegment(**values)
+
+
+def hits_address(row, lane, half):
+    return HITS_BASE + ROW_STRIDE * row + 8 * lane + 4 * half
+
+
+def segments_address(superlayer, j):
+    return SEGMENTS_BASE + ROW_STRIDE * superlayer + 4 * j
+
+
+def regions_address(region, entry, half):
+    return REGIONS_BASE + ROW_STRIDE * region + 8 * entry + 4 * half
+
+
+def status_address(k):
+    return STATUS_BASE + 4 * k
+
+
+def mapped(address, build):
+    """True when a spy window address holds a word."""
+    address &= ~3
+    base, offset = address & ~0xFFF, address & 0xFFF
+    row, within = divmod(offset, ROW_STRIDE)
+    if base == HITS_BASE:
+        return row < build.hit_beats and within < 8 * P.LANES
+    if base == SEGMENTS_BASE:
+        return row < P.SUPERLAYERS and within < 4 * (build.wires // 32)
+    if base == REGIONS_BASE:
+        return row < P.REGIONS and within < 8 * P.SEG_CAP
+    if base == STATUS_BASE:
+        return offset < 16
+    return False
+
+
+@dataclass
+class Capture:
+    """What the spy buffer holds for one frame."""
+
+    frame: int
+    hit_beats: list
+    segments: np.ndarray
+    region_lists: list
+    status: tuple
+
+    def words(self, build):
+        """Return {address: word} for every mapped spy window word."""
+        words = {}
+        for lane, beats in enumerate(self.hit_beats):
+            for row, beat in enumerate(beats):
+                words[hits_address(row, lane, 0)] = beat & 0xFFFFFFFF
+                words[hits_address(row, lane, 1)] = beat >> 32
+        weights = 1 << np.arange(32, dtype=np.uint64)
+        for sl in range(P.SUPERLAYERS):
+            cells = self.segments[sl].reshape(-1, 32).astype(np.uint64)
+            for j, chunk in enumerate(cells):
+                words[segments_address(sl, j)] = int((chunk * weights).sum())
+        for region, kept in enumerate(self.region_lists):
+            for entry in range(P.SEG_CAP):
+                value = pack_rseg(kept[entry] if entry < len(kept) else None)
+                words[regions_address(region, entry, 0)] = value & 0xFFFFFFFF
+                words[regions_address(region, entry, 1)] = value >> 32
+        beat0, beat1 = self.status
+        for k, value in enumerate((beat0, beat0 >> 32, beat1, beat1 >> 32)):
+            words[status_address(k)] = value & 0xFFFFFFFF
+        return words
+
+
+def capture(released, status, result):
+    """Build the capture of a released frame from the model's results."""
+    hit_beats = [LN.plane_to_beats(released.hits[lane])
+                 for lane in range(P.LANES)]
+    return Capture(released.frame, hit_beats,
+                   np.asarray(result.segments.valid, dtype=bool),
+                   [list(kept) for kept in result.region_lists],
+                   status.pack())
+
+
+class Spy:
+    """Arm, request, trigger and freeze, frame by frame in release order.
+
+    Call arm() and request() for the CTRL command bits and offer() for every
+    released frame in release order. A request made while the buffer is not
+    armed is dropped.
+    """
+
+    def __init__(self, build=P.LARGE):
+        self.build = build
+        self.armed = False
+        self.frozen = False
+        self.requested = False
+        self.frame = 0
+        self.capture = None
+        self.words = {}
+
+    def arm(self):
+        self.armed = True
+        self.frozen = False
+        self.requested = False
+        self.capture = None
+        self.words = {}
+
+    def request(self):
+        if self.armed:
+            self.requested = True
+
+    def offer(self, released, status, result, summary, trigger):
+        """Capture a released frame; return True when it froze."""
+        if not self.armed:
+            return False
+        if not (summary & trigger or self.requested):
+            return False
+        self.armed = False
+        self.frozen = True
+        self.requested = False
+        self.frame = released.frame
+        self.capture = capture(released, status, result)
+        self.words = self.capture.words(self.build)
+        return True
+
+    def mapped(self, address, build=None):
+        return mapped(address, build or self.build)
+
+    def read(self, address):
+        """Spy window word; zero when nothing is frozen."""
+        if not self.frozen:
+            return 0
+        return self.words.get(address & ~3, 0)
