@@ -435,7 +435,7 @@ module fsy_road_linker
 
   always_ff @(posedge clk_i) begin
     if (emit_match) begin
-      match_q <= slot_q[emit_buffer_q][emit_pointer_q];
+      match_q <= slot_q[emit_buffer_q][emit_pointer_q[TRACK_W-1:0]];
     end
   end
 
