@@ -1,0 +1,344 @@
+"""Top-level testbench environment of fsy_top."""
+
+import logging
+import os
+import random
+
+import cocotb
+import pyuvm
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteReadBus, AxiLiteWriteBus
+from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
+                                         AxiLiteWBus)
+
+from fsymodel import params as P
+
+import coverage_points as CV
+import fsy_regs as RG
+
+CLOCK_NS = 2
+OKAY, SLVERR = 0, 2
+RESET_QUIET = ("s_axil_awready_o", "s_axil_wready_o", "s_axil_arready_o", "s_axil_bvalid_o",
+               "s_axil_rvalid_o", "m_axis_tvalid_o", "irq_o")
+
+
+def build_params():
+    return P.BUILDS[os.environ.get("FSY_BUILD", "large")]
+
+
+def mapped_bus(base, names):
+    """A cocotbext-axi bus class whose signals carry the _i/_o suffixes."""
+    inputs = {"awaddr", "awvalid", "awprot", "wdata", "wvalid", "wstrb", "bready", "araddr",
+              "arvalid", "arprot", "rready"}
+    mapping = {name: f"{name}_i" if name in inputs else f"{name}_o" for name in names}
+    required = {k: v for k, v in mapping.items() if not k.endswith(("prot", "strb", "resp"))}
+    optional = {k: v for k, v in mapping.items() if k not in required}
+    return type(base.__name__ + "Mapped", (base,),
+                {"_signals": required, "_optional_signals": optional})
+
+
+class Beat:
+    """One transferred output beat."""
+
+    __slots__ = ("cycle", "data", "user", "last")
+
+    def __init__(self, cycle, data, user, last):
+        self.cycle, self.data, self.user, self.last = cycle, data, user, last
+
+    def __repr__(self):
+        return f"Beat(cycle {self.cycle}, data {self.data:#018x}, user {self.user:#x}, last {self.last})"
+
+
+class Bench(pyuvm.uvm_component):
+    """Clock, reset, lane driver, stream sink and cycle watchdog in one cycle loop.
+
+    Every action happens at the falling edge, so a value driven or sampled
+    there belongs to the next rising edge, whose number is `cycle`.
+    """
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.build = build_params()
+        self.cycle = 0
+        self.schedule = {}
+        self.reset_at = None
+        self.release_at = None
+        self.quiet_until = -1
+        self.ready_mode = ("always",)
+        self.ready_rng = random.Random(1)
+        self.ready_now = None
+        self.beats = []
+        self.errors = []
+        self.held = None
+        self.watchdog = 200_000
+        self.lane_driving = False
+        self.lane_bits = 0
+        self.on_cycle = []
+
+    def start(self):
+        self.dut.rst_ni.value = 0
+        self.dut.lane_valid_i.value = 0
+        self.dut.lane_data_i.value = 0
+        self.dut.m_axis_tready_i.value = 1
+        Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start()
+        cocotb.start_soon(self.loop())
+
+    # Lane driver
+    def drive_lanes(self, lanes):
+        """Queue per-lane [cycle, beat] lists; every cycle must lie ahead."""
+        for lane, items in enumerate(lanes):
+            for cycle, beat in items:
+                if cycle <= self.cycle:
+                    raise ValueError(f"lane {lane} beat for cycle {cycle} is not ahead of {self.cycle}")
+                slot = self.schedule.setdefault(int(cycle), {})
+                if lane in slot:
+                    raise ValueError(f"two beats on lane {lane} in cycle {cycle}")
+                slot[lane] = int(beat)
+
+    # Stream sink
+    def set_ready(self, mode, *args, seed=1):
+        """TREADY pattern: ("always",), ("never",), ("random", p), ("windows", [(a, b)])."""
+        self.ready_mode = (mode,) + args
+        self.ready_rng = random.Random(seed)
+
+    def ready(self, cycle):
+        mode = self.ready_mode[0]
+        if mode == "always":
+            return 1
+        if mode == "never":
+            return 0
+        if mode == "random":
+            return int(self.ready_rng.random() < self.ready_mode[1])
+        if mode == "windows":
+            return int(not any(a <= cycle < b for a, b in self.ready_mode[1]))
+        raise ValueError(mode)
+
+    def ready_function(self):
+        """Replay the TREADY pattern of a mode for the model."""
+        mode = self.ready_mode
+        if mode[0] == "windows":
+            return lambda cycle: not any(a <= cycle < b for a, b in mode[1])
+        if mode[0] == "always":
+            return lambda cycle: True
+        raise ValueError("only fixed TREADY patterns can be replayed")
+
+    # Reset
+    def plan_reset(self, at, cycles=4):
+        """Assert rst_ni for `cycles` cycles from `at`; return the first cycle out of reset."""
+        self.reset_at = at
+        self.release_at = at + cycles
+        self.quiet_until = self.release_at + 1
+        return self.release_at + 2
+
+    async def reset(self, cycles=4):
+        out = self.plan_reset(self.cycle + 1, cycles)
+        await self.wait_until(out)
+        return out
+
+    async def wait_until(self, cycle):
+        if cycle > self.cycle:
+            await ClockCycles(self.dut.clk_i, cycle - self.cycle, rising=False)
+
+    async def wait_cycles(self, count):
+        await ClockCycles(self.dut.clk_i, count, rising=False)
+
+    def error(self, text):
+        self.errors.append(text)
+        self.logger.error(text)
+
+    async def loop(self):
+        dut = self.dut
+        tvalid = dut.m_axis_tvalid_o
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            cycle = self.cycle
+
+            # Drive reset
+            if cycle == self.reset_at:
+                dut.rst_ni.value = 0
+            elif cycle == self.release_at:
+                dut.rst_ni.value = 1
+
+            # Drive lane beats
+            slot = self.schedule.pop(cycle, None)
+            if slot:
+                valid = 0
+                data = 0
+                for lane, beat in slot.items():
+                    valid |= 1 << lane
+                    data |= beat << (64 * lane)
+                dut.lane_valid_i.value = valid
+                dut.lane_data_i.value = data
+                self.lane_driving = True
+            elif self.lane_driving:
+                dut.lane_valid_i.value = 0
+                self.lane_driving = False
+
+            # Drive TREADY
+            ready = self.ready(cycle)
+            if ready != self.ready_now:
+                dut.m_axis_tready_i.value = ready
+                self.ready_now = ready
+
+            # Check the quiet outputs in reset
+            in_reset = self.reset_at is not None and self.reset_at <= cycle <= self.quiet_until
+            if in_reset:
+                for name in RESET_QUIET:
+                    if int(getattr(dut, name).value):
+                        self.error(f"cycle {cycle}: {name} high while the block is in reset")
+
+            # Sample the stream
+            if int(tvalid.value) and not in_reset:
+                beat = (int(dut.m_axis_tdata_o.value), int(dut.m_axis_tuser_o.value),
+                        int(dut.m_axis_tlast_o.value))
+                if self.held is not None and beat != self.held:
+                    self.error(f"cycle {cycle}: beat changed under backpressure "
+                               f"{self.held} -> {beat}")
+                if ready:
+                    self.beats.append(Beat(cycle, *beat))
+                    self.held = None
+                else:
+                    self.held = beat
+            else:
+                if self.held is not None and not in_reset:
+                    self.error(f"cycle {cycle}: TVALID dropped under backpressure")
+                self.held = None
+
+            for hook in self.on_cycle:
+                hook(cycle)
+
+            if cycle >= self.watchdog:
+                self.error(f"watchdog: the test ran past cycle {self.watchdog}")
+                raise TimeoutError(f"watchdog: the test ran past cycle {self.watchdog}")
+
+
+class RegMaster(pyuvm.uvm_component):
+    """AXI-Lite master that returns response codes."""
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.regs = None
+        self.master = None
+
+    def start(self):
+        dut = self.dut
+        write = AxiLiteWriteBus(
+            mapped_bus(AxiLiteAWBus, ["awaddr", "awvalid", "awready", "awprot"])(dut, "s_axil"),
+            mapped_bus(AxiLiteWBus, ["wdata", "wvalid", "wready", "wstrb"])(dut, "s_axil"),
+            mapped_bus(AxiLiteBBus, ["bvalid", "bready", "bresp"])(dut, "s_axil"))
+        read = AxiLiteReadBus(
+            mapped_bus(AxiLiteARBus, ["araddr", "arvalid", "arready", "arprot"])(dut, "s_axil"),
+            mapped_bus(AxiLiteRBus, ["rdata", "rvalid", "rready", "rresp"])(dut, "s_axil"))
+        self.master = AxiLiteMaster(AxiLiteBus(write, read), dut.clk_i, dut.rst_ni,
+                                    reset_active_level=False)
+        for name in ("cocotb.fsy_top.s_axil", "cocotb.s_axil"):
+            logging.getLogger(name).setLevel(logging.WARNING)
+        self.master.write_if.log.setLevel(logging.WARNING)
+        self.master.read_if.log.setLevel(logging.WARNING)
+
+    def load_regs(self):
+        if self.regs is None:
+            self.regs = RG.Registers()
+        return self.regs
+
+    async def write(self, address, value, size=4):
+        """Write `size` bytes at `address`; return the response code."""
+        data = (int(value) & ((1 << (8 * size)) - 1)).to_bytes(size, "little")
+        response = await self.master.write(address, data)
+        return int(response.resp)
+
+    async def read(self, address):
+        """Return (value, response code) of a 32-bit read."""
+        response = await self.master.read(address, 4)
+        return int.from_bytes(response.data, "little"), int(response.resp)
+
+    async def read_ok(self, address):
+        value, response = await self.read(address)
+        assert response == OKAY, f"read of {address:#x} got response {response}"
+        return value
+
+    async def write_ok(self, address, value):
+        response = await self.write(address, value)
+        assert response == OKAY, f"write of {value:#x} to {address:#x} got response {response}"
+
+    async def lane_counters(self, lane):
+        regs = self.load_regs()
+        return [await self.read_ok(regs.lane_counter(lane, k)) for k in RG.LANE_INDEX]
+
+    async def sector_counters(self):
+        regs = self.load_regs()
+        return {name: await self.read_ok(regs.sector_counter(RG.SECTOR[name]))
+                for name in RG.SECTOR_COUNTERS}
+
+
+class FsyEnv(pyuvm.uvm_env):
+    def build_phase(self):
+        self.bench = Bench("bench", self)
+        self.bus = RegMaster("bus", self)
+
+    def start(self):
+        self.bench.start()
+        self.bus.start()
+
+
+class FsyTest(pyuvm.uvm_test):
+    """Base test: starts the environment, resets, runs `body`, prints coverage."""
+
+    WATCHDOG = 200_000
+
+    def build_phase(self):
+        self.env = FsyEnv("env", self)
+        self.build = build_params()
+
+    async def run_phase(self):
+        self.raise_objection()
+        self.env.start()
+        bench = self.env.bench
+        bench.watchdog = self.WATCHDOG
+        self.logger.info(f"{type(self).__name__}: {self.build.name} build, seed {cocotb.RANDOM_SEED}")
+        self.out_of_reset = await bench.reset()
+        await self.body()
+        assert not bench.errors, f"{len(bench.errors)} bench errors, first: {bench.errors[0]}"
+        self.drop_objection()
+
+    async def body(self):
+        raise NotImplementedError
+
+    def report_phase(self):
+        CV.report(self.logger)
+
+    # Helpers for the tests
+    @property
+    def bench(self):
+        return self.env.bench
+
+    @property
+    def bus(self):
+        return self.env.bus
+
+    async def wait_init(self, limit=2200):
+        regs = self.bus.load_regs()
+        start = self.bench.cycle
+        while True:
+            status = await self.bus.read_ok(regs.STATUS)
+            if status & RG.INIT_DONE:
+                return self.bench.cycle - start
+            assert self.bench.cycle - start < limit + 50, "STATUS.INIT_DONE not set in time"
+            await self.bench.wait_cycles(20)
+
+    async def drain(self, idle=400, limit=20_000):
+        """Wait until no beat has been transferred for `idle` cycles."""
+        bench = self.bench
+        start = bench.cycle
+        while True:
+            count = len(bench.beats)
+            await bench.wait_cycles(idle)
+            if len(bench.beats) == count and not bench.schedule:
+                return
+            assert bench.cycle - start < limit, "the stream did not drain"
+
+
+async def settle(ns=1):
+    await Timer(ns, unit="ns")

@@ -1,0 +1,144 @@
+"""Register addresses read from the C register header."""
+
+import re
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+HEADER = REPO / "sw" / "fsy_regs.h"
+
+DEFINE = re.compile(r"^\s*#\s*define\s+(\w+)(\(([^)]*)\))?\s+(.+?)\s*(/[/*].*)?$")
+NUMBER_SUFFIX = re.compile(r"\b(0[xX][0-9a-fA-F]+|\d+)[uUlL]+\b")
+SAFE = re.compile(r"^[\w\s()+\-*/<>|&~^]*$")
+CAST = re.compile(r"\(\s*(?:const\s+)?(?:volatile\s+)?u?int\d+_t\s*\*?\s*\)")
+
+
+class RegisterHeader:
+    """The #define values of the header, evaluated as integers."""
+
+    def __init__(self, path=HEADER):
+        if not Path(path).is_file():
+            raise FileNotFoundError(f"register header {path} is missing")
+        self.path = Path(path)
+        self.values = {}
+        self.macros = {}
+        raw = {}
+        functions = {}
+        text = self.path.read_text().replace("\\\n", " ")
+        for line in text.splitlines():
+            match = DEFINE.match(line)
+            if not match:
+                continue
+            name, _, args, body = match.group(1), match.group(2), match.group(3), match.group(4)
+            body = NUMBER_SUFFIX.sub(r"\1", CAST.sub("", body))
+            if args is not None:
+                functions[name] = ([a.strip() for a in args.split(",") if a.strip()], body)
+            else:
+                raw[name] = body
+        for name in raw:
+            value = self._evaluate(raw[name], raw, {})
+            if value is not None:
+                self.values[name] = value
+        for name, (args, body) in functions.items():
+            self.macros[name] = self._function(args, body, raw)
+
+    def _evaluate(self, body, raw, bound, depth=0):
+        if depth > 8 or not SAFE.match(body):
+            return None
+
+        # Replace names by their values
+        def substitute(match):
+            word = match.group(0)
+            if word in bound:
+                return f"({bound[word]})"
+            if word in raw:
+                value = self._evaluate(raw[word], raw, bound, depth + 1)
+                return "None" if value is None else f"({value})"
+            if re.fullmatch(r"0[xX][0-9a-fA-F]+|\d+", word):
+                return word
+            return "None"
+
+        text = re.sub(r"\b\w+\b", substitute, body).replace("/", "//")
+        if "None" in text:
+            return None
+        try:
+            return int(eval(text, {"__builtins__": {}}, {}))
+        except Exception:
+            return None
+
+    def _function(self, args, body, raw):
+        def call(*values):
+            result = self._evaluate(body, raw, dict(zip(args, values)))
+            if result is None:
+                raise ValueError(f"cannot evaluate macro body {body!r}")
+            return result
+        return call
+
+    def find(self, *names):
+        """Return the value of the first define that matches a register name."""
+        for name in names:
+            for candidate in (name, f"FSY_{name}", f"FSY_REG_{name}", f"FSY_{name}_OFFSET",
+                              f"FSY_{name}_ADDR", f"FSY_REG_{name}_OFFSET", f"FSY_{name}_REG"):
+                if candidate in self.values:
+                    return self.values[candidate]
+        raise KeyError(f"register {names[0]} is not in {self.path.name}")
+
+    def find_macro(self, *names):
+        for name in names:
+            for candidate in (name, f"FSY_{name}", f"FSY_REG_{name}"):
+                if candidate in self.macros:
+                    return self.macros[candidate]
+        return None
+
+
+class Registers:
+    """Register and window addresses of the block."""
+
+    NAMES = ("ID", "BUILD", "SIZES", "CTRL", "STATUS", "SL_MIN", "REGION_MIN", "DEAD_CREDIT",
+             "FILTER", "SLOPE_TOL", "LANE_TIMEOUT", "SCRUB_CTRL", "IRQ_STATUS", "IRQ_ENABLE",
+             "SPY_TRIGGER", "SPY_FRAME", "LOG_STATUS", "LOG_HEAD0", "LOG_HEAD1", "LOG_POP")
+    MACROS = {"lane_counter": "LANE_COUNTER", "sector_counter": "SECTOR_COUNTER",
+              "shift_word": "SHIFT_WORD", "mask_word": "MASK_WORD", "road_word": "ROAD_WORD",
+              "coef_word": "COEF_WORD", "spy_hit_word": "SPY_HIT_WORD",
+              "spy_segment_word": "SPY_SEGMENT_WORD", "spy_list_word": "SPY_LIST_WORD",
+              "spy_status_word": "SPY_STATUS_WORD"}
+
+    def __init__(self, header=None):
+        self.header = header or RegisterHeader()
+        for name in self.NAMES:
+            setattr(self, name, self.header.find(name))
+        for attribute, macro in self.MACROS.items():
+            function = self.header.find_macro(macro)
+            if function is None:
+                raise KeyError(f"the register header has no macro FSY_{macro}")
+            setattr(self, attribute, function)
+
+
+# Sector counter names in index order
+SECTOR_COUNTERS = ("FRAMES_RELEASED", "FRAMES_DISCARDED", "INPUT_GAPS", "RESTARTS",
+                   "FIFO_DROPPED", "GAP_MERGES", "REGION_OVERFLOWS", "TRACK_OVERFLOWS",
+                   "ROAD_SEC", "ROAD_DED", "COEF_SEC", "COEF_DED", "FIFO_SEC", "FIFO_DED",
+                   "SPY_SEC", "SPY_DED", "SCRUB_SEC", "SCRUB_DED", "LATE_FRAMES", "FRAMES_SENT",
+                   "TRACKS_SENT")
+
+# Interrupt causes in bit order
+IRQ_CAUSES = ("lane error", "input-loss gap", "FIFO drop", "overflow", "corrected ECC",
+              "uncorrectable ECC", "log entry lost", "spy frozen", "late frame",
+              "sequence or restart", "cadence")
+
+# Bits from the header
+_HEADER = RegisterHeader()
+SECTOR = {name: _HEADER.find(f"CNT_{name}") for name in SECTOR_COUNTERS}
+TRACK_EN = _HEADER.find("CTRL_TRACK_EN")
+TABLE_SWAP = _HEADER.find("CTRL_TABLE_SWAP")
+MASK_SWAP = _HEADER.find("CTRL_MASK_SWAP")
+COUNTER_CLEAR = _HEADER.find("CTRL_COUNTER_CLEAR")
+SPY_ARM = _HEADER.find("CTRL_SPY_ARM")
+SPY_REQUEST = _HEADER.find("CTRL_SPY_REQUEST")
+INIT_DONE = _HEADER.find("STATUS_INIT_DONE")
+TABLE_SWAP_PENDING = _HEADER.find("STATUS_TABLE_SWAP_PENDING")
+MASK_SWAP_PENDING = _HEADER.find("STATUS_MASK_SWAP_PENDING")
+SPY_FROZEN = _HEADER.find("STATUS_SPY_FROZEN")
+FIFO_FRAMES_SHIFT = _HEADER.find("STATUS_FIFO_FRAMES_SHIFT")
+LANE_COUNTER_NAMES = ("CRC", "TIMEOUTS", "SEQUENCE", "CADENCE", "OVERRUN", "LATE", "SKEWED",
+                      "MISALIGNED")
+LANE_INDEX = [_HEADER.find(f"LANE_{name}") for name in LANE_COUNTER_NAMES]

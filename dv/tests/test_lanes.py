@@ -1,0 +1,234 @@
+"""Lane errors, skew, loss and numbering at the top level."""
+
+import os
+
+import pyuvm
+
+from fsymodel import records as R
+
+from flows import check, check_lane_counters, check_sector_counters, drive, plan_frames, statuses
+from fsy_env import FsyTest
+
+BUILDS = ["large", "small"]
+BUILD = os.environ.get("FSY_BUILD", "large")
+LARGE_ONLY = BUILD != "large"
+RECOVERY = 4
+
+
+def codes(expected):
+    return [status.lane_code for status in statuses(expected)]
+
+
+def frame_index(expected, number):
+    for index, status in enumerate(statuses(expected)):
+        if status.frame == number:
+            return index
+    raise AssertionError(f"frame {number:#x} was not released by the model")
+
+
+def recovered_within(test, expected, number, lane, frames=RECOVERY):
+    """The lane is OK again within `frames` frames after frame `number`, and stays OK."""
+    index = frame_index(expected, number)
+    later = codes(expected)[index + 1:]
+    ok_from = next((i for i, c in enumerate(later) if all(
+        code == R.LANE_OK for code in c[lane:lane + 1])), None)
+    assert ok_from is not None and ok_from < frames, \
+        f"lane {lane} not OK within {frames} frames after {number:#x}: {later[:frames + 1]}"
+    assert all(c[lane] == R.LANE_OK for c in later[ok_from:]), f"lane {lane} lost again: {later}"
+    test.logger.info(f"lane {lane} OK again {ok_from + 1} frames after frame {number:#x}")
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_crc_error_trailer(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 12, first_number=100, seed=11)
+        plan.frames[5][3].bad_crc()
+        plan.frames[8][0].corrupt(7, 33)
+        expected, _ = check(self, await drive(self, plan))
+        assert codes(expected)[5] == [0, 0, 0, R.LANE_CRC, 0, 0], codes(expected)[5]
+        assert codes(expected)[8][0] == R.LANE_CRC
+        recovered_within(self, expected, 105, 3)
+        recovered_within(self, expected, 108, 0)
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+class OneFrameOff(FsyTest):
+    OFFSET = -1
+
+    async def body(self):
+        plan = plan_frames(self, 14, first_number=500, seed=12)
+        for index in range(5, 8):
+            plan.frames[index][2].renumber(500 + index + self.OFFSET)
+        expected, _ = check(self, await drive(self, plan))
+        for index in range(5, 8):
+            status = statuses(expected)[index]
+            assert status.frame == 500 + index, status
+            assert status.lane_code[2] == R.LANE_MISALIGNED, status
+        recovered_within(self, expected, 507, 2)
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_lane_one_frame_late(OneFrameOff):
+    OFFSET = -1
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_lane_one_frame_early(OneFrameOff):
+    OFFSET = 1
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_skew_8_and_9(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 16, first_number=40, seed=13, period=40)
+        plan.frames[3][4].shift(8)
+        plan.frames[6][4].shift(9)
+        plan.frames[9][1].shift(-8)
+        plan.frames[12][1].shift(-9)
+        expected, _ = check(self, await drive(self, plan))
+        found = codes(expected)
+        assert found[3] == [0] * 6, found[3]
+        assert found[6][4] == R.LANE_LATE, found[6]
+        assert found[9] == [0] * 6, found[9]
+        assert found[12][1] == R.LANE_SKEWED, found[12]
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_lane_loss_and_return(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 16, first_number=7, seed=14)
+        plan.frames[4][1].truncate(10)
+        for index in range(5, 8):
+            plan.frames[index][1].silence()
+        expected, _ = check(self, await drive(self, plan))
+        found = codes(expected)
+        assert found[4][1] == R.LANE_TIMEOUT, found[4]
+        assert all(c[1] != R.LANE_OK for c in found[5:8]), found[5:8]
+        recovered_within(self, expected, 7 + 7, 1)
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_timeout_close_keeps_latency(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 12, first_number=1000, seed=15)
+        plan.frames[5][5].shift(5)
+        plan.frames[6][5].silence()
+        expected, packets = check(self, await drive(self, plan))
+        released = [r for r, _, _ in expected.frames]
+        assert released[6].close - released[6].anchor == 5, \
+            f"the model closes frame 6 at {released[6].close}, anchor {released[6].anchor}"
+        assert not released[6].late and not released[7].late
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test()
+class test_early_lane(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 18, first_number=300, seed=16)
+        plan.frames[0][0].silence()
+        for index, lane_frame_set in enumerate(plan.frames):
+            early = 31 if index < 6 else 20 if index < 12 else 9
+            lane_frame_set[0].shift(-early)
+        expected, _ = check(self, await drive(self, plan))
+        found = codes(expected)
+        for index, frame_codes in enumerate(found[1:], start=1):
+            assert frame_codes[0] == R.LANE_SKEWED, (index, frame_codes)
+            assert frame_codes[1:] == [R.LANE_OK] * 5, (index, frame_codes)
+        await check_lane_counters(self, expected)
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_hunting_lane_no_latency(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 12, first_number=60, seed=17)
+        for lane_frame_set in plan.frames:
+            lf = lane_frame_set[2]
+            lf.beats[0] &= ~(0xFFFF << 48)
+        expected, _ = check(self, await drive(self, plan))
+        found = codes(expected)
+        assert all(c[2] == R.LANE_ABSENT for c in found), found
+        assert not any(r.late for r, _, _ in expected.frames)
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_three_three_split(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 12, first_number=900, seed=18)
+        for lane in (3, 4, 5):
+            plan.frames[4][lane].renumber(950)
+        for lane in (0, 1, 2):
+            plan.frames[7][lane].renumber(1100)
+        for lane in (3, 4, 5):
+            plan.frames[7][lane].renumber(1200)
+        for index in range(8, 12):
+            for lane_frame in plan.frames[index]:
+                lane_frame.renumber(1100 + index - 7)
+        expected, _ = check(self, await drive(self, plan))
+        found = statuses(expected)
+        assert found[4].frame == 904 and found[4].lane_code == [0, 0, 0, 5, 5, 5], found[4]
+        assert found[7].frame == 1100 and found[7].lane_code == [0, 0, 0, 5, 5, 5], found[7]
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+# A large lane frame is 26 beats long, so trailers 25 cycles apart exist only on the small build
+@pyuvm.test(skip=BUILD != "small")
+class test_cadence_violation(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 10, first_number=20, seed=19)
+        for lane_frame in plan.frames[5]:
+            lane_frame.shift(-7)
+        expected, _ = check(self, await drive(self, plan))
+        assert all(s["cadence"] == 1 for s in expected.stats["lanes"]), expected.stats["lanes"]
+        assert codes(expected)[5] == [0] * 6
+        await check_lane_counters(self, expected)
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_four_lanes_lost(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 12, first_number=70, seed=20)
+        for lane in range(4):
+            plan.frames[5][lane].truncate(1)
+            for index in range(6, 12):
+                plan.frames[index][lane].shift(2)
+        expected, _ = check(self, await drive(self, plan))
+        found = codes(expected)
+        assert found[5] == [R.LANE_TIMEOUT] * 4 + [0, 0], found[5]
+        assert found[6] == [0] * 6 and found[7] == [0] * 6, found[6:8]
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_all_lanes_crc(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 10, first_number=5000, seed=21)
+        for lane_frame in plan.frames[4]:
+            lane_frame.bad_crc()
+        expected, _ = check(self, await drive(self, plan))
+        status = statuses(expected)[4]
+        assert status.frame == 5004 and status.lane_code == [R.LANE_CRC] * 6, status
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test(skip=LARGE_ONLY)
+class test_number_wrap(FsyTest):
+    async def body(self):
+        plan = plan_frames(self, 10, first_number=0xFFFFFFFA, seed=22)
+        for index in range(5, 10):
+            for lane_frame in plan.frames[index]:
+                lane_frame.renumber(0xFFFFFFFA + index + 4)
+        expected, packets = check(self, await drive(self, plan))
+        gaps = [p for p in packets if R.split_tuser(p[0].user)[0] == R.KIND_GAP_INPUT]
+        assert len(gaps) == 1 and R.unpack_gap(gaps[0][0].data) == (0xFFFFFFFF, 0x2), \
+            [hex(p[0].data) for p in gaps]
+        assert not any(s.restart for s in statuses(expected))
+        await check_sector_counters(self, expected)

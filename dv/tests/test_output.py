@@ -1,0 +1,219 @@
+"""Output FIFO: backpressure, drops, gap records and upsets in the stored beats."""
+
+import pyuvm
+
+from fsymodel import records as R
+from fsymodel import stream as S
+
+import coverage_points as CV
+import fsy_regs as RG
+from flows import check, check_sector_counters, drive, plan_frames, statuses
+from fsy_env import FsyTest
+
+FIFO_FRAMES = 64
+
+
+def kinds(packets):
+    return [R.split_tuser(p[0].user)[0] for p in packets]
+
+
+def describe(packets):
+    out = []
+    for packet in packets:
+        kind = R.split_tuser(packet[0].user)[0]
+        if kind == R.KIND_STATUS:
+            out.append(f"frame {packet[0].data & 0xFFFFFFFF:#x}")
+        else:
+            first, last = R.unpack_gap(packet[0].data)
+            out.append(f"gap{kind} {first:#x}..{last:#x}")
+    return out
+
+
+def hold_until(plan, index, extra=S.LATENCY + 40):
+    """The cycle by which frame `index` of the plan has reached the output FIFO."""
+    return max(lf.trailer_cycle for lf in plan.frames[index]) + extra
+
+
+class HoldTest(FsyTest):
+    """Hold TREADY low over a stretch of frames, then drain."""
+
+    async def hold_and_check(self, plan, hold_end, probe=None):
+        start = self.bench.cycle
+        self.bench.set_ready("windows", [(start, hold_end)])
+        if probe is not None:
+            await self.bench.wait_until(probe)
+            regs = self.bus.load_regs()
+            status = await self.bus.read_ok(regs.STATUS)
+            held = status >> RG.FIFO_FRAMES_SHIFT & 0x7F
+            self.logger.info(f"STATUS {status:#x}: {held} frame packets held in cycle {probe}")
+            assert held == FIFO_FRAMES, f"{held} frame packets held, expected {FIFO_FRAMES}"
+        lanes = await drive(self, plan)
+        expected, packets = check(self, lanes, drops=True)
+        self.logger.info(f"stream: {describe(packets[:3])} ... "
+                         f"{describe(packets[FIFO_FRAMES - 2:FIFO_FRAMES + 4])}")
+        irq = await self.bus.read_ok(self.bus.load_regs().IRQ_STATUS)
+        CV.sample_irq(irq)
+        if expected.counters["fifo_dropped"]:
+            assert irq & 1 << 2, f"IRQ_STATUS {irq:#x} lacks the FIFO drop cause"
+        await check_sector_counters(self, expected, ["FIFO_DROPPED", "GAP_MERGES",
+                                                     "FRAMES_RELEASED"])
+        return expected, packets
+
+
+@pyuvm.test()
+class test_backpressure_drops(HoldTest):
+    async def body(self):
+        plan = plan_frames(self, 80, first_number=4000, seed=61, tracks=(0, 2))
+        expected, packets = await self.hold_and_check(plan, hold_until(plan, 69),
+                                                      probe=hold_until(plan, 66))
+        found = kinds(packets)
+        assert found[:FIFO_FRAMES] == [R.KIND_STATUS] * FIFO_FRAMES
+        numbers = [p[0].data & 0xFFFFFFFF for p in packets[:FIFO_FRAMES]]
+        assert numbers == list(range(4000, 4000 + FIFO_FRAMES)), "the first 64 frames were not kept"
+        gap = packets[FIFO_FRAMES]
+        assert R.split_tuser(gap[0].user)[0] == R.KIND_GAP_FIFO, describe(packets[60:70])
+        first, last = R.unpack_gap(gap[0].data)
+        assert first == 4000 + FIFO_FRAMES and last >= 4000 + 69, (first, last)
+        following = packets[FIFO_FRAMES + 1]
+        assert following[0].data & 0xFFFFFFFF == last + 1, "the first accepted frame does not follow"
+        self.logger.info(f"dropped {first:#x}..{last:#x}, first accepted {last + 1:#x}")
+
+
+@pyuvm.test()
+class test_restart_while_dropping(HoldTest):
+    async def body(self):
+        plan = plan_frames(self, 84, first_number=1000, seed=62, tracks=(0, 2))
+        for index in range(72, 84):
+            for lane_frame in plan.frames[index]:
+                lane_frame.renumber(10 + index - 72)
+        expected, packets = await self.hold_and_check(plan, hold_until(plan, 78))
+        gaps = [(R.unpack_gap(p[0].data), bool(p[0].user >> 2 & 1)) for p in packets
+                if R.split_tuser(p[0].user)[0] == R.KIND_GAP_FIFO]
+        self.logger.info(f"FIFO gap records {[(hex(a), hex(b), m) for (a, b), m in gaps]}")
+        assert gaps[0] == ((1000 + FIFO_FRAMES, 1071), False), gaps
+        assert gaps[1][0][0] == 10 and not gaps[1][1], gaps
+        assert any(s.restart for s in statuses(expected))
+
+
+@pyuvm.test()
+class test_hold_64_with_gaps(HoldTest):
+    async def body(self):
+        plan = plan_frames(self, 72, first_number=0, seed=63, tracks=(0, 1))
+        for index, lane_frames in enumerate(plan.frames):
+            for lane_frame in lane_frames:
+                lane_frame.renumber(2 * index)
+        expected, packets = await self.hold_and_check(plan, hold_until(plan, 70),
+                                                      probe=hold_until(plan, 67))
+        frames_first = [p for p in packets if R.split_tuser(p[0].user)[0] == R.KIND_STATUS]
+        numbers = [p[0].data & 0xFFFFFFFF for p in frames_first[:FIFO_FRAMES]]
+        assert numbers == [2 * i for i in range(FIFO_FRAMES)], "the first 64 frames were not kept"
+        input_gaps = [p for p in packets[:2 * FIFO_FRAMES]
+                      if R.split_tuser(p[0].user)[0] == R.KIND_GAP_INPUT]
+        assert len(input_gaps) >= FIFO_FRAMES - 1, f"{len(input_gaps)} input-loss gaps kept"
+
+
+@pyuvm.test()
+class test_drop_run_closed_without_input(HoldTest):
+    async def body(self):
+        plan = plan_frames(self, 66, first_number=77, seed=64, tracks=(0, 1))
+        expected, packets = await self.hold_and_check(plan, hold_until(plan, 65, 600))
+        assert kinds(packets)[-1] == R.KIND_GAP_FIFO, describe(packets[-3:])
+        assert R.unpack_gap(packets[-1][0].data) == (77 + 64, 77 + 65), describe(packets[-3:])
+
+
+def ram_handles(dut):
+    """Handles of the output FIFO's behavioural RAM arrays from the hierarchy table."""
+    import hierarchy
+    handles = []
+    for name, path in hierarchy.RAMS.items():
+        if "fifo" not in name.lower():
+            continue
+        handle = dut
+        for part in path.split("."):
+            if part and part != dut._name:
+                handle = getattr(handle, part)
+        handles.append((name, handle))
+    assert handles, "the hierarchy table names no output FIFO RAM"
+    return handles
+
+
+def flip_all(handles, bits):
+    """Flip `bits` in every row of the RAM arrays; return the rows touched."""
+    rows = 0
+    for _, handle in handles:
+        for row in range(len(handle)):
+            value = int(handle[row].value)
+            for bit in bits:
+                value ^= 1 << bit
+            handle[row].value = value
+            rows += 1
+    return rows
+
+
+@pyuvm.test()
+class test_fifo_upsets(FsyTest):
+    async def body(self):
+        regs = self.bus.load_regs()
+        bench = self.bench
+        handles = ram_handles(bench.dut)
+
+        # Single-bit upsets in every stored beat change nothing
+        plan = plan_frames(self, 10, first_number=50, seed=71, tracks=(1, 4))
+        hold_end = hold_until(plan, 9, S.LATENCY + 60)
+        bench.set_ready("windows", [(bench.cycle, hold_end)])
+        lanes = plan.lanes()
+        bench.drive_lanes(lanes)
+        await bench.wait_until(hold_end - 10)
+        rows = flip_all(handles, [0])
+        self.logger.info(f"flipped one bit in {rows} rows of {[n for n, _ in handles]}")
+        await bench.wait_until(max(c for items in lanes for c, _ in items) + 250)
+        await self.drain()
+        expected, packets = check(self, lanes)
+        stored = sum(len(p) for p in packets)
+        counters = await self.bus.sector_counters()
+        self.logger.info(f"FIFO_SEC {counters['FIFO_SEC']} for {stored} beats held")
+        assert 0 < counters["FIFO_SEC"] <= stored and counters["FIFO_DED"] == 0, counters
+        CV.ecc_event("FIFO", "single")
+
+        # Double-bit upsets send the beat as read with the error bit
+        first_beat = len(bench.beats)
+        plan = plan_frames(self, 10, first_number=60, seed=72, tracks=(1, 4))
+        hold_end = hold_until(plan, 9, S.LATENCY + 60)
+        bench.set_ready("windows", bench.ready_mode[1] + [(bench.cycle, hold_end)])
+        more = plan.lanes()
+        bench.drive_lanes(more)
+        await bench.wait_until(hold_end - 10)
+        flip_all(handles, [0, 1])
+        await bench.wait_until(max(c for items in more for c, _ in items) + 250)
+        await self.drain()
+        beats = bench.beats[first_beat:]
+        flagged = [b for b in beats if b.user >> 3 & 1]
+        merged = [a + b for a, b in zip(lanes, more)]
+        want = [b for p in check_model(self, merged)
+                for b in p.beats if p.frame is None or p.frame >= 60]
+
+        assert len(beats) == len(want), f"{len(beats)} beats received, model {len(want)}"
+        for got, model in zip(beats, want):
+            if got.user >> 3 & 1:
+                assert bin(got.data ^ model.data).count("1") <= 2, (got, model)
+                assert got.user & 7 == model.user & 7 and got.last == model.last, (got, model)
+            else:
+                assert (got.data, got.user, got.last) == (model.data, model.user, model.last), \
+                    (got, model)
+        counters = await self.bus.sector_counters()
+        self.logger.info(f"{len(flagged)} beats flagged, FIFO_DED {counters['FIFO_DED']}")
+        assert flagged and counters["FIFO_DED"] == len(flagged), counters
+        CV.ecc_event("FIFO", "double")
+        head1 = await self.bus.read_ok(regs.LOG_HEAD1)
+        assert head1 >> 31 and head1 >> 28 & 7 == 3, f"LOG_HEAD1 {head1:#x} is not a FIFO entry"
+        irq = await self.bus.read_ok(regs.IRQ_STATUS)
+        CV.sample_irq(irq)
+        assert irq & (1 << 4) and irq & (1 << 5), f"IRQ_STATUS {irq:#x} lacks the ECC causes"
+
+
+def check_model(test, lanes):
+    """The model's packets for the whole input, TREADY held as the bench held it."""
+    from scoreboard import Scoreboard
+    board = Scoreboard(test.build, test.logger)
+    return board.expect(lanes,
+                        ready=test.bench.ready_function()).sent

@@ -1,0 +1,322 @@
+"""Register map, error responses, interrupt, counters and reset under traffic."""
+
+import numpy as np
+import pyuvm
+
+from fsymodel import params as P
+from fsymodel import records as R
+
+import coverage_points as CV
+import fsy_regs as RG
+from lane_stim import random_hits
+from flows import (check, check_lane_counters, check_sector_counters, drive, irq_causes,
+                   plan_frames, statuses, summary)
+from fsy_env import OKAY, SLVERR, FsyTest
+from scoreboard import Scoreboard, split_packets
+
+
+def reset_values(build, regs):
+    return {
+        regs.ID: 0x46535954,
+        regs.BUILD: build.wires | build.slopes << 16 | 1 << 24,
+        regs.SIZES: build.roads_per_bank | 1024 << 16,
+        regs.CTRL: 0, regs.SL_MIN: 0x24924, regs.REGION_MIN: 0x888, regs.DEAD_CREDIT: 2,
+        regs.FILTER: 0x22, regs.SLOPE_TOL: 1, regs.LANE_TIMEOUT: 32, regs.SCRUB_CTRL: 0x101,
+        regs.IRQ_STATUS: 0, regs.IRQ_ENABLE: 0, regs.SPY_TRIGGER: 0, regs.SPY_FRAME: 0,
+        regs.LOG_STATUS: 0, regs.LOG_HEAD0: 0, regs.LOG_HEAD1: 0,
+    }
+
+
+@pyuvm.test()
+class test_reset_values(FsyTest):
+    async def body(self):
+        regs = self.bus.load_regs()
+        bus = self.bus
+
+        # Hold a table write until the initializer is done
+        started = self.bench.cycle
+        response = await bus.write(regs.road_word(1, 3, 1, 2), 0x1234_5679)
+        held = self.bench.cycle - started
+        status = await bus.read_ok(regs.STATUS)
+        self.logger.info(f"road write before INIT_DONE answered after {held} cycles, STATUS {status:#x}")
+        assert response == OKAY, f"road write to the shadow bank got {response}"
+        assert status & RG.INIT_DONE, "a table write was answered before INIT_DONE"
+        assert held <= 2200 + 64, f"the held table write took {held} cycles"
+        assert await bus.read_ok(regs.road_word(1, 3, 1, 2)) == 0x1234_5679, \
+            "the initializer overwrote a held table write"
+
+        # Registers at their reset values
+        for address, want in reset_values(self.build, regs).items():
+            value = await bus.read_ok(address)
+            if address == regs.STATUS:
+                continue
+            assert value == want, f"register {address:#05x} reads {value:#x}, reset value {want:#x}"
+        status = await bus.read_ok(regs.STATUS)
+        assert status == RG.INIT_DONE, f"STATUS {status:#x} after initialization"
+
+        # Counters cleared
+        for lane in range(P.LANES):
+            assert await bus.lane_counters(lane) == [0] * 8, f"lane {lane} counters not zero"
+        assert not any((await bus.sector_counters()).values())
+
+        # Default shift table in both banks, clear masks, zero tables and spy
+        table = self.build.default_shift_table()
+        for bank in (0, 1):
+            for k in range(self.build.slopes):
+                word = await bus.read_ok(regs.shift_word(bank, k))
+                assert word == P.pack_shift_pattern(table[k]), f"shift bank {bank} pattern {k}: {word:#x}"
+        for address in (regs.mask_word(0, 0, 0, 0, 0), regs.mask_word(1, 1, 5, 5, 1),
+                        regs.road_word(0, 0, 0, 0), regs.coef_word(1, 1023, 10),
+                        regs.coef_word(0, 5, 3), regs.spy_hit_word(0, 0, 0),
+                        regs.spy_status_word(3)):
+            assert await bus.read_ok(address) == 0, f"{address:#x} not zero after reset"
+        self.logger.info("reset values, counters, default tables and cleared windows checked")
+
+
+@pyuvm.test()
+class test_error_responses(FsyTest):
+    async def body(self):
+        regs = self.bus.load_regs()
+        bus = self.bus
+        await self.wait_init()
+        build = self.build
+
+        # Unmapped reads
+        unmapped = [0x050, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(21), 0x300,
+                    regs.shift_word(0, build.slopes), regs.shift_word(2, 0), 0xFFFFC]
+        for address in unmapped:
+            value, response = await bus.read(address)
+            assert (value, response) == (0, SLVERR), \
+                f"read of unmapped {address:#x} gave {value:#x} response {response}"
+            assert await bus.write(address, 0xFFFFFFFF) == SLVERR, f"write to unmapped {address:#x}"
+
+        async def refused(address, value, size=4, reason=""):
+            before = await bus.read_ok(address) if address < 0x80000 else None
+            response = await bus.write(address, value, size)
+            assert response == SLVERR, f"{reason}: write of {value:#x} to {address:#x} got {response}"
+            if before is not None:
+                after = await bus.read_ok(address)
+                assert after == before, f"{reason}: refused write changed {address:#x} to {after:#x}"
+
+        # Partial strobes, read-only targets and the spy window
+        await refused(regs.SL_MIN, 0x36DB6, size=2, reason="partial strobes")
+        await refused(regs.LANE_TIMEOUT, 20, size=1, reason="partial strobes")
+        for address in (regs.ID, regs.BUILD, regs.SIZES, regs.STATUS, regs.SPY_FRAME,
+                        regs.LOG_STATUS, regs.LOG_HEAD0, regs.LOG_HEAD1, regs.lane_counter(0, 0),
+                        regs.sector_counter(0)):
+            await refused(address, 0x5A5A5A5A, reason="read-only")
+        for address in (regs.spy_hit_word(1, 2, 1), regs.spy_segment_word(3, 2),
+                        regs.spy_list_word(2, 7, 1), regs.spy_status_word(0)):
+            await refused(address, 1, reason="spy window")
+
+        # Out-of-range fields
+        for address, value in ((regs.SL_MIN, 0x24923), (regs.SL_MIN, 0x3C924),
+                               (regs.REGION_MIN, 0x887), (regs.REGION_MIN, 0xD88),
+                               (regs.DEAD_CREDIT, 7), (regs.FILTER, 0x20), (regs.FILTER, 0x72),
+                               (regs.LANE_TIMEOUT, 7), (regs.LANE_TIMEOUT, 41),
+                               (regs.SCRUB_CTRL, 0x001)):
+            await refused(address, value, reason="out of range")
+
+        # In-range writes with reserved bits set
+        for address, value, want in ((regs.DEAD_CREDIT, 0xFFFFFFF6, 6),
+                                     (regs.LANE_TIMEOUT, 0xFFFFFFE8, 40),
+                                     (regs.SL_MIN, 0xFFFC0000 | 0x36DB6, 0x36DB6),
+                                     (regs.REGION_MIN, 0xCCC, 0xCCC),
+                                     (regs.FILTER, 0x63, 0x63), (regs.SLOPE_TOL, 0xF, 0xF),
+                                     (regs.SCRUB_CTRL, 0xFF1, 0xFF1)):
+            assert await bus.write(address, value) == OKAY, f"in-range write to {address:#x}"
+            assert await bus.read_ok(address) == want, f"{address:#x} does not read {want:#x}"
+
+        # Tables: the active bank is refused, the shadow bank is written
+        windows = [lambda bank: regs.shift_word(bank, 2),
+                   lambda bank: regs.mask_word(bank, 0, 1, 2, 3),
+                   lambda bank: regs.road_word(bank, 5, 1, 4),
+                   lambda bank: regs.coef_word(bank, 77, 6)]
+        for window in windows:
+            await refused(window(0), 0x15, reason="active bank")
+            assert await bus.write(window(1), 0x15) == OKAY, f"shadow write to {window(1):#x}"
+            assert await bus.read_ok(window(1)) == 0x15
+
+        # With a swap pending, both banks of the pair are refused
+        await bus.write_ok(regs.CTRL, RG.TABLE_SWAP)
+        await bus.write_ok(regs.CTRL, RG.MASK_SWAP)
+        status = await bus.read_ok(regs.STATUS)
+        assert status & (RG.TABLE_SWAP_PENDING | RG.MASK_SWAP_PENDING) == \
+            RG.TABLE_SWAP_PENDING | RG.MASK_SWAP_PENDING, f"STATUS {status:#x}"
+        assert await bus.write(regs.CTRL, RG.TABLE_SWAP) == OKAY, "repeated swap command"
+        assert await bus.read_ok(regs.CTRL) == 0, "command bits must read as zero"
+        for window in windows:
+            for bank in (0, 1):
+                await refused(window(bank), 0x2A, reason=f"swap pending, bank {bank}")
+        self.logger.info("unmapped, strobe, read-only, range and bank refusals checked")
+
+
+@pyuvm.test()
+class test_w1c_and_irq(FsyTest):
+    async def body(self):
+        regs = self.bus.load_regs()
+        bus = self.bus
+        build = self.build
+        await self.wait_init()
+        await bus.write_ok(regs.LANE_TIMEOUT, 40)
+        await bus.write_ok(regs.IRQ_ENABLE, 0x7FF)
+        await bus.write_ok(regs.CTRL, RG.SPY_ARM)
+        await bus.write_ok(regs.CTRL, RG.SPY_REQUEST)
+        assert int(self.bench.dut.irq_o.value) == 0, "irq_o high with no cause"
+
+        # Lane errors, a forward jump, a restart, a region overflow and a late frame
+        rng = np.random.default_rng(31)
+        hits = [random_hits(rng, build, tracks=(0, 3), occupancy=0.002) for _ in range(40)]
+        hits[25] = np.zeros((P.SUPERLAYERS, P.LAYERS, build.wires), dtype=bool)
+        for wire in range(12, build.wires - 20, 20 if build.wires == 256 else 11):
+            hits[25][0:2, :, wire] = True
+        plan = plan_frames(self, 40, first_number=10, hits=hits)
+        for index in range(10, 40):
+            for lane_frame in plan.frames[index]:
+                lane_frame.renumber(lane_frame.number + 5 if index < 20 else lane_frame.number - 100)
+        for index in range(36):
+            plan.frames[index][5].bad_crc()
+        for lane in (4, 5):
+            plan.frames[30][lane].shift(-6)
+        for lane in range(4):
+            plan.frames[30][lane].truncate(1 + build.hit_beats)
+            plan.frames[31][lane].silence()
+            plan.frames[32][lane].silence()
+        lanes = await drive(self, plan)
+        expected, _ = check(self, lanes, timeout=40)
+        frames = expected.frames
+
+        # Interrupt status against the model's events
+        want = irq_causes(expected) | 1 << 7
+        status = await bus.read_ok(regs.IRQ_STATUS)
+        CV.sample_irq(status)
+        self.logger.info(f"IRQ_STATUS {status:#05x}, expected {want:#05x}")
+        assert status == want, f"IRQ_STATUS {status:#05x}, expected {want:#05x}"
+        assert int(self.bench.dut.irq_o.value) == 1, "irq_o low with enabled causes"
+        assert any(r.late for r, _, _ in frames) and any(s.restart for s in statuses(expected))
+
+        # Spy capture of the first released frame
+        assert await bus.read_ok(regs.SPY_FRAME) == frames[0][0].frame
+        assert await bus.read_ok(regs.STATUS) & RG.SPY_FROZEN, "SPY_FROZEN not set"
+
+        # Error log: oldest entry, count and losses
+        logged = [(r.frame, summary(r, s)) for r, s, _ in frames if summary(r, s)]
+        log_status = await bus.read_ok(regs.LOG_STATUS)
+        assert log_status & 0x3F == min(32, len(logged)), f"LOG_STATUS {log_status:#x}"
+        assert log_status >> 16 == max(0, len(logged) - 32), f"LOG_STATUS {log_status:#x}"
+        for frame, bits in logged[:2]:
+            head0 = await bus.read_ok(regs.LOG_HEAD0)
+            head1 = await bus.read_ok(regs.LOG_HEAD1)
+            assert (head0, head1) == (frame, 1 << 31 | bits), \
+                f"log head {head0:#x} {head1:#x}, expected frame {frame:#x} summary {bits:#x}"
+            await bus.write_ok(regs.LOG_POP, 0)
+        assert await bus.read_ok(regs.LOG_STATUS) & 0x3F == min(32, len(logged)) - 2
+
+        # Masking and write-one-to-clear
+        await bus.write_ok(regs.IRQ_ENABLE, 0)
+        await self.bench.wait_cycles(2)
+        assert int(self.bench.dut.irq_o.value) == 0, "irq_o high with every cause disabled"
+        await bus.write_ok(regs.IRQ_ENABLE, 1 << 7)
+        await self.bench.wait_cycles(2)
+        assert int(self.bench.dut.irq_o.value) == 1, "irq_o low with cause 7 enabled"
+        await bus.write_ok(regs.IRQ_STATUS, 1 << 7)
+        await self.bench.wait_cycles(2)
+        assert int(self.bench.dut.irq_o.value) == 0, "irq_o high after cause 7 was cleared"
+        assert await bus.read_ok(regs.IRQ_STATUS) == want & ~(1 << 7)
+        await bus.write_ok(regs.IRQ_STATUS, 0x7FF)
+        assert await bus.read_ok(regs.IRQ_STATUS) == 0
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test()
+class test_counter_clear(FsyTest):
+    async def body(self):
+        regs = self.bus.load_regs()
+        bus = self.bus
+        await self.wait_init()
+        await bus.write_ok(regs.CTRL, RG.TRACK_EN)
+        plan = plan_frames(self, 8, first_number=3, seed=41)
+        for index in (2, 3, 5):
+            plan.frames[index][index].bad_crc()
+        plan.frames[6][1].renumber(77)
+        cfg = dict(P.default_config(), track_on=True)
+        expected, _ = check(self, await drive(self, plan), cfg=cfg)
+        await check_lane_counters(self, expected)
+        counters = await check_sector_counters(self, expected)
+        assert counters["FRAMES_SENT"] == 8 and counters["FRAMES_RELEASED"] == 8, counters
+        await bus.write_ok(regs.CTRL, RG.TRACK_EN | RG.COUNTER_CLEAR)
+        assert await bus.read_ok(regs.CTRL) == RG.TRACK_EN, "command bits must read as zero"
+        for lane in range(P.LANES):
+            assert await bus.lane_counters(lane) == [0] * 8, f"lane {lane} counters not cleared"
+        counters = await bus.sector_counters()
+        assert not any(counters.values()), counters
+        self.logger.info("counters cleared")
+
+
+@pyuvm.test()
+class test_reset_mid_traffic(FsyTest):
+    async def body(self):
+        regs = self.bus.load_regs()
+        bench = self.bench
+        dut = bench.dut
+        plan = plan_frames(self, 24, first_number=200, seed=51)
+        lanes = plan.lanes()
+        reset_at = plan.frames[10][0].cycles[12]
+        bench.drive_lanes(lanes)
+        out = bench.plan_reset(reset_at, 5)
+        release = out - 2
+        self.logger.info(f"reset from cycle {reset_at} to {release}, out of reset at {out}")
+
+        # Present a read before the block leaves reset
+        state = {"accepted": None, "data": None}
+
+        def reader(cycle):
+            if cycle == release:
+                dut.s_axil_araddr_i.value = regs.ID
+                dut.s_axil_arprot_i.value = 0
+                dut.s_axil_arvalid_i.value = 1
+                dut.s_axil_rready_i.value = 1
+            elif state["accepted"] is not None and state["accepted"] == cycle - 1:
+                dut.s_axil_arvalid_i.value = 0
+            if cycle >= release and state["accepted"] is None and int(dut.s_axil_arready_o.value):
+                state["accepted"] = cycle
+            elif state["accepted"] is not None and state["data"] is None and \
+                    int(dut.s_axil_rvalid_o.value):
+                state["data"] = (int(dut.s_axil_rdata_o.value), int(dut.s_axil_rresp_o.value))
+
+        bench.on_cycle.append(reader)
+        await bench.wait_until(out + 10)
+        bench.on_cycle.remove(reader)
+        accepted, data = state["accepted"], state["data"]
+        self.logger.info(f"read presented at reset accepted in cycle {accepted}, answer {data}")
+        assert accepted == out, f"read accepted in cycle {accepted}, first cycle out of reset is {out}"
+        assert data == (0x46535954, OKAY), data
+        await bench.wait_cycles(2)
+        self.bus.master.read_if.r_channel.clear()
+
+        await bench.wait_until(max(c for items in lanes for c, _ in items) + 250)
+        await self.drain()
+
+        # Before the reset: frames delivered in order and bit-exact, in-flight frames lost
+        before = [[item for item in items if item[0] < reset_at] for items in lanes]
+        after = [[item for item in items if item[0] >= out] for items in lanes]
+        board = Scoreboard(self.build, self.logger)
+        early = board.expect(before)
+        beats_before = [b for b in bench.beats if b.cycle < reset_at]
+        packets, _ = split_packets(beats_before)
+        delivered, missing, _ = board.check_invariants(packets, early, drops_allowed=True,
+                                                       label="before reset: ")
+        for index in missing:
+            released = early.frames[index][0]
+            assert released.anchor + 152 >= reset_at - 20, \
+                f"frame {released.frame:#x} due well before the reset is missing"
+        assert not [p for p in packets if R.split_tuser(p[0].user)[0] == R.KIND_GAP_FIFO]
+        board.assert_clean()
+
+        # After the reset: a fresh block
+        expected, _ = check(self, after, beats=[b for b in bench.beats if b.cycle >= out],
+                            label="after reset: ")
+        assert statuses(expected)[0].restart is False
+        await check_sector_counters(self, expected)
+        await check_lane_counters(self, expected)
