@@ -607,3 +607,18 @@ def test_bank_swap_with_frames_in_flight(large_tables):
         S.run_lanes(lanes, P.LARGE, None, late)
     assert B.applies(40, 57) and B.applies(58, 57) is False
     print(f"swap at cycle 40 taken by the frame closing at {closes[1]}")
+
+
+def test_trailer_with_another_lane_id_is_a_crc_error():
+    rng = np.random.default_rng(8)
+    frames = [(i, T.generate_frame(rng, P.LARGE, 1)[0]) for i in range(3)]
+    lanes = L.sector_stream(frames)
+    trailer = 26 + 25
+    body = [beat for _, beat in lanes[2][26:trailer]]
+    lanes[2] = L.set_beat(lanes[2], trailer, L.trailer_beat(3, L.crc32(body)))
+    released, stats = S.run_lanes(lanes, P.LARGE, F.Tables(P.LARGE),
+                                  P.default_config())
+    assert released[1][0].lane_code[2] == R.LANE_CRC
+    assert released[2][0].lane_seq == [False, False, True, False, False,
+                                       False]
+    assert stats["lanes"][2]["crc"] == 1

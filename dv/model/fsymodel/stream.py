@@ -19,8 +19,7 @@ RELEASE_RESERVE = 40
 FIFO_FRAMES = 64
 GAP_PLACES = 128
 GAP_QUEUE = 4
-# Cycles between a packet entering the output FIFO and its first beat's
-# earliest transfer; the specification leaves it open (model assumption).
+# Cycles between a packet entering the output FIFO and its first beat
 ENTRY_LEAD = 3
 LANE_COUNTERS = ("crc", "timeout", "sequence", "cadence", "overrun", "late",
                  "skewed", "misaligned")
@@ -105,6 +104,7 @@ class LaneReceiver:
     def complete(self, cycle):
         header, hits, trailer = self.beats[0], self.beats[1:-1], self.beats[-1]
         good = (trailer >> 48 == LN.TRAILER_MARKER
+                and (trailer >> 40) & 0xFF == self.lane
                 and trailer & LN.MASK32 == LN.crc32([header] + hits))
         if (self.previous_trailer is not None
                 and cycle - self.previous_trailer < CADENCE_MIN):
@@ -231,9 +231,11 @@ class Aligner:
             self.count("discarded", cycle)
             return None
 
-        # Decide gap or restart against the expected number
+        # Release no earlier than the floor after the previous release
         release = cycle if self.last_release is None else max(
             cycle, self.last_release + RELEASE_FLOOR)
+
+        # Decide gap or restart against the expected number
         gap, restart = None, False
         if self.expected is not None:
             distance = (number - self.expected) & LN.MASK32
