@@ -126,12 +126,12 @@ module fsy_err_log
 
   assign head_valid_o = count_q != '0;
   assign head_o = count_q != '0 ? entries_q[read_ptr_q] : '0;
-  assign count_o = 6'(count_q);
+  assign count_o = count_q;
   assign lost_o = lost_q;
   assign lost_event_o = lost_event_q;
 
   `FSY_ASSERT(CountInRange, count_q <= LEVEL_W'(ENTRIES), clk_i, rst_ni)
-  `FSY_ASSERT(PointersAgree, write_ptr_q == PTR_W'(read_ptr_q + count_q[PTR_W-1:0]), clk_i, rst_ni)
+  `FSY_ASSERT(PointersAgree, write_ptr_q - read_ptr_q == count_q[PTR_W-1:0], clk_i, rst_ni)
   `FSY_ASSERT(LostNeverWraps, lost_q == '1 |=> lost_q == '1, clk_i, rst_ni)
   `FSY_ASSERT(FullOnlyDrops, offer && !push |-> count_q == LEVEL_W'(ENTRIES) && !pop_i, clk_i,
               rst_ni)
