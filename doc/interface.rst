@@ -592,7 +592,8 @@ lanes complete within the window, ``t_anchor`` is the last input beat of the fra
 last input beat to the last output beat is L for every frame. A frame that cannot meet this, because its
 release came more than 40 cycles after its anchor (only after lane time-outs) or because an earlier packet
 still occupies the output, is sent as soon as it can be, in order, and is counted in ``LATE_FRAMES``. The
-cycle of a late frame is not specified.
+cycle of a late frame is not specified. A frame is late exactly when its packet enters the FIFO after its entry
+cycle (see Output FIFO). A frame held back only by TREADY or by older packets in the FIFO is not late.
 
 Output FIFO
 ~~~~~~~~~~~
@@ -751,7 +752,7 @@ Register map
      - LOG_POP
      - WO
      -
-     - Any write removes the oldest entry (no effect when empty)
+     - Any write removes the oldest entry (no effect when empty). Reads as zero
    * - 0x100
      - Lane counters
      - RO
@@ -812,11 +813,11 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
    * -
      -
      - 8, 9
-     - ROAD_SEC, ROAD_DED (pipeline reads, per word)
+     - ROAD_SEC, ROAD_DED (pipeline reads, per word read)
    * -
      -
      - 10, 11
-     - COEF_SEC, COEF_DED (pipeline reads, per word)
+     - COEF_SEC, COEF_DED (pipeline reads, per word read, so once for each track that reads the word)
    * -
      -
      - 12, 13
@@ -874,7 +875,8 @@ Each released frame has a summary word, used by the error log and the spy trigge
      - The frame was late (``LATE_FRAMES``)
 
 The log holds 32 entries, oldest first. A frame whose summary is not zero adds an entry (kind 0, LOG_HEAD0 the
-frame number, summary as above) when its status record is formed. A scrub error adds an entry (kind 1 roads,
+frame number, summary as above) when its packet enters the FIFO, also when the FIFO then drops it. Entries
+formed in the same cycle are logged in the order frame, scrub, FIFO, spy. A scrub error adds an entry (kind 1 roads,
 kind 2 coefficients, LOG_HEAD0 holds the RAM index in bits 19:16 and the row in bits 11:0, summary bit 0
 single, bit 1 double). An uncorrectable FIFO beat adds kind 3 and an uncorrectable spy word kind 4 (LOG_HEAD0
 holds the beat or word address). When the log is full a new entry is lost and counted in LOG_STATUS. LOG_HEAD1
