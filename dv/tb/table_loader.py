@@ -1,0 +1,118 @@
+"""Road, coefficient and mask loads through the AXI-Lite table windows."""
+
+import numpy as np
+
+from fsymodel import frame as F
+from fsymodel import params as P
+from fsymodel import tables as TB
+
+import fsy_regs as RG
+import spy_access as SA
+import track_stimulus as TS
+
+
+def rows_read(frames_hits, tables, cfg):
+    """Road rows (position, slope bin) that the frames' kept inner segments read."""
+    rows = set()
+    for hits in frames_hits:
+        result = F.run_frame(hits, tables, cfg, tracking=False)
+        for segment in result.region_lists[0]:
+            rows.add((segment.position, segment.lo_axial >> 1))
+    return rows
+
+
+def subset_tables(build, roads, coefs, rows, extra_rows=()):
+    """Model tables holding only the given road rows and the classes they name."""
+    loaded_roads = np.zeros_like(roads)
+    classes = set()
+    for position, slope_bin in set(rows) | set(extra_rows):
+        loaded_roads[position, slope_bin] = roads[position, slope_bin]
+        for word in roads[position, slope_bin]:
+            entry = F.decode_road(word)
+            if entry["valid"]:
+                classes.add(entry["class_id"])
+    loaded_coefs = np.zeros_like(coefs)
+    for class_id in classes:
+        loaded_coefs[class_id] = coefs[class_id]
+    return F.Tables(build, roads=loaded_roads, coefs=loaded_coefs)
+
+
+class TableLoader:
+    """Writes table words into a bank and swaps banks."""
+
+    def __init__(self, test):
+        self.test = test
+        self.bus = test.bus
+        self.regs = test.bus.load_regs()
+        self.macro = SA.macros()
+        self.writes = 0
+
+    def road_address(self, bank, position, slope_bin, entry):
+        return self.macro("FSY_ROAD_WORD", bank, position, slope_bin, entry)
+
+    def coef_address(self, bank, class_id, word):
+        return self.macro("FSY_COEF_WORD", bank, class_id, word)
+
+    def mask_address(self, bank, kind, superlayer, layer, word):
+        return self.macro("FSY_MASK_WORD", bank, kind, superlayer, layer, word)
+
+    async def write(self, address, value):
+        await self.bus.write_ok(address, int(value))
+        self.writes += 1
+
+    async def load_tables(self, bank, tables, previous=None):
+        """Write every road row and class of `tables` that differs from `previous`.
+
+        The initializer leaves zero words, so without `previous` only non-zero words are written.
+        """
+        old_roads = previous.roads if previous is not None else np.zeros_like(tables.roads)
+        old_coefs = previous.coefs if previous is not None else np.zeros_like(tables.coefs)
+        for position, slope_bin, entry in zip(*np.nonzero(tables.roads != old_roads)):
+            await self.write(self.road_address(bank, position, slope_bin, entry),
+                             tables.roads[position, slope_bin, entry])
+        new_words = TB.coef_words(tables.coefs)
+        old_words = TB.coef_words(old_coefs)
+        for class_id, word in zip(*np.nonzero(new_words != old_words)):
+            await self.write(self.coef_address(bank, class_id, word), new_words[class_id, word])
+
+    async def load_masks(self, bank, dead=None, hot=None):
+        """Write the dead and hot mask words of every layer that has a set bit."""
+        words = self.test.build.wires // 32
+        for kind, plane in ((0, dead), (1, hot)):
+            if plane is None:
+                continue
+            for superlayer in range(P.SUPERLAYERS):
+                for layer in range(P.LAYERS):
+                    values = TS.mask_words(plane, superlayer, layer, words)
+                    for word, value in enumerate(values):
+                        if value:
+                            await self.write(self.mask_address(bank, kind, superlayer, layer, word),
+                                             value)
+
+    async def swap(self, command, ctrl=0):
+        """Write a swap command; return the cycle after its response."""
+        await self.bus.write_ok(self.regs.CTRL, ctrl | command)
+        return self.test.bench.cycle
+
+    async def wait_swap_done(self, pending_bit, limit=1000):
+        bench = self.test.bench
+        start = bench.cycle
+        while await self.bus.read_ok(self.regs.STATUS) & pending_bit:
+            assert bench.cycle - start < limit, "the swap stayed pending"
+            await bench.wait_cycles(16)
+
+
+def bank_schedule(changes):
+    """A model cfg function from [(cycle, cfg, tables, table bank, mask bank)] in cycle order.
+
+    A frame whose window closes at or after a change's cycle uses that change.
+    """
+    changes = sorted(changes, key=lambda change: change[0])
+
+    def lookup(close):
+        chosen = changes[0]
+        for change in changes:
+            if close >= change[0]:
+                chosen = change
+        return chosen[1:]
+    return lookup
