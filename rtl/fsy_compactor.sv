@@ -228,5 +228,7 @@ module fsy_compactor
   `FSY_ASSERT_NEVER(ListUnordered, done_q && |list_unordered, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(ListGap, done_q && |list_gap, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(CountMismatch, done_q && |count_mismatch, clk_i, rst_ni)
+  `FSY_COVER(RegionOverflow, done_q && |flags_q.overflow, clk_i, rst_ni)
+  `FSY_COVER(RegionCountSaturated, done_q && flags_q.count[0] == REGION_COUNT_MAX, clk_i, rst_ni)
 
 endmodule

@@ -218,5 +218,6 @@ module fsy_region_pairer
   `FSY_ASSERT_NEVER(StartWhileBusy, start_i && (busy_q || merge_q || gather_q), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(PairWithoutAxial, gather_q && |(paired & ~axial_valid), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(PairBelowMinimum, done_q && |(paired_out & ~above_minimum), clk_i, rst_ni)
+  `FSY_COVER(RegionSegmentFound, done_q && |paired_out, clk_i, rst_ni)
 
 endmodule

@@ -151,12 +151,22 @@ module fsy_seg_finder
   assign pattern_o       = pattern_q;
   assign ctl_o           = ctl_q;
 
+  // Flag impossible counts for the checks
+  logic [WIRES-1:0] count_above_layers;
+
+  always_comb begin
+    for (int w = 0; w < WIRES; w++) begin
+      count_above_layers[w] = pattern_q[w].count > COUNT_W'(LAYERS);
+    end
+  end
+
   `FSY_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(StartWhileBusy, start_i && (busy_q || select_valid_q), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(HitOnDeadWire, start_i && |(hits_i & dead_i), clk_i, rst_ni)
   `FSY_ASSERT(PatternsInOrder,
               pattern_valid_q && !pattern_last_q |=> pattern_valid_q && pattern_index_q == $past
               (pattern_index_q) + SLOPE_W'(1), clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(CountAboveLayers, pattern_valid_q && |count_above_layers, clk_i, rst_ni)
   `FSY_ASSERT(LastIsLastSlope, pattern_last_q |-> pattern_valid_q && pattern_index_q == LAST_SLOPE,
               clk_i, rst_ni)
 

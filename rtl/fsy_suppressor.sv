@@ -196,5 +196,7 @@ module fsy_suppressor
       CountMatches,
       done_q |-> count_q == (survivors > 32'(COUNT_MAX) ? COUNT_MAX : COUNT_OUT_W'(survivors)),
       clk_i, rst_ni)
+  `FSY_COVER(CountSaturated, done_q && count_q == COUNT_MAX, clk_i, rst_ni)
+  `FSY_COVER(EdgeSurvivors, total_q && survive_q[0] && survive_q[WIRES-1], clk_i, rst_ni)
 
 endmodule
