@@ -1,0 +1,86 @@
+"""Paths of the behavioural RAM models inside fsy_top, for upset injection.
+
+Every store sits behind the RAM wrapper, which keeps either a flop array named
+``mem`` (g_flops) or a grid of macro models (g_macros.g_row[r].g_column[c]),
+each with its own ``mem``. ``flip_bits`` finds the array that holds a bit of
+a stored word and inverts it, whatever the tiling.
+"""
+
+# Store name -> (path of RAM number {ram} below fsy_top, number of RAMs)
+STORES = {
+    "road": ("u_road_linker.u_store.u_store.g_ram[{ram}].u_ram", 8),
+    "coef": ("u_track_fitter.u_store.u_store.g_ram[{ram}].u_ram", 11),
+    "fifo": ("u_out_fifo.u_store.g_bank[{ram}].u_ram", 2),
+    "spy_hits": ("u_spy.u_hit_ram", 1),
+    "spy_segments": ("u_spy.u_seg_ram", 1),
+}
+
+# Stored word layouts: data bits sit at the bottom of every codeword
+ROAD_DATA_BITS = 32
+COEF_DATA_BITS = 32
+FIFO_DATA_BITS = 64
+
+
+def road_row(build, bank, position, slope_bin):
+    """Row of a road key: {bank, position, slope bin}."""
+    positions, bins = (128, 8) if build == "large" else (64, 4)
+    return (bank * positions + position) * bins + slope_bin
+
+
+def coef_row(bank, class_id):
+    """Row of a coefficient class: {bank, class}."""
+    return bank * 1024 + class_id
+
+
+def fifo_location(beat_address):
+    """Bank and row of a FIFO beat address (even and odd beats in two banks)."""
+    return beat_address & 1, beat_address >> 1
+
+
+def _resolve(root, path):
+    handle = root
+    for part in path.split("."):
+        if "[" in part:
+            name, index = part[:-1].split("[")
+            handle = getattr(handle, name)[int(index)]
+        else:
+            handle = getattr(handle, part)
+    return handle
+
+
+def _children(handle, name):
+    items = []
+    index = 0
+    while True:
+        try:
+            items.append(getattr(handle, name)[index])
+        except (AttributeError, IndexError, KeyError):
+            return items
+        index += 1
+
+
+def flip_bits(dut, store, ram, row, bits):
+    """Invert the given bits of one stored word in RAM ``ram`` of ``store``."""
+    path, count = STORES[store]
+    assert 0 <= ram < count, f"{store} has {count} RAMs"
+    wrapper = _resolve(dut, path.format(ram=ram))
+
+    # Flop array
+    if hasattr(wrapper, "g_flops"):
+        cell = wrapper.g_flops.mem[row]
+        value = int(cell.value)
+        for bit in bits:
+            value ^= 1 << bit
+        cell.value = value
+        return
+
+    # Macro grid: depth and width from the first macro model
+    grid_rows = _children(wrapper.g_macros, "g_row")
+    first = grid_rows[0].g_column[0].g_macro.u_ram.mem
+    depth = len(first)
+    width = len(first[0].value)
+    for bit in bits:
+        macro = grid_rows[row // depth].g_column[bit // width].g_macro.u_ram.mem
+        cell = macro[row % depth]
+        value = int(cell.value) ^ (1 << (bit % width))
+        cell.value = value
