@@ -206,3 +206,62 @@ def words_bitmap(values, wires):
 def mask_words(plane, superlayer, layer, words):
     """Mask window words of one layer: bit i of word j is wire 32j + i."""
     return bitmap_words(plane[superlayer, layer], words)
+
+
+# Directed tracks and roads
+
+def place_region_segment(hits, build, region, cell, pattern, phi, layers=None):
+    """Plant an axial track at `cell` and its stereo partner at cell + phi - 8, one pattern."""
+    table = build.default_shift_table()
+    plant_wires(hits, 2 * region, pattern_wires(table, cell, pattern), layers)
+    plant_wires(hits, 2 * region + 1, pattern_wires(table, cell + phi - P.PHI_CENTER, pattern),
+                layers)
+    return hits
+
+
+def directed_track(hits, build, cells, patterns, phis):
+    """Plant one region segment in each region: cells, patterns and phi offsets per region."""
+    for region in range(P.REGIONS):
+        place_region_segment(hits, build, region, cells[region], patterns[region], phis[region])
+    return hits
+
+
+def random_coefficients(rng, classes, base=2000, scale=600):
+    """Moderate coefficients that keep every code inside the signed 16-bit range."""
+    coefs = np.zeros((P.CLASSES, P.COEFS), dtype=np.int16)
+    for class_id in classes:
+        for code in range(P.CODES):
+            coefs[class_id, 7 * code] = rng.integers(-base, base + 1)
+            coefs[class_id, 7 * code + 1: 7 * code + 7] = rng.integers(-scale, scale + 1, P.FIT_TERMS)
+    return coefs
+
+
+def design_roads(build, frames_hits, cfg, entries_per_inner, classes):
+    """Roads that give each kept inner segment `entries_per_inner[frame]` matches.
+
+    Entry e of inner segment i points at kept middle segment i + e and kept outer segment
+    i + 2e (modulo the list lengths) with one-position windows. Rows shared by several frames
+    take the union of their entries, up to eight.
+    """
+    tables = F.Tables(build)
+    roads = np.zeros((build.positions, build.slope_bins, P.ROAD_ENTRIES), dtype=np.uint32)
+    used = {}
+    for index, hits in enumerate(frames_hits):
+        inner, middle, outer = F.run_frame(hits, tables, cfg, tracking=False).region_lists
+        if not middle or not outer:
+            continue
+        for i, segment in enumerate(inner):
+            row = (segment.position, segment.lo_axial >> 1)
+            entries = used.setdefault(row, [])
+            for e in range(entries_per_inner[index]):
+                mid = middle[(i + e) % len(middle)]
+                out = outer[(i + 2 * e) % len(outer)]
+                key = (mid.position, out.position)
+                if key in [k for k, _ in entries] or len(entries) == P.ROAD_ENTRIES:
+                    continue
+                class_id = classes[(len(entries) + i) % len(classes)]
+                entries.append((key, F.encode_road(mid.position, 1, out.position, 1, class_id)))
+    for (position, slope_bin), entries in used.items():
+        for entry, (_, word) in enumerate(entries):
+            roads[position, slope_bin, entry] = word
+    return roads
