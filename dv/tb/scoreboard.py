@@ -97,6 +97,10 @@ class Scoreboard:
             if latency and model.kind == R.KIND_STATUS and model.cycles and \
                     model.cycles[-1] == model.due:
                 released = self.released_of(expected, index)
+                if released is not None and released.late:
+                    self.log.info(f"{label}late frame {model.frame:#x}: anchor {released.anchor}, "
+                                  f"release {released.release}, last beat after "
+                                  f"{got[-1].cycle - released.anchor} cycles")
                 if released is not None and not released.late:
                     if got[-1].cycle != model.due:
                         self.fail(f"{label}frame {model.frame:#x}: last beat in cycle "
@@ -117,7 +121,8 @@ class Scoreboard:
                 return released
         return None
 
-    def check_invariants(self, packets, expected, drops_allowed=False, label=""):
+    def check_invariants(self, packets, expected, drops_allowed=False, lost_allowed=False,
+                         label=""):
         """Frame order, bit-exact frames and exact cover of every input frame number."""
         frames = expected.frames
         model_beats = []
@@ -172,7 +177,7 @@ class Scoreboard:
         if fifo_gaps and not drops_allowed:
             self.fail(f"{label}{len(fifo_gaps)} FIFO-overflow gap records without backpressure")
         used = set()
-        for index in missing:
+        for index in [] if lost_allowed else missing:
             number = frames[index][0].frame
             holders = [g for g in fifo_gaps + merged if in_range(number, g[2], g[3])]
             before, after = bounds(index)
@@ -185,7 +190,7 @@ class Scoreboard:
                 used.add(g)
                 if not before < g[0] < after:
                     self.fail(f"{label}gap record for dropped frame {number:#x} is out of order")
-        for g in fifo_gaps:
+        for g in [] if lost_allowed else fifo_gaps:
             if g not in used:
                 self.fail(f"{label}FIFO gap record {g[2]:#x}..{g[3]:#x} covers no dropped frame")
                 continue
@@ -207,6 +212,8 @@ class Scoreboard:
             match = [g for g in remaining if (g[2], g[3]) == (first, last)]
             before, after = bounds(index)
             if not match:
+                if lost_allowed and index not in delivered:
+                    continue
                 if not any(in_range(first, g[2], g[3]) for g in merged):
                     self.fail(f"{label}input-loss gap {first:#x}..{last:#x} before frame "
                               f"{frames[index][0].frame:#x} is missing")

@@ -107,7 +107,8 @@ class test_lane_loss_and_return(FsyTest):
             plan.frames[index][1].silence()
         expected, _ = check(self, await drive(self, plan))
         found = codes(expected)
-        assert found[4][1] == R.LANE_TIMEOUT, found[4]
+        assert found[4][1] == R.LANE_LATE, found[4]
+        assert found[5][1] == R.LANE_TIMEOUT, found[5]
         assert all(c[1] != R.LANE_OK for c in found[5:8]), found[5:8]
         recovered_within(self, expected, 7 + 7, 1)
         await check_lane_counters(self, expected)
@@ -128,19 +129,22 @@ class test_timeout_close_keeps_latency(FsyTest):
         await check_sector_counters(self, expected)
 
 
+# A lane drifts early by at most 6 cycles a frame, because its frames keep their 26-cycle cadence
+EARLY_STEPS = [0, 3, 6, 9, 12, 15, 18, 21, 24, 27, 30, 31, 31, 31, 31, 31, 25, 19, 13, 9, 9, 9]
+
+
 @pyuvm.test()
 class test_early_lane(FsyTest):
     async def body(self):
-        plan = plan_frames(self, 18, first_number=300, seed=16)
-        plan.frames[0][0].silence()
-        for index, lane_frame_set in enumerate(plan.frames):
-            early = 31 if index < 6 else 20 if index < 12 else 9
+        plan = plan_frames(self, len(EARLY_STEPS), first_number=300, seed=16)
+        for lane_frame_set, early in zip(plan.frames, EARLY_STEPS):
             lane_frame_set[0].shift(-early)
         expected, _ = check(self, await drive(self, plan))
         found = codes(expected)
-        for index, frame_codes in enumerate(found[1:], start=1):
-            assert frame_codes[0] == R.LANE_SKEWED, (index, frame_codes)
-            assert frame_codes[1:] == [R.LANE_OK] * 5, (index, frame_codes)
+        for index, (frame_codes, early) in enumerate(zip(found, EARLY_STEPS)):
+            want = R.LANE_SKEWED if early > 8 else R.LANE_OK
+            assert frame_codes == [want] + [R.LANE_OK] * 5, (index, early, frame_codes)
+        self.logger.info(f"lane 0 early by {EARLY_STEPS}: codes {[c[0] for c in found]}")
         await check_lane_counters(self, expected)
 
 

@@ -1,13 +1,16 @@
 """Output FIFO: backpressure, drops, gap records and upsets in the stored beats."""
 
 import pyuvm
+from cocotb.triggers import Timer
+
+import hierarchy
 
 from fsymodel import records as R
 from fsymodel import stream as S
 
 import coverage_points as CV
 import fsy_regs as RG
-from flows import check, check_sector_counters, drive, plan_frames, statuses
+from flows import check, check_sector_counters, plan_frames, statuses
 from fsy_env import FsyTest
 
 FIFO_FRAMES = 64
@@ -40,14 +43,16 @@ class HoldTest(FsyTest):
     async def hold_and_check(self, plan, hold_end, probe=None):
         start = self.bench.cycle
         self.bench.set_ready("windows", [(start, hold_end)])
+        lanes = plan.lanes()
+        self.bench.drive_lanes(lanes)
         if probe is not None:
             await self.bench.wait_until(probe)
             regs = self.bus.load_regs()
             status = await self.bus.read_ok(regs.STATUS)
             held = status >> RG.FIFO_FRAMES_SHIFT & 0x7F
             self.logger.info(f"STATUS {status:#x}: {held} frame packets held in cycle {probe}")
-            assert held == FIFO_FRAMES, f"{held} frame packets held, expected {FIFO_FRAMES}"
-        lanes = await drive(self, plan)
+        await self.bench.wait_until(max(c for items in lanes for c, _ in items) + 250)
+        await self.drain()
         expected, packets = check(self, lanes, drops=True)
         self.logger.info(f"stream: {describe(packets[:3])} ... "
                          f"{describe(packets[FIFO_FRAMES - 2:FIFO_FRAMES + 4])}")
@@ -57,6 +62,8 @@ class HoldTest(FsyTest):
             assert irq & 1 << 2, f"IRQ_STATUS {irq:#x} lacks the FIFO drop cause"
         await check_sector_counters(self, expected, ["FIFO_DROPPED", "GAP_MERGES",
                                                      "FRAMES_RELEASED"])
+        if probe is not None:
+            assert held == FIFO_FRAMES, f"STATUS shows {held} frame packets held, expected {FIFO_FRAMES}"
         return expected, packets
 
 
@@ -121,33 +128,22 @@ class test_drop_run_closed_without_input(HoldTest):
         assert R.unpack_gap(packets[-1][0].data) == (77 + 64, 77 + 65), describe(packets[-3:])
 
 
-def ram_handles(dut):
-    """Handles of the output FIFO's behavioural RAM arrays from the hierarchy table."""
-    import hierarchy
-    handles = []
-    for name, path in hierarchy.RAMS.items():
-        if "fifo" not in name.lower():
-            continue
-        handle = dut
-        for part in path.split("."):
-            if part and part != dut._name:
-                handle = getattr(handle, part)
-        handles.append((name, handle))
-    assert handles, "the hierarchy table names no output FIFO RAM"
-    return handles
+# Output FIFO beats: 64 frame slots of 20 beats
+FIFO_BEATS = 64 * 20
 
 
-def flip_all(handles, bits):
-    """Flip `bits` in every row of the RAM arrays; return the rows touched."""
-    rows = 0
-    for _, handle in handles:
-        for row in range(len(handle)):
-            value = int(handle[row].value)
-            for bit in bits:
-                value ^= 1 << bit
-            handle[row].value = value
-            rows += 1
-    return rows
+async def flip_all(dut, bits):
+    """Flip `bits` of every stored beat of the output FIFO; return the beats touched.
+
+    Each bit is flipped in its own time step, because a write to a memory word
+    is only seen by the next read of it after the simulator applies it.
+    """
+    for bit in bits:
+        for address in range(FIFO_BEATS):
+            bank, row = hierarchy.fifo_location(address)
+            hierarchy.flip_bits(dut, "fifo", bank, row, [bit])
+        await Timer(1, unit="ps")
+    return FIFO_BEATS
 
 
 @pyuvm.test()
@@ -155,7 +151,6 @@ class test_fifo_upsets(FsyTest):
     async def body(self):
         regs = self.bus.load_regs()
         bench = self.bench
-        handles = ram_handles(bench.dut)
 
         # Single-bit upsets in every stored beat change nothing
         plan = plan_frames(self, 10, first_number=50, seed=71, tracks=(1, 4))
@@ -164,8 +159,8 @@ class test_fifo_upsets(FsyTest):
         lanes = plan.lanes()
         bench.drive_lanes(lanes)
         await bench.wait_until(hold_end - 10)
-        rows = flip_all(handles, [0])
-        self.logger.info(f"flipped one bit in {rows} rows of {[n for n, _ in handles]}")
+        rows = await flip_all(bench.dut, [0])
+        self.logger.info(f"flipped bit 0 of all {rows} stored beats in cycle {bench.cycle}")
         await bench.wait_until(max(c for items in lanes for c, _ in items) + 250)
         await self.drain()
         expected, packets = check(self, lanes)
@@ -183,7 +178,8 @@ class test_fifo_upsets(FsyTest):
         more = plan.lanes()
         bench.drive_lanes(more)
         await bench.wait_until(hold_end - 10)
-        flip_all(handles, [0, 1])
+        await flip_all(bench.dut, [0, 1])
+        self.logger.info(f"flipped bits 0 and 1 of all stored beats in cycle {bench.cycle}")
         await bench.wait_until(max(c for items in more for c, _ in items) + 250)
         await self.drain()
         beats = bench.beats[first_beat:]

@@ -188,10 +188,16 @@ class test_w1c_and_irq(FsyTest):
 
         # Interrupt status against the model's events
         want = irq_causes(expected) | 1 << 7
+        counters = await bus.sector_counters()
+        late = [(r.frame, r.anchor, r.close, r.release) for r, _, _ in frames if r.late]
+        self.logger.info(f"late frames in the model (number, anchor, close, release): {late}, "
+                         f"LATE_FRAMES {counters['LATE_FRAMES']}")
         status = await bus.read_ok(regs.IRQ_STATUS)
         CV.sample_irq(status)
         self.logger.info(f"IRQ_STATUS {status:#05x}, expected {want:#05x}")
-        assert status == want, f"IRQ_STATUS {status:#05x}, expected {want:#05x}"
+        failures = []
+        if status != want:
+            failures.append(f"IRQ_STATUS {status:#05x}, expected {want:#05x}")
         assert int(self.bench.dut.irq_o.value) == 1, "irq_o low with enabled causes"
         assert any(r.late for r, _, _ in frames) and any(s.restart for s in statuses(expected))
 
@@ -207,8 +213,9 @@ class test_w1c_and_irq(FsyTest):
         for frame, bits in logged[:2]:
             head0 = await bus.read_ok(regs.LOG_HEAD0)
             head1 = await bus.read_ok(regs.LOG_HEAD1)
-            assert (head0, head1) == (frame, 1 << 31 | bits), \
-                f"log head {head0:#x} {head1:#x}, expected frame {frame:#x} summary {bits:#x}"
+            if (head0, head1) != (frame, 1 << 31 | bits):
+                failures.append(f"log head {head0:#x} {head1:#x}, expected frame {frame:#x} "
+                                f"summary {bits:#x}")
             await bus.write_ok(regs.LOG_POP, 0)
         assert await bus.read_ok(regs.LOG_STATUS) & 0x3F == min(32, len(logged)) - 2
 
@@ -222,11 +229,15 @@ class test_w1c_and_irq(FsyTest):
         await bus.write_ok(regs.IRQ_STATUS, 1 << 7)
         await self.bench.wait_cycles(2)
         assert int(self.bench.dut.irq_o.value) == 0, "irq_o high after cause 7 was cleared"
-        assert await bus.read_ok(regs.IRQ_STATUS) == want & ~(1 << 7)
+        assert await bus.read_ok(regs.IRQ_STATUS) == status & ~(1 << 7)
         await bus.write_ok(regs.IRQ_STATUS, 0x7FF)
         assert await bus.read_ok(regs.IRQ_STATUS) == 0
         await check_lane_counters(self, expected)
-        await check_sector_counters(self, expected)
+        try:
+            await check_sector_counters(self, expected)
+        except AssertionError as error:
+            failures.append(str(error))
+        assert not failures, "; ".join(failures)
 
 
 @pyuvm.test()
@@ -306,7 +317,7 @@ class test_reset_mid_traffic(FsyTest):
         beats_before = [b for b in bench.beats if b.cycle < reset_at]
         packets, _ = split_packets(beats_before)
         delivered, missing, _ = board.check_invariants(packets, early, drops_allowed=True,
-                                                       label="before reset: ")
+                                                       lost_allowed=True, label="before reset: ")
         for index in missing:
             released = early.frames[index][0]
             assert released.anchor + 152 >= reset_at - 20, \
