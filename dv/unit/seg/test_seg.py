@@ -165,6 +165,17 @@ class Bench:
 
     async def run_frame(self, hits, dead, cfg, bank, slot):
         """Start one frame and queue its expected results."""
+        expected = self.queue_frame(hits, dead, cfg, bank, slot)
+        self.dut.start_i.value = 1
+        self.started[slot] = self.now()
+        await FallingEdge(self.dut.clk_i)
+        self.dut.start_i.value = 0
+        for _ in range(FRAME_GAP - 1):
+            await FallingEdge(self.dut.clk_i)
+        return expected
+
+    def queue_frame(self, hits, dead, cfg, bank, slot):
+        """Drive one frame's inputs and queue its expected results."""
         expected = Frame(hits, dead, cfg, bank, slot, self.tables[bank])
         valid = expected.segments.valid
         self.seen["segments"] += int(valid.sum())
@@ -179,12 +190,7 @@ class Bench:
         for queue in (self.seg_queue, self.pair_queue, self.list_queue):
             queue.append(expected)
         self.drive_frame_inputs(hits, dead, cfg, bank, slot)
-        self.dut.start_i.value = 1
         self.started[slot] = self.now()
-        await FallingEdge(self.dut.clk_i)
-        self.dut.start_i.value = 0
-        for _ in range(FRAME_GAP - 1):
-            await FallingEdge(self.dut.clk_i)
         return expected
 
     async def drain(self):
@@ -487,4 +493,50 @@ async def test_caps_and_saturation(dut):
         cfg = P.default_config() | {"dead_credit": credit}
         await bench.run_frame(np.zeros_like(dead), dead, cfg, 0, credit)
     await bench.drain()
+    report(bench)
+
+
+@cocotb.test()
+async def test_reset_mid_frame(dut):
+    """A reset during a frame drops it, restores the tables and the next frame is exact."""
+    bench = await start_bench(dut)
+    rng = np.random.default_rng(5)
+    await bench.load_table(1, rng.integers(-4, 4, (SLOPES, P.LAYERS)))
+    for cycles_before_reset in (3, SLOPES + 3, SLOPES + 8, SLOPES + 12):
+        hits, dead = random_planes(rng, bench.tables[1], tracks_per_region=8, noise=0.01,
+                                   dead_rate=0.02, inefficiency=0.05)
+        bench.queue_frame(hits, dead, random_config(rng), 1, 3)
+        dut.start_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.start_i.value = 0
+        for _ in range(cycles_before_reset):
+            await FallingEdge(dut.clk_i)
+
+        # Reset with the frame in flight; results checked so far stand, no later one may appear
+        dut.rst_ni.value = 0
+        await FallingEdge(dut.clk_i)
+        for queue in bench.pattern_queue + [bench.seg_queue, bench.pair_queue, bench.list_queue]:
+            queue.clear()
+        bench.pattern_next = [0] * P.SUPERLAYERS
+        for _ in range(2):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        bench.tables = [BUILD.default_shift_table(), BUILD.default_shift_table()]
+
+        # Read the table in the first cycle after reset
+        error, data = await bench.table_access(False, SHIFT_BASE + 0x100)
+        assert not error and data == P.pack_shift_pattern(P.DEFAULT_PATTERNS[0]), \
+            f"bank 1 pattern 0 reads {data:#x} after reset"
+        for _ in range(2 * FRAME_GAP):
+            await FallingEdge(dut.clk_i)
+        assert not bench.errors, f"after a reset {cycles_before_reset} cycles into a frame: " \
+            f"{bench.errors[0]}"
+
+        # Run the next frame on the restored bank
+        hits, dead = random_planes(rng, bench.tables[1], tracks_per_region=8, noise=0.01,
+                                   dead_rate=0.02, inefficiency=0.05)
+        await bench.run_frame(hits, dead, random_config(rng), 1, 4)
+        await bench.drain()
+        await bench.load_table(1, rng.integers(-4, 4, (SLOPES, P.LAYERS)))
+        dut._log.info(f"reset {cycles_before_reset} cycles into a frame: next frame exact")
     report(bench)
