@@ -269,6 +269,19 @@ Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
      -
      - Occupancy and counter pulses
 
+Config bus and scrub port
+-------------------------
+
+A config bus request (``cfg_req_t``) stays valid, unchanged, until the target answers with ``ready`` for one
+cycle. The requester drops ``valid`` in the cycle after it sees ``ready``. Read data and ``error`` are valid with
+``ready``. A table store takes no request until its initializer is done. A target answers ``error`` with zero
+data for an index beyond its table in the build.
+
+A scrub request (``scrub_req_t``) is taken in a cycle in which both ``valid`` and ``scrub_ready_o`` are high.
+Each request gets exactly one ``scrub_rsp_t`` pulse carrying its RAM and row. A single-bit error is reported
+when its write-back is granted. A request outside the store gets a clean response without a RAM access.
+Stored table words are ``{check[6:0], data[31:0]}``.
+
 Registers, error manager and spy
 --------------------------------
 
