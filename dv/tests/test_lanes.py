@@ -6,6 +6,8 @@ import pyuvm
 
 from fsymodel import records as R
 
+import coverage_points as CV
+
 from flows import check, check_lane_counters, check_sector_counters, drive, plan_frames, statuses
 from fsy_env import FsyTest
 
@@ -193,6 +195,9 @@ class test_cadence_violation(FsyTest):
         assert all(s["cadence"] == 1 for s in expected.stats["lanes"]), expected.stats["lanes"]
         assert codes(expected)[5] == [0] * 6
         await check_lane_counters(self, expected)
+        irq = await self.bus.read_ok(self.bus.load_regs().IRQ_STATUS)
+        CV.sample_irq(irq)
+        assert irq & 1 << 10, f"IRQ_STATUS {irq:#x} lacks the cadence cause"
 
 
 @pyuvm.test(skip=LARGE_ONLY)

@@ -105,11 +105,11 @@ class test_restart_while_dropping(HoldTest):
 @pyuvm.test()
 class test_hold_64_with_gaps(HoldTest):
     async def body(self):
-        plan = plan_frames(self, 72, first_number=0, seed=63, tracks=(0, 1))
+        plan = plan_frames(self, 112, first_number=0, seed=63, tracks=(0, 1))
         for index, lane_frames in enumerate(plan.frames):
             for lane_frame in lane_frames:
                 lane_frame.renumber(2 * index)
-        expected, packets = await self.hold_and_check(plan, hold_until(plan, 70),
+        expected, packets = await self.hold_and_check(plan, hold_until(plan, 110),
                                                       probe=hold_until(plan, 67))
         frames_first = [p for p in packets if R.split_tuser(p[0].user)[0] == R.KIND_STATUS]
         numbers = [p[0].data & 0xFFFFFFFF for p in frames_first[:FIFO_FRAMES]]
@@ -117,6 +117,10 @@ class test_hold_64_with_gaps(HoldTest):
         input_gaps = [p for p in packets[:2 * FIFO_FRAMES]
                       if R.split_tuser(p[0].user)[0] == R.KIND_GAP_INPUT]
         assert len(input_gaps) >= FIFO_FRAMES - 1, f"{len(input_gaps)} input-loss gaps kept"
+        merged = [p for p in packets if p[0].user >> 2 & 1]
+        self.logger.info(f"{len(merged)} merged gap records, {expected.counters['gap_merges']} "
+                         f"merges in the model")
+        assert merged and expected.counters["gap_merges"], "the gap queue never filled"
 
 
 @pyuvm.test()
