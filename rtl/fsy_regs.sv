@@ -100,111 +100,112 @@ module fsy_regs
   } swap_state_e;
 
   // Request, possibly held
-  logic                                                  held_q;
-  logic                                                  held_write_q;
-  logic          [     AXIL_ADDR_W-1:0]                  held_addr_q;
-  logic          [     AXIL_DATA_W-1:0]                  held_wdata_q;
-  logic          [                 3:0]                  held_wstrb_q;
-  logic                                                  hold;
-  logic                                                  request_valid;
-  logic                                                  request_write;
-  logic          [     AXIL_ADDR_W-1:0]                  request_addr;
-  logic          [     AXIL_DATA_W-1:0]                  request_wdata;
-  logic          [                 3:0]                  request_wstrb;
+  logic                                                    held_q;
+  logic                                                    held_write_q;
+  logic          [       AXIL_ADDR_W-1:0]                  held_addr_q;
+  logic          [       AXIL_DATA_W-1:0]                  held_wdata_q;
+  logic          [                   3:0]                  held_wstrb_q;
+  logic                                                    hold;
+  logic                                                    request_valid;
+  logic                                                    request_write;
+  logic          [       AXIL_ADDR_W-1:0]                  request_addr;
+  logic          [       AXIL_DATA_W-1:0]                  request_wdata;
+  logic          [                   3:0]                  request_wstrb;
 
   // Request decode
-  logic                                                  full_strobes;
-  logic                                                  is_register;
-  logic                                                  is_counter;
-  logic                                                  is_window;
-  logic                                                  window_bank;
-  logic                                                  window_mapped;
-  cfg_target_e                                           window_target;
-  logic          [ COUNTER_INDEX_W-1:0]                  counter_index;
-  logic          [     AXIL_DATA_W-1:0]                  register_rdata;
-  logic                                                  register_mapped;
-  logic                                                  register_writable;
-  logic                                                  field_ok;
-  logic                                                  bank_writable;
-  logic                                                  register_write;
-  logic                                                  window_forward;
-  logic                                                  request_error;
+  logic                                                    full_strobes;
+  logic                                                    is_register;
+  logic                                                    is_counter;
+  logic                                                    is_window;
+  logic                                                    window_bank;
+  logic                                                    window_mapped;
+  cfg_target_e                                             window_target;
+  logic          [   COUNTER_INDEX_W-1:0]                  counter_index;
+  logic          [       AXIL_DATA_W-1:0]                  register_rdata;
+  logic                                                    register_mapped;
+  logic                                                    register_writable;
+  logic                                                    field_ok;
+  logic                                                    bank_writable;
+  logic                                                    register_write;
+  logic                                                    window_forward;
+  logic                                                    request_error;
 
   // Registers
-  logic                                                  track_en_q;
-  logic          [     SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
-  logic          [         REGIONS-1:0][      SUM_W-1:0] region_min_q;
-  logic          [         COUNT_W-1:0]                  dead_credit_q;
-  logic          [                 1:0]                  bleed_q;
-  logic          [         COUNT_W-1:0]                  filter_min_q;
-  logic          [         SLOPE_W-1:0]                  slope_tol_q;
-  logic          [       TIMEOUT_W-1:0]                  timeout_q;
-  logic                                                  scrub_enable_q;
-  logic          [SCRUB_INTERVAL_W-1:0]                  scrub_interval_q;
-  logic          [      IRQ_CAUSES-1:0]                  irq_status_q;
-  logic          [      IRQ_CAUSES-1:0]                  irq_enable_q;
-  summary_t                                              spy_trigger_q;
-  logic                                                  irq_q;
-  logic                                                  init_done_q;
+  logic                                                    track_en_q;
+  logic          [       SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
+  logic          [           REGIONS-1:0][      SUM_W-1:0] region_min_q;
+  logic          [           COUNT_W-1:0]                  dead_credit_q;
+  logic          [                   1:0]                  bleed_q;
+  logic          [           COUNT_W-1:0]                  filter_min_q;
+  logic          [           SLOPE_W-1:0]                  slope_tol_q;
+  logic          [         TIMEOUT_W-1:0]                  timeout_q;
+  logic                                                    scrub_enable_q;
+  logic          [  SCRUB_INTERVAL_W-1:0]                  scrub_interval_q;
+  logic          [        IRQ_CAUSES-1:0]                  irq_status_q;
+  logic          [        IRQ_CAUSES-1:0]                  irq_enable_q;
+  summary_t                                                spy_trigger_q;
+  logic                                                    irq_q;
+  logic                                                    init_done_q;
 
   // Commands
-  logic                                                  table_swap;
-  logic                                                  mask_swap;
-  logic                                                  counter_clear;
-  logic                                                  counter_clear_q;
-  logic                                                  spy_arm_q;
-  logic                                                  spy_request_q;
-  logic                                                  log_pop;
-  logic          [      IRQ_CAUSES-1:0]                  irq_clear;
+  logic                                                    table_swap;
+  logic                                                    mask_swap;
+  logic                                                    counter_clear;
+  logic                                                    counter_clear_q;
+  logic                                                    spy_arm_q;
+  logic                                                    spy_request_q;
+  logic                                                    log_pop;
+  logic          [        IRQ_CAUSES-1:0]                  irq_clear;
 
   // Swaps and drain tracking
-  swap_state_e                                           table_state_q;
-  swap_state_e                                           mask_state_q;
-  logic                                                  table_bank_q;
-  logic                                                  mask_bank_q;
-  logic          [           SLOTS-1:0]                  table_busy_q;
-  logic          [           SLOTS-1:0]                  table_slot_bank_q;
-  logic          [           SLOTS-1:0]                  mask_busy_q;
-  logic          [           SLOTS-1:0]                  mask_slot_bank_q;
-  logic                                                  table_old_busy;
-  logic                                                  mask_old_busy;
+  swap_state_e                                             table_state_q;
+  swap_state_e                                             mask_state_q;
+  logic                                                    table_bank_q;
+  logic                                                    mask_bank_q;
+  logic          [             SLOTS-1:0]                  table_busy_q;
+  logic          [             SLOTS-1:0]                  table_slot_bank_q;
+  logic          [             SLOTS-1:0]                  mask_busy_q;
+  logic          [             SLOTS-1:0]                  mask_slot_bank_q;
+  logic                                                    table_old_busy;
+  logic                                                    mask_old_busy;
 
   // Config bus
-  logic                                                  forward_q;
-  cfg_target_e                                           forward_target_q;
-  logic                                                  forward_write_q;
-  logic          [     AXIL_ADDR_W-1:0]                  forward_addr_q;
-  logic          [     AXIL_DATA_W-1:0]                  forward_wdata_q;
-  cfg_req_t                                              forward_req;
-  cfg_rsp_t                                              forward_rsp;
+  logic                                                    forward_q;
+  cfg_target_e                                             forward_target_q;
+  logic                                                    forward_write_q;
+  logic          [       AXIL_ADDR_W-1:0]                  forward_addr_q;
+  logic          [       AXIL_DATA_W-1:0]                  forward_wdata_q;
+  cfg_req_t                                                forward_req;
+  cfg_rsp_t                                                forward_rsp;
 
   // Response
-  logic                                                  rsp_valid_q;
-  logic                                                  rsp_error_q;
-  logic          [     AXIL_DATA_W-1:0]                  rsp_rdata_q;
+  logic                                                    rsp_valid_q;
+  logic                                                    rsp_error_q;
+  logic          [       AXIL_DATA_W-1:0]                  rsp_rdata_q;
 
   // Counters
-  count_events_t                                         events_q;
-  logic          [        COUNTERS-1:0][      INC_W-1:0] counter_inc;
-  logic          [        COUNTERS-1:0][AXIL_DATA_W-1:0] counters_q;
+  count_events_t                                           events_q;
+  logic          [          COUNTERS-1:0][      INC_W-1:0] counter_inc;
+  logic          [          COUNTERS-1:0][AXIL_DATA_W-1:0] counters_q;
+  logic          [2**COUNTER_INDEX_W-1:0][AXIL_DATA_W-1:0] counters_read;
 
   // Summary stage
-  logic                                                  summary_valid_q;
-  summary_t                                              summary_q;
-  logic          [         FRAME_W-1:0]                  summary_frame_q;
-  logic                                                  fifo_ded_q;
-  logic          [     AXIL_DATA_W-1:0]                  fifo_ded_addr_q;
-  logic                                                  spy_freeze_q;
+  logic                                                    summary_valid_q;
+  summary_t                                                summary_q;
+  logic          [           FRAME_W-1:0]                  summary_frame_q;
+  logic                                                    fifo_ded_q;
+  logic          [       AXIL_DATA_W-1:0]                  fifo_ded_addr_q;
+  logic                                                    spy_freeze_q;
 
   // Error log
-  logic          [     LOG_SOURCES-1:0]                  log_valid;
-  log_entry_t    [     LOG_SOURCES-1:0]                  log_entries;
-  logic                                                  log_head_valid;
-  log_entry_t                                            log_head;
-  logic          [     LOG_COUNT_W-1:0]                  log_count;
-  logic          [      LOG_LOST_W-1:0]                  log_lost;
-  logic                                                  log_lost_event;
-  logic          [      IRQ_CAUSES-1:0]                  irq_events;
+  logic          [       LOG_SOURCES-1:0]                  log_valid;
+  log_entry_t    [       LOG_SOURCES-1:0]                  log_entries;
+  logic                                                    log_head_valid;
+  log_entry_t                                              log_head;
+  logic          [       LOG_COUNT_W-1:0]                  log_count;
+  logic          [        LOG_LOST_W-1:0]                  log_lost;
+  logic                                                    log_lost_event;
+  logic          [        IRQ_CAUSES-1:0]                  irq_events;
 
   // Hold a window access until the stores are initialized
   assign request_valid = req_valid_i || (held_q && init_done_q);
@@ -668,7 +669,7 @@ module fsy_regs
           rsp_rdata_q <= register_rdata;
         end
         if (!request_write && is_counter) begin
-          rsp_rdata_q <= counters_q[counter_index];
+          rsp_rdata_q <= counters_read[counter_index];
         end
       end else if (forward_req.valid && forward_rsp.ready) begin
         rsp_valid_q <= 1'b1;
@@ -758,6 +759,12 @@ module fsy_regs
     `FSY_ASSERT(CounterNeverWraps,
                 counters_q[index] == '1 && !counter_clear_q |=> counters_q[index] == '1, clk_i,
                 rst_ni)
+  end
+
+  // Pad the counters to a power of two for the read
+  always_comb begin
+    counters_read = '0;
+    counters_read[COUNTERS-1:0] = counters_q;
   end
 
   // Form the log entries

@@ -88,76 +88,80 @@ module fsy_spy
   } bus_state_e;
 
   // Arming and freezing
-  logic                                           armed_q;
-  logic                                           frozen_q;
-  logic                                           freeze_q;
-  logic                                           request_pending_q;
-  logic       [       SLOTS-1:0]                  captured_q;
-  logic       [       SLOTS-1:0]                  requested_q;
-  logic       [      SLOT_W-1:0]                  frozen_slot_q;
-  logic       [     FRAME_W-1:0]                  frame_q;
-  logic                                           freeze;
+  logic                                                           armed_q;
+  logic                                                           frozen_q;
+  logic                                                           freeze_q;
+  logic                                                           request_pending_q;
+  logic       [        SLOTS-1:0]                                 captured_q;
+  logic       [        SLOTS-1:0]                                 requested_q;
+  logic       [       SLOT_W-1:0]                                 frozen_slot_q;
+  logic       [      FRAME_W-1:0]                                 frame_q;
+  logic                                                           freeze;
 
   // Initialization
-  logic       [      INIT_W-1:0]                  init_row_q;
-  logic                                           init_done_q;
+  logic       [       INIT_W-1:0]                                 init_row_q;
+  logic                                                           init_done_q;
 
   // Hit copy
-  logic                                           copy_q;
-  logic       [      SLOT_W-1:0]                  copy_slot_q;
-  logic       [   HIT_ROW_W-1:0]                  copy_beat_q;
-  logic                                           copy_write;
-  logic       [      SLOT_W-1:0]                  copy_slot;
-  logic       [   HIT_ROW_W-1:0]                  copy_beat;
-  logic       [       LANES-1:0][  BEAT_BITS-1:0] copy_data;
+  logic                                                           copy_q;
+  logic       [       SLOT_W-1:0]                                 copy_slot_q;
+  logic       [    HIT_ROW_W-1:0]                                 copy_beat_q;
+  logic                                                           copy_write;
+  logic       [       SLOT_W-1:0]                                 copy_slot;
+  logic       [    HIT_ROW_W-1:0]                                 copy_beat;
+  logic       [        LANES-1:0][  BEAT_BITS-1:0]                copy_data;
 
   // Segment RAM writers
-  logic                                           seg_burst_q;
-  logic       [      SLOT_W-1:0]                  seg_slot_q;
-  logic       [     BURST_W-1:0]                  seg_row_q;
-  logic                                           list_burst_q;
-  logic       [      SLOT_W-1:0]                  list_slot_q;
-  logic       [     BURST_W-1:0]                  list_row_q;
-  logic                                           status_pending_q;
-  logic       [      SLOT_W-1:0]                  status_slot_q;
-  logic       [STATUS_BEATS-1:0][  BEAT_BITS-1:0] status_q;
+  logic                                                           seg_burst_q;
+  logic       [       SLOT_W-1:0]                                 seg_slot_q;
+  logic       [      BURST_W-1:0]                                 seg_row_q;
+  logic                                                           list_burst_q;
+  logic       [       SLOT_W-1:0]                                 list_slot_q;
+  logic       [      BURST_W-1:0]                                 list_row_q;
+  logic                                                           status_pending_q;
+  logic       [       SLOT_W-1:0]                                 status_slot_q;
+  logic       [ STATUS_BEATS-1:0][  BEAT_BITS-1:0]                status_q;
 
   // Bus reads
-  bus_state_e                                     bus_state_q;
-  logic                                           bus_hits_q;
-  logic       [  HIT_WORD_W-1:0]                  bus_word_q;
-  cfg_rsp_t                                       rsp_q;
-  logic                                           hit_bus_start;
-  logic                                           seg_bus_start;
-  logic                                           bus_start;
-  logic                                           bus_hits;
-  logic       [   HIT_ROW_W-1:0]                  bus_hit_row;
-  logic       [  HIT_WORD_W-1:0]                  bus_hit_word;
-  logic       [   SEG_ROW_W-1:0]                  bus_seg_row;
-  logic       [  SEG_WORD_W-1:0]                  bus_seg_word;
-  logic                                           sec_q;
-  logic                                           ded_q;
-  logic                                           log_valid_q;
-  log_entry_t                                     log_q;
+  bus_state_e                                                     bus_state_q;
+  logic                                                           bus_hits_q;
+  logic       [   HIT_WORD_W-1:0]                                 bus_word_q;
+  cfg_rsp_t                                                       rsp_q;
+  logic                                                           hit_bus_start;
+  logic                                                           seg_bus_start;
+  logic                                                           bus_start;
+  logic                                                           bus_hits;
+  logic       [    HIT_ROW_W-1:0]                                 bus_hit_row;
+  logic       [   HIT_WORD_W-1:0]                                 bus_hit_word;
+  logic       [    SEG_ROW_W-1:0]                                 bus_seg_row;
+  logic       [   SEG_WORD_W-1:0]                                 bus_seg_word;
+  logic                                                           sec_q;
+  logic                                                           ded_q;
+  logic                                                           log_valid_q;
+  log_entry_t                                                     log_q;
 
   // RAM ports
-  logic                                           hit_req;
-  logic                                           hit_we;
-  logic       [  HIT_ADDR_W-1:0]                  hit_addr;
-  logic       [   HIT_WORDS-1:0][     WORD_W-1:0] hit_wdata;
-  logic       [   HIT_WORDS-1:0][WORD_CODE_W-1:0] hit_wcode;
-  logic       [   HIT_WORDS-1:0][WORD_CODE_W-1:0] hit_rcode;
-  logic                                           seg_req;
-  logic                                           seg_we;
-  logic       [  SEG_ADDR_W-1:0]                  seg_addr;
-  logic       [   SEG_WORDS-1:0][     WORD_W-1:0] seg_wdata;
-  rseg_t                                          list_entry;
-  logic       [   SEG_WORDS-1:0][WORD_CODE_W-1:0] seg_wcode;
-  logic       [   SEG_WORDS-1:0][WORD_CODE_W-1:0] seg_rcode;
-  logic       [ WORD_CODE_W-1:0]                  read_code;
-  logic       [      WORD_W-1:0]                  read_data;
-  logic                                           read_single;
-  logic                                           read_double;
+  logic                                                           hit_req;
+  logic                                                           hit_we;
+  logic       [   HIT_ADDR_W-1:0]                                 hit_addr;
+  logic       [    HIT_WORDS-1:0][     WORD_W-1:0]                hit_wdata;
+  logic       [    HIT_WORDS-1:0][WORD_CODE_W-1:0]                hit_wcode;
+  logic       [    HIT_WORDS-1:0][WORD_CODE_W-1:0]                hit_rcode;
+  logic                                                           seg_req;
+  logic                                                           seg_we;
+  logic       [   SEG_ADDR_W-1:0]                                 seg_addr;
+  logic       [    SEG_WORDS-1:0][     WORD_W-1:0]                seg_wdata;
+  rseg_t                                                          list_entry;
+  logic       [   2**BURST_W-1:0][  SEG_WORDS-1:0][   WORD_W-1:0] list_rows;
+  logic       [   2**BURST_W-1:0][  SEG_WORDS-1:0][   WORD_W-1:0] bitmap_rows;
+  logic       [ 2**HIT_ROW_W-1:0][      LANES-1:0][BEAT_BITS-1:0] hit_rows;
+  logic       [2**HIT_WORD_W-1:0][WORD_CODE_W-1:0]                hit_rcode_padded;
+  logic       [    SEG_WORDS-1:0][WORD_CODE_W-1:0]                seg_wcode;
+  logic       [    SEG_WORDS-1:0][WORD_CODE_W-1:0]                seg_rcode;
+  logic       [  WORD_CODE_W-1:0]                                 read_code;
+  logic       [       WORD_W-1:0]                                 read_data;
+  logic                                                           read_single;
+  logic                                                           read_double;
 
   // Freeze the capture of a triggered or requested frame
   assign freeze = summary_valid_i && armed_q && !arm_i && !request_i &&
@@ -224,11 +228,18 @@ module fsy_spy
   assign copy_beat  = release_i ? '0 : copy_beat_q;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      copy_data[lane] = raw_i[lane][32'(copy_beat)/BEATS_PER_LAYER][
-          (32'(copy_beat)%BEATS_PER_LAYER)*BEAT_BITS+:BEAT_BITS];
+    for (int beat = 0; beat < 2 ** HIT_ROW_W; beat++) begin
+      hit_rows[beat] = '0;
+      if (beat < HIT_BEATS) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          hit_rows[beat][lane] =
+              raw_i[lane][beat/BEATS_PER_LAYER][(beat%BEATS_PER_LAYER)*BEAT_BITS+:BEAT_BITS];
+        end
+      end
     end
   end
+
+  assign copy_data = hit_rows[copy_beat];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,6 +294,22 @@ module fsy_spy
         seg_slot_q  <= seg_ctl_i.slot;
         seg_row_q   <= '0;
       end
+    end
+  end
+
+  // Lay out the list and bitmap rows
+  always_comb begin
+    list_rows   = '0;
+    bitmap_rows = '0;
+    for (int row = 0; row < LIST_ROWS; row++) begin
+      for (int slot = 0; slot < ENTRIES_PER_ROW; slot++) begin
+        list_entry = list_i[row/2][ENTRIES_PER_ROW*(row%2)+slot];
+        list_rows[row][2*slot] = list_entry[WORD_W-1:0];
+        list_rows[row][2*slot+1] = WORD_W'(list_entry[$bits(rseg_t)-1:WORD_W]);
+      end
+    end
+    for (int row = 0; row < SUPERLAYERS; row++) begin
+      bitmap_rows[row][SEGMENT_WORDS-1:0] = seg_i[row];
     end
   end
 
@@ -341,7 +368,6 @@ module fsy_spy
     seg_addr = '0;
     seg_wdata = '0;
     seg_bus_start = 1'b0;
-    list_entry = '0;
     if (!init_done_q) begin
       seg_req  = 32'(init_row_q) < SEG_ROWS;
       seg_we   = 1'b1;
@@ -355,19 +381,15 @@ module fsy_spy
         seg_wdata[2*beat+1] = status_q[beat][BEAT_BITS-1:WORD_W];
       end
     end else if (list_burst_q) begin
-      seg_req  = 1'b1;
-      seg_we   = 1'b1;
+      seg_req = 1'b1;
+      seg_we = 1'b1;
       seg_addr = {list_slot_q, SEG_ROW_W'(LIST_ROW + 32'(list_row_q))};
-      for (int slot = 0; slot < ENTRIES_PER_ROW; slot++) begin
-        list_entry = list_i[list_row_q/2][ENTRIES_PER_ROW*32'(list_row_q[0])+slot];
-        seg_wdata[2*slot] = list_entry[WORD_W-1:0];
-        seg_wdata[2*slot+1] = WORD_W'(list_entry[$bits(rseg_t)-1:WORD_W]);
-      end
+      seg_wdata = list_rows[list_row_q];
     end else if (seg_burst_q) begin
       seg_req   = 1'b1;
       seg_we    = 1'b1;
       seg_addr  = {seg_slot_q, SEG_ROW_W'(seg_row_q)};
-      seg_wdata[SEGMENT_WORDS-1:0] = seg_i[seg_row_q];
+      seg_wdata = bitmap_rows[seg_row_q];
     end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
                  !bus_hits) begin
       seg_req = 1'b1;
@@ -431,7 +453,12 @@ module fsy_spy
   );
 
   // Select and check the word read
-  assign read_code = bus_hits_q ? hit_rcode[bus_word_q] : seg_rcode[SEG_WORD_W'(bus_word_q)];
+  always_comb begin
+    hit_rcode_padded = '0;
+    hit_rcode_padded[HIT_WORDS-1:0] = hit_rcode;
+  end
+
+  assign read_code = bus_hits_q ? hit_rcode_padded[bus_word_q] : seg_rcode[SEG_WORD_W'(bus_word_q)];
 
   fsy_secded_dec #(
       .DATA_W(WORD_W)
