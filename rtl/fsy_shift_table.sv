@@ -42,7 +42,7 @@ module fsy_shift_table
       cfg_req_i.addr[AXIL_ADDR_W-1:WINDOW_SPAN_W] == WINDOW_BASE[AXIL_ADDR_W-1:WINDOW_SPAN_W];
   assign in_range = in_window && 32'(index) < SLOPES;
 
-  // Take a request once; a held request is not taken again while its response is out
+  // Take each request once. A request held until its response is not taken a second time.
   assign accept = cfg_req_i.valid && !rsp_q.ready;
 
   always_comb begin

@@ -512,7 +512,7 @@ async def test_reset_mid_frame(dut):
         for _ in range(cycles_before_reset):
             await FallingEdge(dut.clk_i)
 
-        # Reset with the frame in flight; results checked so far stand, no later one may appear
+        # Reset with the frame in flight, after which none of its results may appear
         dut.rst_ni.value = 0
         await FallingEdge(dut.clk_i)
         for queue in bench.pattern_queue + [bench.seg_queue, bench.pair_queue, bench.list_queue]:
