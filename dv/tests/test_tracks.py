@@ -7,6 +7,7 @@ from fsymodel import frame as F
 from fsymodel import lanes as LN
 from fsymodel import params as P
 from fsymodel import records as R
+from fsymodel import secded as SD
 from fsymodel import stream as S
 from fsymodel import tables as TB
 from fsymodel import tracks as T
@@ -15,7 +16,7 @@ import fsy_regs as RG
 import track_stimulus as TS
 from frame_runs import RunTest
 from scoreboard import split_packets
-from table_loader import TableLoader, bank_schedule, rows_read, subset_tables
+from table_loader import TableLoader, Upsets, bank_schedule, rows_read, subset_tables
 
 SLVERR = 2
 
@@ -264,6 +265,153 @@ class test_bank_swap_in_flight(TrackTest):
         assert got_a == want_a, f"second swap, answered after frame j's close: banks {got_a}, want {want_a}"
         if board_problems is not None:
             raise board_problems
+
+
+def frame_reads(build, hits, tables, cfg):
+    """Road rows a frame reads and the classes of its tracks, by the model."""
+    result = F.run_frame(hits, tables, cfg)
+    rows = {(segment.position, segment.lo_axial >> 1) for segment in result.region_lists[0]}
+    classes = set()
+    for track in result.tracks:
+        position, slope_bin, entry = track.road_address >> 6, track.road_address >> 3 & 7, track.road_address & 7
+        classes.add(F.decode_road(tables.roads[position, slope_bin, entry])["class_id"])
+    return rows, classes, result
+
+
+@pyuvm.test()
+class test_ecc_upsets(TrackTest):
+    """Single-bit upsets change no record; a double-bit upset flags exactly the frame reading it.
+
+    With the scrubber off, one bit of every road word of the rows that four frames read and
+    of every coefficient word of their classes is flipped in the RAM models: the records stay
+    bit-exact with the clean model, and ROAD_SEC and COEF_SEC count every word read. Then two
+    bits are flipped in the road entry that frame X matches, in an empty entry of a row that
+    frame Y reads, and in a coefficient word of a class that only frame Z uses. Frames that
+    read none of them run in between. Only X, Y and Z carry road_ded or coef_ded, X loses that
+    track, and Z's tracks have zero codes with coef_error.
+    """
+
+    SEED = 25
+    EXCLUSIVE_CLASS = 1000
+
+    async def body(self):
+        self.start_run()
+        cfg = tracking_config()
+        regs = self.bus.load_regs()
+        build = self.build
+        tables, frames = capped_frames(build, self.rng, 7, 7, [2] * 7)
+        reads = [frame_reads(build, hits, tables, cfg) for hits in frames]
+
+        # Give one of frame Z's tracks a class of its own
+        z_track = self.exclusive_track(reads, 4)
+        position, slope_bin, entry = z_track.road_address >> 6, z_track.road_address >> 3 & 7, z_track.road_address & 7
+        old = F.decode_road(tables.roads[position, slope_bin, entry])
+        tables.roads[position, slope_bin, entry] = F.encode_road(
+            old["middle_low"], old["middle_len"], old["outer_low"], old["outer_len"], self.EXCLUSIVE_CLASS)
+        tables.coefs[self.EXCLUSIVE_CLASS] = tables.coefs[old["class_id"]]
+        reads = [frame_reads(build, hits, tables, cfg) for hits in frames]
+        await self.bus.write_ok(regs.SCRUB_CTRL, 1 << 4)
+        await self.load_and_swap(tables)
+        upsets = Upsets(self)
+
+        # Check the store layout against the loaded words
+        for (row_position, row_bin) in sorted(reads[0][0])[:2]:
+            for word_entry in range(P.ROAD_ENTRIES):
+                location = upsets.road(1, row_position, row_bin, word_entry)
+                want = SD.codeword(int(tables.roads[row_position, row_bin, word_entry]))
+                assert upsets.read(location) == want, f"road word at {location} is not the loaded word"
+
+        # Single-bit upsets in everything four frames read
+        rows = set().union(*(reads[i][0] for i in range(4)))
+        classes = set().union(*(reads[i][1] for i in range(4)))
+        for row_position, row_bin in rows:
+            for word_entry in range(P.ROAD_ENTRIES):
+                upsets.flip(upsets.road(1, row_position, row_bin, word_entry), [int(self.rng.integers(0, 39))])
+        for class_id in classes:
+            for word in range(11):
+                upsets.flip(upsets.coef(1, class_id, word), [int(self.rng.integers(0, 39))])
+        await upsets.settle()
+        before = await self.bus.sector_counters()
+        single_start = self.bench.cycle
+        await self.run.send_and_wait(frames[:4], tail=8)
+        await self.drain()
+        after = await self.bus.sector_counters()
+        road_reads = sum(len(reads[i][0]) for i in range(4)) * P.ROAD_ENTRIES
+        coef_reads = sum(len(reads[i][2].tracks) for i in range(4)) * 11
+        self.logger.info(f"single-bit upsets in {len(rows)} road rows and {len(classes)} classes: "
+                         f"ROAD_SEC +{after['ROAD_SEC'] - before['ROAD_SEC']} (want {road_reads}), "
+                         f"COEF_SEC +{after['COEF_SEC'] - before['COEF_SEC']} (want {coef_reads})")
+        upsets.undo()
+        await upsets.settle()
+
+        # Double-bit upsets read by X, Y and Z
+        x_track = self.exclusive_track(reads, 0)
+        x_location = (x_track.road_address >> 6, x_track.road_address >> 3 & 7, x_track.road_address & 7)
+        y_row = sorted(self.exclusive_rows(reads, 2))[0]
+        y_entry = int(np.flatnonzero(tables.roads[y_row[0], y_row[1]] == 0)[0])
+        for i in (1, 3, 5, 6):
+            assert x_location[:2] not in reads[i][0] and y_row not in reads[i][0], "a clean frame reads an upset row"
+            assert self.EXCLUSIVE_CLASS not in reads[i][1], "a clean frame uses the upset class"
+        double_tables = F.Tables(build, roads=tables.roads, coefs=tables.coefs)
+        double_tables.road_ded[x_location] = True
+        double_tables.road_ded[y_row + (y_entry,)] = True
+        double_tables.coef_ded[self.EXCLUSIVE_CLASS] = True
+        coef_word = int(TB.coef_words(tables.coefs)[self.EXCLUSIVE_CLASS, 3])
+        assert upsets.read(upsets.coef(1, self.EXCLUSIVE_CLASS, 3)) == SD.codeword(coef_word), \
+            "the coefficient word is not where the layout puts it"
+        upsets.flip(upsets.road(1, *x_location), [3, 17])
+        upsets.flip(upsets.road(1, *y_row, y_entry), [0, 38])
+        upsets.flip(upsets.coef(1, self.EXCLUSIVE_CLASS, 3), [5, 33])
+        await upsets.settle()
+        for location, want in ((upsets.road(1, *x_location), tables.roads[x_location]),
+                               (upsets.road(1, *y_row, y_entry), 0),
+                               (upsets.coef(1, self.EXCLUSIVE_CLASS, 3), coef_word)):
+            errors = upsets.read(location) ^ SD.codeword(int(want))
+            assert bin(errors).count("1") == 2, f"the word at {location} differs in {errors:#x}"
+        double_start = self.bench.cycle
+        order = [frames[i] for i in (0, 1, 2, 3, 4, 5, 6)]
+        numbers = await self.run.send_and_wait(order, tail=8)
+        await self.drain()
+        final = await self.bus.sector_counters()
+        irq = await self.bus.read_ok(regs.IRQ_STATUS)
+        upsets.undo()
+        await upsets.settle()
+        clean_start = self.bench.cycle
+        await self.run.send_and_wait(frames[:1], tail=8)
+        await self.drain()
+
+        schedule = bank_schedule([(0, cfg, tables, 1, 0), (single_start, cfg, tables, 1, 0),
+                                  (double_start, cfg, double_tables, 1, 0),
+                                  (clean_start, cfg, tables, 1, 0)])
+        expected, packets = self.check_stream(schedule, frames=12)
+        flags = {released.frame: (status.road_ded, status.coef_ded) for released, status, _ in expected.frames}
+        self.logger.info(f"road_ded and coef_ded per frame after the double-bit upsets: "
+                         f"{[flags[n] for n in numbers]}")
+        assert [flags[n] for n in numbers] == [(True, False), (False, False), (True, False),
+                                              (False, False), (False, True), (False, False),
+                                              (False, False)], "the model flags other frames"
+        z_errors = sum(t.coef_error for t in expected.frames[4 + 4][2].tracks)
+        self.logger.info(f"double-bit counters: ROAD_DED +{final['ROAD_DED'] - after['ROAD_DED']}, "
+                         f"COEF_DED +{final['COEF_DED'] - after['COEF_DED']} (frame Z has "
+                         f"{z_errors} tracks on the upset class), IRQ_STATUS {irq:#x}")
+        assert after["ROAD_SEC"] - before["ROAD_SEC"] == road_reads
+        assert after["COEF_SEC"] - before["COEF_SEC"] == coef_reads
+        assert final["ROAD_DED"] - after["ROAD_DED"] == 2
+        assert final["COEF_DED"] - after["COEF_DED"] == z_errors
+        assert irq & (1 << 4) and irq & (1 << 5), f"IRQ_STATUS {irq:#x} lacks the ECC causes"
+
+    @staticmethod
+    def exclusive_rows(reads, index):
+        """Rows that frame `index` reads and no other frame does."""
+        others = set().union(*(rows for i, (rows, _, _) in enumerate(reads) if i != index))
+        return reads[index][0] - others
+
+    def exclusive_track(self, reads, index):
+        rows = self.exclusive_rows(reads, index)
+        for track in reads[index][2].tracks:
+            if (track.road_address >> 6, track.road_address >> 3 & 7) in rows:
+                return track
+        raise AssertionError(f"frame {index} has no track on a row of its own")
 
 
 def extreme_cases(build):
