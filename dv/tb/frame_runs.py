@@ -29,8 +29,11 @@ class FrameRun:
     def bench(self):
         return self.test.bench
 
-    def send(self, frames_hits, start=None, period=32, offsets=None):
-        """Schedule frames `period` cycles apart from `start`; return their frame numbers."""
+    def send(self, frames_hits, start=None, period=32, offsets=None, edit=None):
+        """Schedule frames `period` cycles apart from `start`; return their frame numbers.
+
+        `edit` gets the schedule before it is driven, to corrupt or move lane frames.
+        """
         start = self.bench.cycle + LEAD if start is None else start
         plan = Schedule(self.build)
         numbers = []
@@ -38,6 +41,8 @@ class FrameRun:
             plan.add_frame(self.number, hits, start + index * period, offsets)
             numbers.append(self.number)
             self.number = (self.number + 1) & LN.MASK32
+        if edit is not None:
+            edit(plan)
         lanes = plan.lanes()
         self.bench.drive_lanes(lanes)
         for lane, items in enumerate(lanes):
@@ -46,8 +51,8 @@ class FrameRun:
         self.trailers.append(last)
         return numbers, last
 
-    async def send_and_wait(self, frames_hits, period=32, tail=0):
-        numbers, last = self.send(frames_hits, period=period)
+    async def send_and_wait(self, frames_hits, period=32, tail=0, edit=None):
+        numbers, last = self.send(frames_hits, period=period, edit=edit)
         await self.bench.wait_until(last + 1 + tail)
         return numbers
 
