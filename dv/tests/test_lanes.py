@@ -43,14 +43,17 @@ def recovered_within(test, expected, number, lane, frames=RECOVERY):
 @pyuvm.test(skip=LARGE_ONLY)
 class test_crc_error_trailer(FsyTest):
     async def body(self):
-        plan = plan_frames(self, 12, first_number=100, seed=11)
+        plan = plan_frames(self, 16, first_number=100, seed=11)
         plan.frames[5][3].bad_crc()
         plan.frames[8][0].corrupt(7, 33)
+        plan.frames[11][2].lane_id(3)
         expected, _ = check(self, await drive(self, plan))
         assert codes(expected)[5] == [0, 0, 0, R.LANE_CRC, 0, 0], codes(expected)[5]
         assert codes(expected)[8][0] == R.LANE_CRC
+        assert codes(expected)[11][2] == R.LANE_CRC, codes(expected)[11]
         recovered_within(self, expected, 105, 3)
         recovered_within(self, expected, 108, 0)
+        recovered_within(self, expected, 111, 2)
         await check_lane_counters(self, expected)
         await check_sector_counters(self, expected)
 

@@ -60,8 +60,10 @@ class HoldTest(FsyTest):
         CV.sample_irq(irq)
         if expected.counters["fifo_dropped"]:
             assert irq & 1 << 2, f"IRQ_STATUS {irq:#x} lacks the FIFO drop cause"
-        await check_sector_counters(self, expected, ["FIFO_DROPPED", "GAP_MERGES",
-                                                     "FRAMES_RELEASED"])
+        counters = await check_sector_counters(self, expected, ["FIFO_DROPPED", "GAP_MERGES",
+                                                                "FRAMES_RELEASED"])
+        self.logger.info(f"LATE_FRAMES {counters['LATE_FRAMES']} after backpressure, "
+                         f"FRAMES_SENT {counters['FRAMES_SENT']}")
         if probe is not None:
             assert held == FIFO_FRAMES, f"STATUS shows {held} frame packets held, expected {FIFO_FRAMES}"
         return expected, packets
