@@ -398,9 +398,11 @@ module fsy_fifo_store
   assign track_sent_o = transfer && out_head.beat.user.kind == REC_TRACK;
 
   // Stream handshake
-  `FSY_ASSERT(TvalidHeld, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o, clk_i, rst_ni)
-  `FSY_ASSERT(BeatHeld, m_axis_tvalid_o && !m_axis_tready_i |=> $stable
-                        ({m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o}), clk_i, rst_ni)
+  `FSY_ASSERT(TvalidHeld, !$past(m_axis_tvalid_o && !m_axis_tready_i) || m_axis_tvalid_o, clk_i,
+              rst_ni)
+  `FSY_ASSERT(BeatHeld, !$past(m_axis_tvalid_o && !m_axis_tready_i)
+              || {m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o} == $past
+              ({m_axis_tdata_o, m_axis_tuser_o, m_axis_tlast_o}), clk_i, rst_ni)
 
   // Store bounds
   `FSY_ASSERT(AppendRoom, push_count <= (APPEND_W + 1)'(APPEND_DEPTH) - append_count_q, clk_i,

@@ -287,9 +287,9 @@ module fsy_out_fifo
   `FSY_ASSERT_NEVER(GapDepartEmpty, depart_gap && gaps_q == '0, clk_i, rst_ni)
 
   // Packet shape
-  `FSY_ASSERT(GapSingle, gap_in |-> beat_i.last, clk_i, rst_ni)
+  `FSY_ASSERT(GapSingle, !gap_in || beat_i.last, clk_i, rst_ni)
   `FSY_ASSERT(FrameLength, packet_beats_q < PACKET_W'(MAX_PACKET_BEATS), clk_i, rst_ni)
-  `FSY_ASSERT(FrameStart, frame_in |-> beat_i.user.kind == REC_STATUS, clk_i, rst_ni)
+  `FSY_ASSERT(FrameStart, !frame_in || beat_i.user.kind == REC_STATUS, clk_i, rst_ni)
 
   // Order
   `FSY_ASSERT_NEVER(Overtake, accept && (queue_close || queue_input), clk_i, rst_ni)

@@ -35,11 +35,26 @@ module fsy_out_fifo_tb
     output logic                track_sent_o
 );
 
+  logic armed;
+  logic rst_n;
+
+  // Hold the FIFO in reset until the testbench first asserts it. Verilator starts from a random
+  // clock and reset and can see a clock edge before the testbench drives either.
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      armed <= 1'b1;
+    end
+  end
+
+  assign rst_n = rst_ni && armed;
+
   fsy_out_fifo #(
       .FRAMES(FRAMES)
   ) u_dut (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .beat_valid_i   (beat_valid_i),
       .beat_i         (beat_i),
       .m_axis_tvalid_o(m_axis_tvalid_o),
@@ -61,7 +76,7 @@ module fsy_out_fifo_tb
       .FRAMES(FRAMES)
   ) u_order (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .enable_i       (check_order_i),
       .beat_valid_i   (beat_valid_i),
       .beat_i         (beat_i),

@@ -19,6 +19,7 @@ FRAMES = 64
 GAPS = 2 * FRAMES
 QUEUE = 4
 BEATS = FRAMES * 20
+BUILDS = ["large", "small"]
 MASK32 = (1 << 32) - 1
 
 STATUS, TRACK, GAP_FIFO, GAP_INPUT = 0, 1, 2, 3
