@@ -531,9 +531,9 @@ module fsy_regs
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (release_i && release_ctl_i.slot == SLOT_W'(slot)) begin
           table_busy_q[slot] <= 1'b1;
-          table_slot_bank_q[slot] <= table_bank_next_o;
+          table_slot_bank_q[slot] <= release_ctl_i.table_bank;
           mask_busy_q[slot] <= 1'b1;
-          mask_slot_bank_q[slot] <= mask_bank_next_o;
+          mask_slot_bank_q[slot] <= release_ctl_i.mask_bank;
         end else begin
           if (fit_done_i && fit_ctl_i.slot == SLOT_W'(slot)) begin
             table_busy_q[slot] <= 1'b0;
@@ -546,7 +546,8 @@ module fsy_regs
     end
   end
 
-  // Swap the table banks
+  // Swap the table banks with the first frame released on the shadow bank. The release
+  // carries the bank sampled for the frame, which may predate a swap written just before.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_state_q <= SWAP_IDLE;
@@ -559,7 +560,7 @@ module fsy_regs
           end
         end
         SWAP_PENDING: begin
-          if (release_i) begin
+          if (release_i && release_ctl_i.table_bank != table_bank_q) begin
             table_state_q <= SWAP_DRAINING;
             table_bank_q  <= !table_bank_q;
           end
@@ -586,7 +587,7 @@ module fsy_regs
           end
         end
         SWAP_PENDING: begin
-          if (release_i) begin
+          if (release_i && release_ctl_i.mask_bank != mask_bank_q) begin
             mask_state_q <= SWAP_DRAINING;
             mask_bank_q  <= !mask_bank_q;
           end
@@ -854,7 +855,7 @@ module fsy_regs
   assign scrub_interval_o = scrub_interval_q;
   assign irq_o = irq_q;
 
-  // Only the slot of a frame's control is needed
+  // Only the slot and banks of a frame's control are needed
   logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
   assign unused_ctl = {release_ctl_i, finder_ctl_i, fit_ctl_i};
 
@@ -864,6 +865,13 @@ module fsy_regs
                                    coef_req_o.valid, spy_req_o.valid}), clk_i, rst_ni)
   `FSY_ASSERT(ForwardHeld, forward_req.valid && !forward_rsp.ready |=> forward_req.valid && $stable
                            (forward_req), clk_i, rst_ni)
+  `FSY_ASSERT(
+      TableBankFromSwap,
+      release_i && release_ctl_i.table_bank != table_bank_q |-> table_state_q == SWAP_PENDING,
+      clk_i, rst_ni)
+  `FSY_ASSERT(MaskBankFromSwap,
+              release_i && release_ctl_i.mask_bank != mask_bank_q |-> mask_state_q == SWAP_PENDING,
+              clk_i, rst_ni)
   `FSY_ASSERT(SwapBankStable, table_state_q != SWAP_PENDING |-> table_bank_next_o == table_bank_q,
               clk_i, rst_ni)
   `FSY_ASSERT(WritableBankOnly, window_forward && request_write |-> window_target != CFG_SPY,
