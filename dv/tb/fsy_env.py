@@ -2,7 +2,6 @@
 
 import logging
 import os
-import random
 
 import cocotb
 import pyuvm
@@ -66,7 +65,6 @@ class Bench(pyuvm.uvm_component):
         self.release_at = None
         self.quiet_until = -1
         self.ready_mode = ("always",)
-        self.ready_rng = random.Random(1)
         self.ready_now = None
         self.beats = []
         self.errors = []
@@ -97,10 +95,12 @@ class Bench(pyuvm.uvm_component):
                 slot[lane] = int(beat)
 
     # Stream sink
-    def set_ready(self, mode, *args, seed=1):
-        """TREADY pattern: ("always",), ("never",), ("random", p), ("windows", [(a, b)])."""
+    def set_ready(self, mode, *args):
+        """TREADY pattern: ("always",), ("never",), ("windows", [(a, b)]) or ("table", array).
+
+        A table gives TREADY for each cycle from cycle 0 and is high past its end.
+        """
         self.ready_mode = (mode,) + args
-        self.ready_rng = random.Random(seed)
 
     def ready(self, cycle):
         mode = self.ready_mode[0]
@@ -108,8 +108,9 @@ class Bench(pyuvm.uvm_component):
             return 1
         if mode == "never":
             return 0
-        if mode == "random":
-            return int(self.ready_rng.random() < self.ready_mode[1])
+        if mode == "table":
+            table = self.ready_mode[1]
+            return int(cycle >= len(table) or bool(table[cycle]))
         if mode == "windows":
             return int(not any(a <= cycle < b for a, b in self.ready_mode[1]))
         raise ValueError(mode)
@@ -119,9 +120,12 @@ class Bench(pyuvm.uvm_component):
         mode = self.ready_mode
         if mode[0] == "windows":
             return lambda cycle: not any(a <= cycle < b for a, b in mode[1])
+        if mode[0] == "table":
+            table = mode[1]
+            return lambda cycle: cycle >= len(table) or bool(table[cycle])
         if mode[0] == "always":
             return lambda cycle: True
-        raise ValueError("only fixed TREADY patterns can be replayed")
+        raise ValueError(f"TREADY pattern {mode[0]} cannot be replayed")
 
     # Reset
     def plan_reset(self, at, cycles=4):

@@ -79,7 +79,7 @@ class Scoreboard:
             if any(b.user >> 2 & 1 for b in packet):
                 self.fail(f"{where}: merged bit set in a frame packet")
 
-    def check_exact(self, packets, expected, latency=True, label=""):
+    def check_exact(self, packets, expected, latency=True, latency_until=None, label=""):
         """Every packet equals the model's, in order; frame packets leave at their due cycle."""
         want = expected.sent
         if len(packets) != len(want):
@@ -93,6 +93,8 @@ class Scoreboard:
                           f"expected {self.describe_model(model)}")
                 if len(self.failures) > 20:
                     return
+                continue
+            if latency_until is not None and model.due is not None and model.due >= latency_until:
                 continue
             if latency and model.kind == R.KIND_STATUS and model.cycles and \
                     model.cycles[-1] == model.due:

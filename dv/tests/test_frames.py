@@ -21,6 +21,9 @@ BUILD = os.environ.get("FSY_BUILD", "large")
 
 FRAMES = 120
 ROAD_SAMPLES = 600
+RANDOM_READY_FRAMES = 40
+READY_PROBABILITY = 0.6
+LATENCY = 152
 
 
 class RandomFramesBase(FsyTest):
@@ -91,8 +94,13 @@ class RandomFramesBase(FsyTest):
             for lf in lane_frames:
                 lf.shift(start)
         lanes = plan.lanes()
-        self.bench.set_ready("always")
         self.bench.drive_lanes(lanes)
+
+        # Hold TREADY high, then random over the last frames
+        switch = plan.frames[self.FRAMES - RANDOM_READY_FRAMES][0].cycles[0] + LATENCY
+        ready = np.ones(plan.last_cycle() + 2 * LATENCY, dtype=bool)
+        ready[switch:] = rng.random(len(ready) - switch) < READY_PROBABILITY
+        self.bench.set_ready("table", ready)
         self.logger.info(f"driving {self.FRAMES} frames from cycle {start}")
         await self.bench.wait_until(plan.last_cycle() + 200)
         await self.drain()
@@ -102,17 +110,19 @@ class RandomFramesBase(FsyTest):
         status = await self.bus.read_ok(self.bus.load_regs().STATUS)
         self.logger.info(f"STATUS {status:#x}, counters {counters}")
         board = Scoreboard(build, self.logger)
-        expected = board.expect(lanes, tables, lambda cycle: (cfg, tables, 1, 0))
+        expected = board.expect(lanes, tables, lambda cycle: (cfg, tables, 1, 0),
+                                ready=self.bench.ready_function())
         packets, partial = split_packets(self.bench.beats)
         assert not partial, "a packet was left without TLAST"
         CV.sample_packets(packets)
         board.check_packets_formed(packets)
         board.check_invariants(packets, expected)
-        on_time = board.check_exact(packets, expected)
+        on_time = board.check_exact(packets, expected, latency_until=switch)
         tracks = sum(status.track_count for _, status, _ in expected.frames)
         self.logger.info(f"{len(expected.frames)} frames, {tracks} tracks, {on_time} on time")
         board.assert_clean()
-        assert on_time == self.FRAMES, f"only {on_time} of {self.FRAMES} frames left at the latency"
+        steady = sum(1 for r, _, _ in expected.frames if r.anchor + LATENCY < switch)
+        assert on_time == steady, f"only {on_time} of {steady} frames left at the latency"
         assert counters["FRAMES_RELEASED"] == self.FRAMES, counters
         assert counters["FRAMES_SENT"] == self.FRAMES, counters
         assert counters["TRACKS_SENT"] == tracks, counters
