@@ -147,7 +147,7 @@ shift table in both banks, clears both mask banks, makes bank 0 active for table
 buffer, and starts the memory initializer. Frames in flight are lost without records. The initializer writes
 zero data with valid check bits to every row of the road and coefficient stores (both banks) and clears the
 spy buffer, then sets ``STATUS.INIT_DONE``, within 2,200 cycles. Table window accesses made before that are
-held (no ready or no response) until the initializer is done. Register accesses are served at once.
+held (no ready or no response) until the initializer is done, refused ones included. Register accesses are served at once.
 
 Lane input
 ----------
@@ -843,7 +843,8 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
      - 20
      - TRACKS_SENT (track records transferred)
 
-``CTRL.COUNTER_CLEAR`` zeroes every counter. An event in the cycle the clear takes effect is not counted.
+``CTRL.COUNTER_CLEAR`` zeroes every counter. An event in the cycle the clear takes effect is not counted. The
+clear leaves the error log and its lost count alone.
 
 Frame summary and error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -878,8 +879,8 @@ The log holds 32 entries, oldest first. A frame whose summary is not zero adds a
 frame number, summary as above) when its packet enters the FIFO, also when the FIFO then drops it. Entries
 formed in the same cycle are logged in the order frame, scrub, FIFO, spy. A scrub error adds an entry (kind 1 roads,
 kind 2 coefficients, LOG_HEAD0 holds the RAM index in bits 19:16 and the row in bits 11:0, summary bit 0
-single, bit 1 double). An uncorrectable FIFO beat adds kind 3 and an uncorrectable spy word kind 4 (LOG_HEAD0
-holds the beat or word address). When the log is full a new entry is lost and counted in LOG_STATUS. LOG_HEAD1
+single, bit 1 double). An uncorrectable FIFO beat adds kind 3 and an uncorrectable spy word kind 4, both with
+summary bit 1 set. LOG_HEAD0 holds the FIFO beat address or the spy word's bus byte address. When the log is full a new entry is lost and counted in LOG_STATUS. LOG_HEAD1
 bit 31 is clear when the log is empty.
 
 Interrupt
@@ -972,8 +973,9 @@ Banks and swaps
 Roads and coefficients form one table bank pair and swap together. Masks and shift tables form the other
 pair. Each pair has an active bank, which new frames use, and a shadow bank, which you write.
 
-Writing ``CTRL.TABLE_SWAP`` (or ``MASK_SWAP``) makes the swap pending. At the next release the shadow bank
-becomes active and that frame and all later ones use it. Frames released before keep their bank to the end.
+Writing ``CTRL.TABLE_SWAP`` (or ``MASK_SWAP``) makes the swap pending. The shadow bank becomes active for
+the first frame that the swap reaches by the rule for register writes (Sector frame assembly), and that frame
+and all later ones use it. Frames released before keep their bank to the end.
 The swap completes, and the pending bit clears, when the last frame on the old bank has left the track fitter
 (tables) or the segment finder (masks). Without a release the swap stays pending.
 
@@ -1001,7 +1003,8 @@ Spy buffer
 Writing ``CTRL.SPY_ARM`` arms the spy buffer and unfreezes it. While armed it captures every released frame:
 the raw hit beats after zero-fill and before the masks, the superlayer segment bitmaps, the kept region lists
 and the status beats. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
-first frame released after ``CTRL.SPY_REQUEST``, is frozen: the buffer disarms, sets ``SPY_FROZEN`` and
+first frame released after ``CTRL.SPY_REQUEST``, is frozen. ``SPY_REQUEST`` also arms the buffer when it is
+not armed. At the freeze the buffer disarms, sets ``SPY_FROZEN`` and
 interrupt cause 7, and SPY_FRAME holds the frame number. The spy windows read the frozen capture and read zero
 when nothing is frozen.
 
