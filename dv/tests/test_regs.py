@@ -167,9 +167,9 @@ class test_w1c_and_irq(FsyTest):
         # Lane errors, a forward jump, a restart, a region overflow and a late frame
         rng = np.random.default_rng(31)
         hits = [random_hits(rng, build, tracks=(0, 3), occupancy=0.002) for _ in range(40)]
-        hits[25] = np.zeros((P.SUPERLAYERS, P.LAYERS, build.wires), dtype=bool)
+        hits[37] = np.zeros((P.SUPERLAYERS, P.LAYERS, build.wires), dtype=bool)
         for wire in range(12, build.wires - 20, 20 if build.wires == 256 else 11):
-            hits[25][0:2, :, wire] = True
+            hits[37][:, :, wire] = True
         plan = plan_frames(self, 40, first_number=10, hits=hits)
         for index in range(10, 40):
             for lane_frame in plan.frames[index]:
