@@ -520,8 +520,7 @@ def test_spy_trigger_freezes_the_error_frame():
 def test_spy_request_and_rseg_layout():
     released, stats = crc_error_run()
     arm = released[2][0].close - 20
-    events = [RP.write(5, RG.CTRL, RG.SPY_REQUEST),
-              RP.write(arm, RG.CTRL, RG.SPY_ARM | RG.SPY_REQUEST)]
+    events = [RP.write(arm, RG.CTRL, RG.SPY_ARM | RG.SPY_REQUEST)]
     state = RP.expected_registers(released, stats, events=events)
     assert state.frozen == 2
     assert state.registers.irq_status == 1 << RG.IRQ_SPY_FROZEN | \
@@ -532,9 +531,9 @@ def test_spy_request_and_rseg_layout():
                     | 4 << 12 | 0b110011 << 6 | 0b101011)
     assert SP.unpack_rseg(word) == segment and SP.unpack_rseg(0) is None
     idle = SP.Spy(P.LARGE)
-    idle.request()
-    assert not idle.offer(*released[0], 0, 0)
     assert idle.read(SP.status_address(0)) == 0
+    idle.request()
+    assert idle.armed and idle.offer(*released[0], 0, 0)
     events = [RP.write(released[2][0].close - 3, RG.CTRL, RG.SPY_ARM)]
     with pytest.raises(B.AmbiguousTiming):
         RP.expected_registers(released, stats, events=events)

@@ -124,7 +124,7 @@ class Spy:
 
     Call arm() and request() for the CTRL command bits and offer() for every
     released frame in release order. A request made while the buffer is not
-    armed is dropped.
+    armed arms it first.
     """
 
     def __init__(self, build=P.LARGE):
@@ -144,8 +144,9 @@ class Spy:
         self.words = {}
 
     def request(self):
-        if self.armed:
-            self.requested = True
+        if not self.armed:
+            self.arm()
+        self.requested = True
 
     def offer(self, released, status, result, summary, trigger):
         """Capture a released frame; return True when it froze."""
