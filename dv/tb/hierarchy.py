@@ -68,19 +68,23 @@ def flip_bits(dut, store, ram, row, bits):
     # Flop array
     if hasattr(wrapper, "g_flops"):
         cell = wrapper.g_flops.mem[row]
-        value = int(cell.value)
+        mask = 0
         for bit in bits:
-            value ^= 1 << bit
-        cell.value = value
+            mask ^= 1 << bit
+        cell.value = int(cell.value) ^ mask
         return
 
-    # Macro grid: depth and width from the first macro model
+    # Macro grid: depth and width from the first macro model. Each macro word is
+    # written once, because the simulator applies a deposited value at the end of
+    # the cycle and a second write to the same word would replace the first.
     grid_rows = _children(wrapper.g_macros, "g_row")
     first = grid_rows[0].g_column[0].g_macro.u_ram.mem
     depth = len(first)
     width = len(first[0].value)
+    masks = {}
     for bit in bits:
-        macro = grid_rows[row // depth].g_column[bit // width].g_macro.u_ram.mem
-        cell = macro[row % depth]
-        value = int(cell.value) ^ (1 << (bit % width))
-        cell.value = value
+        column = bit // width
+        masks[column] = masks.get(column, 0) ^ (1 << (bit % width))
+    for column, mask in masks.items():
+        cell = grid_rows[row // depth].g_column[column].g_macro.u_ram.mem[row % depth]
+        cell.value = int(cell.value) ^ mask
