@@ -1006,7 +1006,8 @@ and the status beats. The capture of the first frame whose summary has a bit set
 first frame released after ``CTRL.SPY_REQUEST``, is frozen. ``SPY_REQUEST`` also arms the buffer when it is
 not armed. At the freeze the buffer disarms, sets ``SPY_FROZEN`` and
 interrupt cause 7, and SPY_FRAME holds the frame number. The spy windows read the frozen capture and read zero
-when nothing is frozen.
+when nothing is frozen. Until the memory initializer is done the buffer captures nothing,
+so an armed buffer ignores the frames released before then and stays armed.
 
 Error cases
 -----------
