@@ -8,7 +8,8 @@ module fsy_seg_finder
     localparam int unsigned BANKS = 2,
     localparam int unsigned OFFSET_MIN = 4,
     localparam int unsigned OFFSETS = 8,
-    localparam int unsigned PAD_W = WIRES + OFFSETS - 1
+    localparam int unsigned PAD_W = WIRES + OFFSETS - 1,
+    localparam int unsigned SLOPE_INDEX_W = $clog2(SLOPES)
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -88,7 +89,7 @@ module fsy_seg_finder
       if (issue) begin
         select_index_q   <= slope;
         select_last_q    <= last;
-        select_pattern_q <= table_i[bank][slope];
+        select_pattern_q <= table_i[bank][slope[SLOPE_INDEX_W-1:0]];
       end
     end
   end

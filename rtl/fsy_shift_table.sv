@@ -7,7 +7,8 @@ module fsy_shift_table
 #(
     localparam int unsigned BANKS = 2,
     localparam int unsigned PATTERN_W = $bits(shift_pattern_t),
-    localparam int unsigned INDEX_W = 6
+    localparam int unsigned INDEX_W = 6,
+    localparam int unsigned SLOPE_INDEX_W = $clog2(SLOPES)
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -22,22 +23,22 @@ module fsy_shift_table
   localparam int unsigned BANK_BIT = 8;
   localparam int unsigned INDEX_LSB = 2;
 
-  shift_table_t [  BANKS-1:0] table_d;
-  shift_table_t [  BANKS-1:0] table_q;
-  cfg_rsp_t                   rsp_d;
-  cfg_rsp_t                   rsp_q;
+  shift_table_t [        BANKS-1:0] table_d;
+  shift_table_t [        BANKS-1:0] table_q;
+  cfg_rsp_t                         rsp_d;
+  cfg_rsp_t                         rsp_q;
 
-  logic                       accept;
-  logic                       in_window;
-  logic                       in_range;
-  logic                       bank;
-  logic         [INDEX_W-1:0] index;
-  logic         [SLOPE_W-1:0] slope;
+  logic                             accept;
+  logic                             in_window;
+  logic                             in_range;
+  logic                             bank;
+  logic         [      INDEX_W-1:0] index;
+  logic         [SLOPE_INDEX_W-1:0] slope;
 
   // Decode the window address
   assign bank = cfg_req_i.addr[BANK_BIT];
   assign index = cfg_req_i.addr[INDEX_LSB+:INDEX_W];
-  assign slope = SLOPE_W'(index);
+  assign slope = index[SLOPE_INDEX_W-1:0];
   assign in_window = cfg_req_i.target == CFG_SHIFT &&
       cfg_req_i.addr[AXIL_ADDR_W-1:WINDOW_SPAN_W] == WINDOW_BASE[AXIL_ADDR_W-1:WINDOW_SPAN_W];
   assign in_range = in_window && 32'(index) < SLOPES;
