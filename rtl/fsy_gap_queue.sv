@@ -5,8 +5,9 @@
 module fsy_gap_queue
   import fsy_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned PUSHES  = 2,
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned PUSHES = 2,
+    localparam int unsigned BACKLOG_W = 2,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input logic clk_i,
@@ -38,8 +39,9 @@ module fsy_gap_queue
   logic [LEVEL_W-1:0] count_d;
   logic [LEVEL_W-1:0] count_q;
   logic [1:0] merges;
-  logic merge_extra_d;
-  logic merge_extra_q;
+  logic [BACKLOG_W-1:0] backlog_d;
+  logic [BACKLOG_W-1:0] backlog_q;
+  logic [BACKLOG_W:0] owed;
 
   // Pop, then push or merge each new record in turn
   always_comb begin
@@ -72,18 +74,19 @@ module fsy_gap_queue
     end
   end
 
-  // Send a second merge of one cycle out in the next
-  assign merge_o = merges != 2'd0 || merge_extra_q;
-  assign merge_extra_d = merges == 2'd2;
+  // Pulse once per cycle and keep the merges still owed
+  assign owed = (BACKLOG_W + 1)'(merges) + (BACKLOG_W + 1)'(backlog_q);
+  assign merge_o = owed != '0;
+  assign backlog_d = BACKLOG_W'(owed - (BACKLOG_W + 1)'(merge_o));
 
   // Queue state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      merge_extra_q <= 1'b0;
+      count_q   <= '0;
+      backlog_q <= '0;
     end else begin
-      count_q <= count_d;
-      merge_extra_q <= merge_extra_d;
+      count_q   <= count_d;
+      backlog_q <= backlog_d;
     end
   end
 
@@ -103,7 +106,7 @@ module fsy_gap_queue
 
   `FSY_ASSERT_NEVER(PopEmpty, pop_i && empty_o, clk_i, rst_ni)
   `FSY_ASSERT(CountRange, count_q <= LEVEL_W'(DEPTH), clk_i, rst_ni)
-  `FSY_ASSERT_NEVER(MergeOverlap, merge_extra_q && merges != 2'd0, clk_i, rst_ni)
+  `FSY_ASSERT(BacklogRange, owed <= (BACKLOG_W + 1)'(2 ** BACKLOG_W), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(PushGap, push_i == 2'b10, clk_i, rst_ni)
 
 endmodule
