@@ -6,7 +6,7 @@ import os
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteReadBus, AxiLiteWriteBus
 from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
                                          AxiLiteWBus)
@@ -342,7 +342,3 @@ class FsyTest(pyuvm.uvm_test):
             if len(bench.beats) == count and not bench.schedule:
                 return
             assert bench.cycle - start < limit, "the stream did not drain"
-
-
-async def settle(ns=1):
-    await Timer(ns, unit="ns")

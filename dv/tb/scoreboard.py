@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 from fsymodel import frame as F
 from fsymodel import output as O
+from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel import stream as S
 
@@ -47,7 +48,6 @@ class Scoreboard:
 
     def expect(self, lanes, tables=None, cfg=None, timeout=32, ready=None, until=None):
         """Run the lane, frame and output models; cfg may be a dict or a function of the close cycle."""
-        from fsymodel import params as P
         tables = tables or F.Tables(self.build)
         cfg = cfg if cfg is not None else P.default_config()
         frames, stats = S.run_lanes(lanes, self.build, tables, cfg, timeout, until)
