@@ -589,11 +589,13 @@ The last beat of a frame packet is transferred exactly ``L = 152`` cycles after 
 count, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
 frame's own input-loss gap record, one beat just ahead of the status beat, does not count as older. When all
 lanes complete within the window, ``t_anchor`` is the last input beat of the frame, so the latency from the
-last input beat to the last output beat is L for every frame. A frame that cannot meet this, because its
-release came more than 40 cycles after its anchor (only after lane time-outs) or because an earlier packet
-still occupies the output, is sent as soon as it can be, in order, and is counted in ``LATE_FRAMES``. The
-cycle of a late frame is not specified. A frame is late exactly when its packet enters the FIFO after its entry
-cycle (see Output FIFO). A frame held back only by TREADY or by older packets in the FIFO is not late.
+last input beat to the last output beat is L for every frame.
+
+A frame is *late* when its packet enters the FIFO after its entry cycle (see Output FIFO). A late frame is sent
+as soon as it can be, in order, and is counted in ``LATE_FRAMES``. The cycle of a late frame is not specified.
+The pipeline keeps frames on time while their release comes at most 40 cycles after their anchor, so only a
+frame whose window closed after lane time-outs, or the frame released after it, can be late. A frame held back
+only by TREADY or by older packets in the FIFO is not late.
 
 Output FIFO
 ~~~~~~~~~~~

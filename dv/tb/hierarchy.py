@@ -48,17 +48,6 @@ def _resolve(root, path):
     return handle
 
 
-def _children(handle, name):
-    items = []
-    index = 0
-    while True:
-        try:
-            items.append(getattr(handle, name)[index])
-        except (AttributeError, IndexError, KeyError):
-            return items
-        index += 1
-
-
 def flip_bits(dut, store, ram, row, bits):
     """Invert the given bits of one stored word in RAM ``ram`` of ``store``."""
     path, count = STORES[store]
@@ -77,8 +66,8 @@ def flip_bits(dut, store, ram, row, bits):
     # Macro grid: depth and width from the first macro model. Each macro word is
     # written once, because the simulator applies a deposited value at the end of
     # the cycle and a second write to the same word would replace the first.
-    grid_rows = _children(wrapper.g_macros, "g_row")
-    first = grid_rows[0].g_column[0].g_macro.u_ram.mem
+    grid = wrapper.g_macros.g_row
+    first = grid[0].g_column[0].g_macro.u_ram.mem
     depth = len(first)
     width = len(first[0].value)
     masks = {}
@@ -86,5 +75,5 @@ def flip_bits(dut, store, ram, row, bits):
         column = bit // width
         masks[column] = masks.get(column, 0) ^ (1 << (bit % width))
     for column, mask in masks.items():
-        cell = grid_rows[row // depth].g_column[column].g_macro.u_ram.mem[row % depth]
+        cell = grid[row // depth].g_column[column].g_macro.u_ram.mem[row % depth]
         cell.value = int(cell.value) ^ mask
