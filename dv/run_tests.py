@@ -274,7 +274,13 @@ class Runner:
     def verilate(self, module, build, sources):
         """Build one Verilator model per toplevel, build and source set."""
         key_text = module.toplevel + build + sources.read_text() + self.args.verilator_flags
-        key = hashlib.sha1(key_text.encode()).hexdigest()[:12]
+        digest = hashlib.sha1(key_text.encode())
+        # Key the model on the sources' contents, so an edited file rebuilds it
+        for line in sources.read_text().splitlines():
+            path = Path(line.strip())
+            if line.strip() and not line.startswith("+") and path.is_file():
+                digest.update(path.read_bytes())
+        key = digest.hexdigest()[:12]
         with self.lock:
             lock = self.compile_locks.setdefault(key, threading.Lock())
         folder = self.out / build / f"model_{module.toplevel}_{key}"
