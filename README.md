@@ -1,5 +1,53 @@
 # Forsythia-TF
 
+Forsythia-TF is a Level-1 track trigger for one sector of a drift chamber with six superlayers of six
+layers. It takes one hit frame per 32 cycles on six 64-bit lanes, finds superlayer segments by shift-and-sum,
+pairs them into region segments, links them through a road table and fits each road with a linear fit. Every
+frame leaves as one status record and up to 16 track records on a 64-bit AXI4-Stream port, at one fixed
+latency. Registers and tables are reached over AXI4-Lite. The design is hand-written SystemVerilog for one
+480 MHz clock in ASAP7.
+
+```
+ lanes x6 --> lane_rx x6 --> aligner --> wire_mask --> noise_filter --> seg_finder x6 --> suppressor x6
+                                                                                             |
+ AXI4-Stream <-- out_fifo <-- record_fmt <-- track_fitter <-- road_linker <-- compactor <-- region_pairer x3
+                                                 |                |
+ AXI4-Lite --> axil_slave --> regs --+-- config bus to shift table, masks, roads, coefficients, spy
+                                     +-- counters, error log, interrupt, scrubber, spy buffer
+```
+
+## Features
+
+- Lane receivers with CRC-32 check, frame-number continuity, cadence check, time-out and resynchronization.
+- Sector frame assembly over an 8-cycle skew window with zero-fill and a status code per lane.
+- Double-buffered dead and hot wire masks, with dead wires credited as hits up to a programmable limit.
+- Noise filter with programmable bleed width and layer minimum.
+- Segment finder with a run-time table of 16 slope patterns (8 in the small build), one pattern per cycle.
+- Neighbour suppression, region pairing over 16 phi offsets, 8 region segments kept per region.
+- Road linker over two SECDED-protected banks of 8,192 roads, one wide read per inner segment.
+- Linear track fit from 1,024 SECDED-protected coefficient classes, rounded and saturated to 16 bits.
+- Hitless bank swaps, background scrubbing, error log, interrupt and a spy buffer for one frame.
+- A 64-frame output FIFO that drops whole frames and reports every dropped or lost frame in a gap record.
+- Two builds from one source: large (256 wires per layer) and small (128 wires per layer).
+
+The interface specification is `doc/interface.rst`, the architecture guide `doc/architecture.rst`, the
+verification plan `doc/verification.rst`, the review table `doc/design_review.rst` and the open items
+`doc/known_issues.rst`. The C register header is `sw/fsy_regs.h`. Which tool runs each step, and the tools'
+versions, are in `tools/README.rst`.
+
+## Measured results
+
+Each figure was measured by the make target named beside it, on the large build with seed 1 unless the row
+says otherwise. The targets are the requirements' figures.
+
+| Quantity | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| Latency, last input beat to last output beat, 8 segments per region and 16 tracks per frame at one frame per 32 cycles | one value, at most 160 cycles | 152 cycles on all 48 frames | `make test TESTS=test_tracks` (`test_latency_caps`) |
+| Segment misses, 5,000 tracks per superlayer, 5% per-layer inefficiency, threshold 4 | within the binomial 99% interval around 11.15, which is 4 to 21 | 10, 9, 11, 10, 6, 10 | `make test TESTS=test_segments` (`test_efficiency`) |
+| Segment efficiency with 10% of one superlayer's wires dead and masked | within 1% of the clean run | 0.9984 against 0.9984 clean | `make test TESTS=test_segments` (`test_dead_wires`) |
+| Fake segments per frame in that superlayer | printed | 0.384 with dead wires, 0.028 clean | `make test TESTS=test_segments` (`test_dead_wires`) |
+| Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
+
 ## Running the checks
 
 You need Verilator, slang, Verible and the team's simulation, synthesis, layout
