@@ -34,6 +34,7 @@ help:
 	@echo "make check         lint, elab and test"
 	@echo "make format-check  Verible format check of rtl/"
 	@echo "make mutants       run the mutation table (UNITS= to pick units)"
+	@echo "make mutants-draw  add rows to the mutation table"
 
 all check: lint elab test
 
@@ -98,9 +99,32 @@ format-check:
 	done; test $$bad -eq 0 && echo "format-check: clean"
 
 # Mutation testing
+# Run at most four rows at a time, since each runs a simulation.
+MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 900
+MUTANT_UNITS = \
+	lane_rx:test_lanes:rtl/fsy_lane_rx.sv \
+	aligner:test_lanes:rtl/fsy_aligner.sv,rtl/fsy_align_decide.sv,rtl/fsy_lane_buffers.sv \
+	mask_filter:test_frames:rtl/fsy_wire_mask.sv,rtl/fsy_noise_filter.sv \
+	finder:seg:rtl/fsy_seg_finder.sv,rtl/fsy_shift_table.sv \
+	suppressor:seg:rtl/fsy_suppressor.sv \
+	pairer:test_segments:rtl/fsy_region_pairer.sv \
+	compactor:test_segments:rtl/fsy_compactor.sv \
+	linker:linker:rtl/fsy_road_linker.sv \
+	table_store:linker:rtl/fsy_table_store.sv,rtl/fsy_road_store.sv \
+	fitter:test_tracks:rtl/fsy_track_fitter.sv,rtl/fsy_coef_store.sv \
+	record_fmt:test_frames:rtl/fsy_record_fmt.sv \
+	out_fifo:fifo:rtl/fsy_out_fifo.sv,rtl/fsy_gap_queue.sv \
+	fifo_store:fifo:rtl/fsy_fifo_store.sv \
+	regs:test_regs:rtl/fsy_regs.sv,rtl/fsy_axil_slave.sv,rtl/fsy_err_log.sv \
+	scrub_spy:test_spy:rtl/fsy_scrubber.sv,rtl/fsy_spy.sv
+
 mutants:
-	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --timeout $(TIMEOUT) --units $(UNITS) \
-		-- $(MAKE) --no-print-directory test
+	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --timeout $(MUTANT_TIMEOUT) \
+		--jobs $(MUTANT_JOBS) --units $(UNITS) -- $(MAKE) --no-print-directory test
+
+mutants-draw:
+	@$(PYTHON) scripts/mutants.py draw --table doc/mutants.rst $(MUTANT_UNITS)
 
 # Later steps
 coverage formal synth pnr model:

@@ -6,18 +6,23 @@ draw: picks lines with shuf, seeded by a committed file, half in control
 logic and half in the datapath, applies one operator of a fixed list to each,
 and writes the rows into the table of the mutants document.
 
-run: for each row, copies rtl/ to build/mutants/<id>/, applies the one-line
-change, checks that the copy builds, runs the row's test on it and records
-killed, survived or no-build in the table. A build error or a wall-clock
-time-out is no kill; a failed test, the cycle watchdog included, is.
+run: for each row, copies the committed rtl/ to build/mutants/<id>/, finds
+the row's original text at or nearest its line, applies the one-line change,
+checks that the copy builds, runs the row's test on it and records killed,
+survived, no-build or line gone in the table. A build error or a wall-clock
+time-out is no kill; a failed test, the cycle watchdog included, is. A test
+written module::name runs only that test function of the module.
 """
 
 import argparse
+import concurrent.futures
+import os
 import re
 import shutil
 import subprocess
 import sys
-import tempfile
+import threading
+import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
@@ -26,11 +31,12 @@ import filelist  # noqa: E402
 
 COLUMNS = ["ID", "Unit", "File", "Line", "Original", "Mutant", "Test", "Result"]
 CONTROL_WORDS = re.compile(
-    r"\b(if|case|unique|priority|else)\b|state|valid|ready|_en\b|_en_|enable|start|last|stall|flush|busy|full|empty|sel"
+    r"\b(if|case|unique|priority|else)\b|state|valid|ready|_en\b|_en_|enable|start|last|stall|flush|busy|full|empty|\bsel_|_sel\b|"
+    r"<= 1'b[01];"
 )
 SKIP_LINE = re.compile(
     r"^\s*(//|`|\*|/\*)|\b(logic|wire|localparam|parameter|input|output|import|typedef|module|endmodule|function|"
-    r"assert|assume|cover|property|genvar|for)\b"
+    r"assert|assume|cover|property|genvar|for|rst_ni)\b"
 )
 
 
@@ -135,16 +141,40 @@ def is_control(line, in_always):
     return not in_always and line.lstrip().startswith("assign") and bool(CONTROL_WORDS.search(line.split("=")[0]))
 
 
-def candidates(path):
+def committed_text(name):
+    """Return the text of a file as committed at HEAD."""
+    return subprocess.run(["git", "show", f"HEAD:{name}"], cwd=REPO, capture_output=True, text=True,
+                          check=True).stdout
+
+
+def candidates(name):
     """Return the control and datapath lines of a file that a mutation fits."""
     control, datapath = [], []
     in_always = False
-    for number, line in enumerate(path.read_text().splitlines(), start=1):
+    macro_depth = 0
+    reset_indent = None
+    for number, line in enumerate(committed_text(name).splitlines(), start=1):
+        # Track the reset branch by its indent, which the formatter keeps
+        indent = len(line) - len(line.lstrip())
+        if re.search(r"\bif \(!rst_ni\)", line):
+            reset_indent = indent
+            continue
+        if reset_indent is not None and indent <= reset_indent and line.strip().startswith("end"):
+            reset_indent = None
+
+        # Skip the continuation lines of assertion macros
+        if macro_depth > 0 or line.lstrip().startswith("`"):
+            macro_depth = max(0, macro_depth + line.count("(") - line.count(")"))
+            continue
         if re.search(r"\balways_(ff|comb|latch)\b", line):
             in_always = True
         elif re.match(r"^\s*(assign|endmodule)\b", line) or re.match(r"^  \w+\s+\w+\s*\($", line):
             in_always = False
         if SKIP_LINE.search(line) or "``" in line or not mutations(line):
+            continue
+        # Draw reset values of control state only: a data register's reset
+        # value is a don't-care while its valid bit is low
+        if reset_indent is not None and not is_control(line, in_always):
             continue
         (control if is_control(line, in_always) else datapath).append(number)
     return control, datapath
@@ -170,10 +200,18 @@ def cell(text):
     return f"``{text}``" if text else ""
 
 
+def table_start(text):
+    """Return where the list-table of the rows, the one headed ID, begins."""
+    match = re.search(r"^\.\. list-table::\n(   :.*\n)*\n   \* - ID$", text, re.M)
+    if not match:
+        raise SystemExit("mutants: the document holds no table headed ID")
+    return match.start()
+
+
 def write_table(path, rows):
     """Replace the list-table of the document with the rows."""
     text = path.read_text()
-    start = text.index(".. list-table::")
+    start = table_start(text)
     end = text.find("\n\n", text.find("   * - ", start))
     body = ["   * - " + "\n     - ".join(COLUMNS)]
     for row in rows:
@@ -188,7 +226,7 @@ def write_table(path, rows):
 def read_table(path):
     """Return the rows of the document's list-table."""
     text = path.read_text()
-    start = text.index(".. list-table::")
+    start = table_start(text)
     rows, current = [], None
     for line in text[start:].splitlines()[1:]:
         if line.startswith("   * - "):
@@ -210,7 +248,9 @@ def read_table(path):
 
 # Draw
 def draw(args):
-    rows = []
+    """Add rows to the table; rows already drawn stay and their lines are not drawn again."""
+    rows = read_table(Path(args.table))
+    taken = {(r["File"], r["Original"]) for r in rows}
     specs = []
     for spec in args.units:
         try:
@@ -222,15 +262,16 @@ def draw(args):
     for unit, test, files in specs:
         control, datapath = [], []
         for name in files:
-            more_control, more_datapath = candidates(REPO / name)
-            control += [f"{name}:{n}" for n in more_control]
-            datapath += [f"{name}:{n}" for n in more_datapath]
+            lines = committed_text(name).splitlines()
+            more_control, more_datapath = candidates(name)
+            control += [f"{name}:{n}" for n in more_control if (name, lines[n - 1].strip()) not in taken]
+            datapath += [f"{name}:{n}" for n in more_datapath if (name, lines[n - 1].strip()) not in taken]
         half = per_unit // 2
         picked = shuffle(control, half, args.seed_file) + shuffle(datapath, per_unit - half, args.seed_file)
         print(f"draw  {unit}: {len(control)} control and {len(datapath)} datapath lines, {len(picked)} picked")
         for place in picked:
             name, number = place.rsplit(":", 1)
-            line = (REPO / name).read_text().splitlines()[int(number) - 1]
+            line = committed_text(name).splitlines()[int(number) - 1]
             choices = mutations(line)
             operator, new = choices[(len(rows) + int(number)) % len(choices)]
             rows.append(
@@ -247,11 +288,33 @@ def draw(args):
             )
             print(f"      {rows[-1]['ID']} {name}:{number} {operator}")
     write_table(Path(args.table), rows)
-    print(f"draw  {len(rows)} rows written to {args.table}")
+    print(f"draw  the table holds {len(rows)} rows")
     return 0
 
 
 # Run
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def copy_rtl(root):
+    """Copy the committed rtl/ folder to root."""
+    shutil.rmtree(root, ignore_errors=True)
+    root.mkdir(parents=True)
+    archive = subprocess.run(["git", "archive", "HEAD", "rtl"], cwd=REPO, capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", str(root)], input=archive.stdout, check=True)
+
+
+def find_line(lines, original, number):
+    """Return the index of the line holding original nearest to number, or None."""
+    places = [i for i, line in enumerate(lines) if line.strip() == original]
+    return min(places, key=lambda i: abs(i - number)) if places else None
+
+
 def builds(root, log):
     """Check with Verilator that the copy still parses and elaborates."""
     sources = root / "check.f"
@@ -265,67 +328,104 @@ def builds(root, log):
 
 
 def run_test(command, test, root, timeout, log):
-    """Run one test module on an RTL copy; return passed, failed or timeout."""
-    full = command + [f"TESTS={test}", f"RTL_ROOT={root}", f"BUILD_DIR={root / 'build'}",
-                      "BUILD=large", f"TIMEOUT={timeout}"]
+    """Run one test module, or one test of it, on an RTL copy.
+
+    Returns passed, failed, timeout or no-start. A run that writes no results
+    after its first test started was stopped by the simulator, which counts
+    as a failure.
+    """
+    module, _, name = test.partition("::")
+    env = dict(os.environ)
+    env.pop("COCOTB_TEST_FILTER", None)
+    if name:
+        env["COCOTB_TEST_FILTER"] = rf"\.{re.escape(name)}$"
+    full = command + [f"TESTS={module}", f"RTL_ROOT={root}", f"BUILD_DIR={root / 'build'}",
+                      "BUILD=large", "JOBS=1", f"TIMEOUT={timeout}"]
     with open(log, "w") as handle:
         code = subprocess.run(full, stdout=handle, stderr=subprocess.STDOUT, cwd=REPO,
-                              stdin=subprocess.DEVNULL).returncode
+                              stdin=subprocess.DEVNULL, env=env).returncode
     text = Path(log).read_text(errors="replace")
     if "time-out after" in text:
         return "timeout"
-    if "no results file" in text:
-        return "no-results"
-    return "passed" if code == 0 else "failed"
+    if code == 0:
+        return "passed"
+    started = list((root / "build").glob("test/*/large/*/run.log"))
+    if not any("cocotb.regression" in p.read_text(errors="replace") and " running " in
+               p.read_text(errors="replace") for p in started):
+        return "no-start"
+    return "failed"
+
+
+def run_row(row, args, baseline, out):
+    """Apply one row to its own copy and run its test; return the result."""
+    started = time.monotonic()
+    root = out / row["ID"]
+    copy_rtl(root)
+    target = root / row["File"]
+    lines = target.read_text().splitlines(keepends=True) if target.is_file() else []
+    index = find_line(lines, row["Original"], int(row["Line"]) - 1)
+    if index is None:
+        result = "line gone"
+    elif baseline[row["Test"]] != "passed":
+        result = "test fails unmutated"
+    else:
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["Mutant"] + "\n"
+        target.write_text("".join(lines))
+        if not builds(root, root / "build.log"):
+            result = "no-build"
+        else:
+            outcome = run_test(args.command, row["Test"], root, args.timeout, root / "test.log")
+            result = {"failed": "killed", "passed": "survived", "no-start": "no-build"}.get(outcome, outcome)
+    moved = "" if index is None or index == int(row["Line"]) - 1 else f" (now line {index + 1})"
+    say(f"run   {row['ID']} {row['Unit']} {row['File']}:{row['Line']}{moved} {result}, "
+        f"{time.monotonic() - started:.0f} s")
+    return result
 
 
 def run(args):
     table = Path(args.table)
     rows = read_table(table)
-    if args.units:
-        chosen = [r for r in rows if r["Unit"] in args.units]
-    else:
-        chosen = rows
+    units = {u for text in args.units for u in text.split(",") if u}
+    chosen = [r for r in rows if r["Unit"] in units] if units else rows
+    unknown = units - {r["Unit"] for r in rows}
+    if unknown:
+        print(f"mutants: no rows for {', '.join(sorted(unknown))}")
+        return 1
     if not chosen:
         print("mutants: no rows to run")
         return 1
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
+    jobs = max(1, args.jobs)
+    print(f"mutants: {len(chosen)} rows, {jobs} at a time")
 
     # Check each test on the unchanged RTL
-    baseline = {}
-    for test in sorted({r["Test"] for r in chosen}):
-        root = out / "baseline"
-        shutil.rmtree(root, ignore_errors=True)
-        shutil.copytree(REPO / "rtl", root / "rtl")
-        baseline[test] = run_test(args.command, test, root, args.timeout, out / f"baseline_{test}.log")
-        print(f"base  {test}: {baseline[test]}")
+    def check(test):
+        root = out / ("baseline_" + re.sub(r"\W", "_", test))
+        copy_rtl(root)
+        result = run_test(args.command, test, root, args.timeout, root / "test.log")
+        say(f"base  {test}: {result}")
+        return test, result
 
-    for row in chosen:
-        root = out / row["ID"]
-        shutil.rmtree(root, ignore_errors=True)
-        shutil.copytree(REPO / "rtl", root / "rtl")
-        target = root / row["File"]
-        lines = target.read_text().splitlines(keepends=True)
-        number = int(row["Line"]) - 1
-        if number >= len(lines) or lines[number].strip() != row["Original"]:
-            row["Result"] = "stale"
-        elif baseline[row["Test"]] != "passed":
-            row["Result"] = "test fails unmutated"
-        else:
-            indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-            lines[number] = indent + row["Mutant"] + "\n"
-            target.write_text("".join(lines))
-            if not builds(root, root / "build.log"):
-                row["Result"] = "no-build"
-            else:
-                outcome = run_test(args.command, row["Test"], root, args.timeout, root / "test.log")
-                row["Result"] = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
-        print(f"run   {row['ID']} {row['Unit']} {row['File']}:{row['Line']} {row['Result']}")
+    tests = sorted({r["Test"] for r in chosen})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        baseline = dict(pool.map(check, tests))
+
+    # Run the rows
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda row: run_row(row, args, baseline, out), chosen))
+    for row, result in zip(chosen, results):
+        row["Result"] = result
 
     write_table(table, rows)
-    killed = sum(r["Result"] == "killed" for r in chosen)
-    print(f"{killed} killed, {len(chosen) - killed} not killed")
+    killed = sum(r == "killed" for r in results)
+    for name in ("survived", "no-build", "line gone", "timeout", "test fails unmutated"):
+        count = sum(r == name for r in results)
+        if count:
+            print(f"mutants: {count} {name}")
+    print(f"mutants: {killed} of {len(chosen)} killed in {time.monotonic() - started:.0f} s")
     return 0 if killed == len(chosen) else 1
 
 
@@ -344,6 +444,7 @@ def main():
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("--out", default=str(REPO / "build" / "mutants"))
+    run_parser.add_argument("--jobs", type=int, default=4, help="rows run at a time")
     run_parser.add_argument("command", nargs="+", help="test command, such as: make test")
 
     args = parser.parse_args()
