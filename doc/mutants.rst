@@ -1,24 +1,68 @@
 Mutation table
 ==============
 
-The rows below are deliberate bugs that you plant in the tests' copy of the
-RTL, one line at a time, to check that the regression notices them. They are
-never applied to the design itself. Each row names the unit, the file and line,
-the original text, the changed text and the test module that should fail on it.
+The rows below are deliberate test bugs. Each plants one fault in one line of
+a copy of the RTL, to check that the regression notices it. They are never
+applied to the design itself. Each row names the unit, the file and line, the
+original text, the changed text and the test that should fail on it.
 
-You draw the rows with ``scripts/mutants.py draw``. It picks the lines with
-``shuf``, seeded by the committed file ``scripts/mutants.seed``, half in
-control logic and half in the datapath, and applies one operator from a fixed
+Drawing the rows
+----------------
+
+You add rows with ``make mutants-draw``, which runs ``scripts/mutants.py
+draw`` over the units listed in the Makefile. For each unit the script picks
+one line of control logic and one line of datapath with ``shuf``, seeded by the
+committed file ``scripts/mutants.seed``, and applies one operator from a fixed
 list to each line. The operators swap ``==`` and ``!=``, ``<`` and ``<=``,
-``+`` and ``-``, ``&`` and ``|``, invert a condition, move a constant by one,
-flip a bit of a reset value or drop an inversion.
+``+`` and ``-``, ``&`` and ``|``, ``&&`` and ``||``, invert a condition, move a
+constant by one, flip a bit of a reset value or drop an inversion.
 
-You run the rows with ``make mutants``. For each row the script copies
-``rtl/`` to ``build/mutants/<ID>/``, applies the change, checks that the copy
-still builds and runs the named test on it. The result column then reads
-killed, survived or no-build. A build error or a wall-clock time-out does not
-count as a kill, while a test that fails, through its cycle watchdog
-included, does.
+A line counts as control when it holds a condition, a handshake or state name
+or sets a one-bit flag. Every other line counts as datapath. The draw skips
+comments, declarations, assertions and the reset condition itself. In a reset
+branch it only draws the reset values of control state, because a data
+register's reset value does not matter while its valid bit is low.
+
+The draw reads the files as committed. A later draw keeps the rows already in
+the table and only adds new ones, on lines that the table does not yet hold.
+
+Running the rows
+----------------
+
+You run the rows with ``make mutants``, or a few units with ``make mutants
+UNITS=lane_rx,aligner``. For each row the script copies the committed
+``rtl/`` folder to ``build/mutants/<ID>/``, finds the row's original text on
+its line or on the nearest line of the same file that holds it, applies the
+change, checks that the copy still builds and runs the named test on it. A test
+written ``module::name`` runs only that test function of the module. Four rows
+run at a time, and ``MUTANT_JOBS`` changes that.
+
+Before the rows, the script runs each named test on the unchanged copy. The
+result column then reads as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - killed
+     - The test failed on the copy, through a check, an assertion or its cycle watchdog.
+   * - survived
+     - The test passed on the copy.
+   * - no-build
+     - The copy does not build. This is no kill, and the row leaves the table.
+   * - line gone
+     - No line of the file holds the original text any more. The row leaves the table.
+   * - timeout
+     - The test ran past ``MUTANT_TIMEOUT`` seconds of wall-clock time. This is no kill.
+   * - test fails unmutated
+     - The test already fails on the unchanged copy, so the row tells nothing yet.
+
+A survivor either gets a new test or is proved equivalent with eqy or mcy. At
+most two survivors may be waived, each with its reason below the table.
+
+Rows
+----
 
 .. list-table::
    :header-rows: 1
@@ -31,3 +75,243 @@ included, does.
      - Mutant
      - Test
      - Result
+   * - M01
+     - lane_rx
+     - ``rtl/fsy_lane_rx.sv``
+     - 203
+     - ``end else if (overrun) begin``
+     - ``end else if (!(overrun)) begin``
+     - ``test_lanes``
+     -
+   * - M02
+     - lane_rx
+     - ``rtl/fsy_lane_rx.sv``
+     - 111
+     - ``assign in_use_now = in_use_q & ~buffer_free_i;``
+     - ``assign in_use_now = in_use_q | ~buffer_free_i;``
+     - ``test_lanes``
+     -
+   * - M03
+     - aligner
+     - ``rtl/fsy_align_decide.sv``
+     - 285
+     - ``end else if (pending_valid_q[i]) begin``
+     - ``end else if (!(pending_valid_q[i])) begin``
+     - ``test_lanes``
+     -
+   * - M04
+     - aligner
+     - ``rtl/fsy_aligner.sv``
+     - 373
+     - ``late_out_q[lane] <= late_total[lane] != '0;``
+     - ``late_out_q[lane] <= late_total[lane] == '0;``
+     - ``test_lanes``
+     -
+   * - M05
+     - mask_filter
+     - ``rtl/fsy_noise_filter.sv``
+     - 81
+     - ``if (start_i) begin``
+     - ``if (!(start_i)) begin``
+     - ``test_frames``
+     -
+   * - M06
+     - mask_filter
+     - ``rtl/fsy_noise_filter.sv``
+     - 66
+     - ``hits_d[s][l] = hits_i[s][l] & keep[s];``
+     - ``hits_d[s][l] = hits_i[s][l] | keep[s];``
+     - ``test_frames``
+     -
+   * - M07
+     - finder
+     - ``rtl/fsy_seg_finder.sv``
+     - 144
+     - ``if (select_valid_q) begin``
+     - ``if (!(select_valid_q)) begin``
+     - ``seg``
+     -
+   * - M08
+     - finder
+     - ``rtl/fsy_shift_table.sv``
+     - 43
+     - ``cfg_req_i.addr[AXIL_ADDR_W-1:WINDOW_SPAN_W] == WINDOW_BASE[AXIL_ADDR_W-1:WINDOW_SPAN_W];``
+     - ``cfg_req_i.addr[AXIL_ADDR_W-1:WINDOW_SPAN_W] != WINDOW_BASE[AXIL_ADDR_W-1:WINDOW_SPAN_W];``
+     - ``seg``
+     -
+   * - M09
+     - suppressor
+     - ``rtl/fsy_suppressor.sv``
+     - 156
+     - ``done_q  <= 1'b0;``
+     - ``done_q  <= 1'b1;``
+     - ``seg``
+     -
+   * - M10
+     - suppressor
+     - ``rtl/fsy_suppressor.sv``
+     - 147
+     - ``partial[g] = partial[g] + partial[g+step];``
+     - ``partial[g] = partial[g] - partial[g+step];``
+     - ``seg``
+     -
+   * - M11
+     - pairer
+     - ``rtl/fsy_region_pairer.sv``
+     - 137
+     - ``if (busy_q) begin``
+     - ``if (!(busy_q)) begin``
+     - ``test_segments::test_region_caps_full_rate``
+     -
+   * - M12
+     - pairer
+     - ``rtl/fsy_region_pairer.sv``
+     - 145
+     - ``best_d[w] = merge_phase_q == '0 ? '0 : best_q[w];``
+     - ``best_d[w] = merge_phase_q != '0 ? '0 : best_q[w];``
+     - ``test_segments::test_region_caps_full_rate``
+     -
+   * - M13
+     - compactor
+     - ``rtl/fsy_compactor.sv``
+     - 214
+     - ``list_gap[r] |= list_q[r][slot].valid && !list_q[r][slot-1].valid;``
+     - ``list_gap[r] |= list_q[r][slot].valid || !list_q[r][slot-1].valid;``
+     - ``test_segments::test_region_caps_full_rate``
+     -
+   * - M14
+     - compactor
+     - ``rtl/fsy_compactor.sv``
+     - 183
+     - ``flags_q.count[r] <= total_q[r] > TOTAL_W'(REGION_COUNT_MAX) ? REGION_COUNT_MAX :``
+     - ``flags_q.count[r] <= total_q[r] >= TOTAL_W'(REGION_COUNT_MAX) ? REGION_COUNT_MAX :``
+     - ``test_segments::test_region_caps_full_rate``
+     -
+   * - M15
+     - linker
+     - ``rtl/fsy_road_linker.sv``
+     - 412
+     - ``emit_buffer_q  <= 1'b0;``
+     - ``emit_buffer_q  <= 1'b1;``
+     - ``linker``
+     -
+   * - M16
+     - linker
+     - ``rtl/fsy_road_linker.sv``
+     - 381
+     - ``buffer_flags_q[fill_buffer_q].road_sec || slot_sec_q;``
+     - ``buffer_flags_q[fill_buffer_q].road_sec && slot_sec_q;``
+     - ``linker``
+     -
+   * - M17
+     - table_store
+     - ``rtl/fsy_table_store.sv``
+     - 372
+     - ``scrub_active_q <= 1'b0;``
+     - ``scrub_active_q <= 1'b1;``
+     - ``linker``
+     -
+   * - M18
+     - table_store
+     - ``rtl/fsy_table_store.sv``
+     - 250
+     - ``sec_count_o <= '0;``
+     - ``sec_count_o <= 1;``
+     - ``linker``
+     -
+   * - M19
+     - fitter
+     - ``rtl/fsy_track_fitter.sv``
+     - 213
+     - ``end else if (shifted < CODE_MIN) begin``
+     - ``end else if (!(shifted < CODE_MIN)) begin``
+     - ``test_tracks``
+     -
+   * - M20
+     - fitter
+     - ``rtl/fsy_track_fitter.sv``
+     - 159
+     - ``partial_q[c][1] <= acc_t'(product_q[c][2]) + acc_t'(product_q[c][3]);``
+     - ``partial_q[c][1] <= acc_t'(product_q[c][2]) - acc_t'(product_q[c][3]);``
+     - ``test_tracks``
+     -
+   * - M21
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 244
+     - ``if (launch) begin``
+     - ``if (!(launch)) begin``
+     - ``test_frames``
+     -
+   * - M22
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 221
+     - ``coef_sec: tracking && head.fit.coef_sec,``
+     - ``coef_sec: tracking || head.fit.coef_sec,``
+     - ``test_frames``
+     -
+   * - M23
+     - out_fifo
+     - ``rtl/fsy_out_fifo.sv``
+     - 262
+     - ``packet_beats_q <= beat_i.last ? '0 : packet_beats_q + PACKET_W'(1);``
+     - ``packet_beats_q <= beat_i.last ? '0 : packet_beats_q - PACKET_W'(1);``
+     - ``fifo``
+     -
+   * - M24
+     - out_fifo
+     - ``rtl/fsy_gap_queue.sv``
+     - 64
+     - ``merges = merges + 2'd1;``
+     - ``merges = merges + 2'd2;``
+     - ``fifo``
+     -
+   * - M25
+     - fifo_store
+     - ``rtl/fsy_fifo_store.sv``
+     - 345
+     - ``frame_last: last_vote && !gap_vote,``
+     - ``frame_last: last_vote || !gap_vote,``
+     - ``fifo``
+     -
+   * - M26
+     - fifo_store
+     - ``rtl/fsy_fifo_store.sv``
+     - 218
+     - ``assign append_pop = new_direct || new_stage;``
+     - ``assign append_pop = new_direct && new_stage;``
+     - ``fifo``
+     -
+   * - M27
+     - regs
+     - ``rtl/fsy_axil_slave.sv``
+     - 159
+     - ``end else if (req_valid_o) begin``
+     - ``end else if (!(req_valid_o)) begin``
+     - ``test_regs::test_reset_values``
+     -
+   * - M28
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 824
+     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;``
+     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence == '0;``
+     - ``test_regs::test_reset_values``
+     -
+   * - M29
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 393
+     - ``end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&``
+     - ``end else if (bus_state_q == BUS_IDLE || cfg_req_i.valid && frozen_q && !cfg_req_i.write &&``
+     - ``test_spy``
+     -
+   * - M30
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 289
+     - ``seg_row_q   <= seg_row_q + 1'b1;``
+     - ``seg_row_q   <= seg_row_q - 1'b1;``
+     - ``test_spy``
+     -
