@@ -27,9 +27,12 @@ module fsy_aligner
 
   // The aligner sees each lane event one cycle after the receiver formed it and decides on the
   // held completions of the cycle before, so every decision carries the same two-cycle offset
-  // from the completion cycle. The register values are delayed to match that offset and a few
-  // cycles more, so a write answered after the close never reaches the frame. A new window opens
-  // only once the previous frame is released or discarded, which the input contract always allows.
+  // from the completion cycle. The register values and the banks are delayed to match that offset
+  // and a few cycles more, so a write or a swap answered after the close never reaches the frame.
+  // The bank inputs change only when a swap is written, and the register file completes a swap on
+  // the release that carries the shadow bank, so a bank sampled at the close still holds at the
+  // release. A new window opens only once the previous frame is released or discarded, which the
+  // input contract always allows.
 
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned LANE_COUNT_W = 3;
@@ -119,6 +122,10 @@ module fsy_aligner
   logic                                          expected_known_q;
   cfg_t        [   CFG_DELAY-1:0]                cfg_pipe_q;
   cfg_t                                          cfg_close_q;
+  logic        [   CFG_DELAY-1:0]                table_bank_pipe_q;
+  logic        [   CFG_DELAY-1:0]                mask_bank_pipe_q;
+  logic                                          table_bank_close_q;
+  logic                                          mask_bank_close_q;
 
   // Outputs
   logic        [       LANES-1:0][  BUFFERS-1:0] free_d;
@@ -261,6 +268,10 @@ module fsy_aligner
       expected_known_q <= 1'b0;
       cfg_pipe_q <= {CFG_DELAY{default_cfg()}};
       cfg_close_q <= default_cfg();
+      table_bank_pipe_q <= '0;
+      mask_bank_pipe_q <= '0;
+      table_bank_close_q <= 1'b0;
+      mask_bank_close_q <= 1'b0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
@@ -293,8 +304,12 @@ module fsy_aligner
         since_q <= since_q + 1'b1;
       end
       cfg_pipe_q <= {cfg_pipe_q[CFG_DELAY-2:0], cfg_i};
+      table_bank_pipe_q <= {table_bank_pipe_q[CFG_DELAY-2:0], table_bank_i};
+      mask_bank_pipe_q <= {mask_bank_pipe_q[CFG_DELAY-2:0], mask_bank_i};
       if (close) begin
         cfg_close_q <= cfg_pipe_q[CFG_DELAY-1];
+        table_bank_close_q <= table_bank_pipe_q[CFG_DELAY-1];
+        mask_bank_close_q <= mask_bank_pipe_q[CFG_DELAY-1];
       end
     end
   end
@@ -377,8 +392,8 @@ module fsy_aligner
       end
       if (release_fire) begin
         ctl_q.slot <= slot_q;
-        ctl_q.mask_bank <= mask_bank_i;
-        ctl_q.table_bank <= table_bank_i;
+        ctl_q.mask_bank <= mask_bank_close_q;
+        ctl_q.table_bank <= table_bank_close_q;
         ctl_q.cfg <= cfg_close_q;
         info_q <= decision;
       end
