@@ -97,6 +97,7 @@ module fsy_spy
   logic       [       SLOT_W-1:0]                                 frozen_slot_q;
   logic       [      FRAME_W-1:0]                                 frame_q;
   logic                                                           freeze;
+  logic                                                           capture;
 
   // Initialization
   logic       [       INIT_W-1:0]                                 init_row_q;
@@ -163,6 +164,9 @@ module fsy_spy
   logic                                                           read_single;
   logic                                                           read_double;
 
+  // Capture a released frame only once the RAMs are cleared, so an armed buffer stays armed
+  assign capture = release_i && armed_q && init_done_q;
+
   // Freeze the capture of a triggered or requested frame
   assign freeze = summary_valid_i && armed_q && !arm_i && !request_i &&
       captured_q[summary_slot_i] &&
@@ -183,9 +187,9 @@ module fsy_spy
 
       // Mark each released frame captured or not
       if (release_i) begin
-        captured_q[release_ctl_i.slot]  <= armed_q;
-        requested_q[release_ctl_i.slot] <= armed_q && request_pending_q;
-        if (armed_q) begin
+        captured_q[release_ctl_i.slot]  <= capture;
+        requested_q[release_ctl_i.slot] <= capture && request_pending_q;
+        if (capture) begin
           request_pending_q <= 1'b0;
         end
       end
@@ -223,7 +227,7 @@ module fsy_spy
   end
 
   // Copy the raw frame, one hit beat of every lane per cycle from the release on
-  assign copy_write = (release_i && armed_q) || copy_q;
+  assign copy_write = capture || copy_q;
   assign copy_slot  = release_i ? release_ctl_i.slot : copy_slot_q;
   assign copy_beat  = release_i ? '0 : copy_beat_q;
 
@@ -266,7 +270,7 @@ module fsy_spy
       status_slot_q <= '0;
       status_q <= '0;
     end else begin
-      if (status_pending_q && init_done_q) begin
+      if (status_pending_q) begin
         status_pending_q <= 1'b0;
       end
       if (summary_valid_i && captured_q[summary_slot_i]) begin
@@ -275,7 +279,7 @@ module fsy_spy
         status_q <= status_i;
       end
 
-      if (list_burst_q && init_done_q && !status_pending_q) begin
+      if (list_burst_q && !status_pending_q) begin
         list_row_q   <= list_row_q + 1'b1;
         list_burst_q <= 32'(list_row_q) != LIST_ROWS - 1;
       end
@@ -285,7 +289,7 @@ module fsy_spy
         list_row_q   <= '0;
       end
 
-      if (seg_burst_q && init_done_q && !status_pending_q && !list_burst_q) begin
+      if (seg_burst_q && !status_pending_q && !list_burst_q) begin
         seg_row_q   <= seg_row_q + 1'b1;
         seg_burst_q <= 32'(seg_row_q) != SUPERLAYERS - 1;
       end
@@ -533,6 +537,8 @@ module fsy_spy
   assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i};
 
   `FSY_ASSERT(CopyInTime, release_i |-> !copy_q, clk_i, rst_ni)
+  `FSY_ASSERT(CopyAfterInit, copy_write |-> init_done_q, clk_i, rst_ni)
+  `FSY_ASSERT(CaptureAfterInit, captured_q != '0 |-> init_done_q, clk_i, rst_ni)
   `FSY_ASSERT(BurstsInTime, seg_done_i |-> !seg_burst_q, clk_i, rst_ni)
   `FSY_ASSERT(ListsInTime, list_done_i |-> !list_burst_q, clk_i, rst_ni)
   `FSY_ASSERT(StatusInTime, summary_valid_i |-> !status_pending_q, clk_i, rst_ni)
