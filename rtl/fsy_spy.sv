@@ -10,6 +10,7 @@ module fsy_spy
     input logic rst_ni,
 
     // Control
+    input logic     tables_ready_i,
     input logic     arm_i,
     input logic     request_i,
     input summary_t trigger_i,
@@ -165,7 +166,8 @@ module fsy_spy
   logic                                                           read_double;
 
   // Capture a released frame only once the RAMs are cleared, so an armed buffer stays armed
-  assign capture = release_i && armed_q && init_done_q;
+  // Capture only once every store is initialized
+  assign capture = release_i && armed_q && init_done_q && tables_ready_i;
 
   // Freeze the capture of a triggered or requested frame
   assign freeze = summary_valid_i && armed_q && !arm_i && !request_i &&

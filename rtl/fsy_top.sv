@@ -464,6 +464,7 @@ module fsy_top
   fsy_spy u_spy (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .tables_ready_i (road_init_done && coef_init_done),
       .arm_i          (spy_arm),
       .request_i      (spy_request),
       .trigger_i      (spy_trigger),

@@ -48,6 +48,17 @@ def _resolve(root, path):
     return handle
 
 
+def _children(handle, name):
+    items = []
+    index = 0
+    while True:
+        try:
+            items.append(getattr(handle, name)[index])
+        except (AttributeError, IndexError, KeyError):
+            return items
+        index += 1
+
+
 def flip_bits(dut, store, ram, row, bits):
     """Invert the given bits of one stored word in RAM ``ram`` of ``store``."""
     path, count = STORES[store]
