@@ -6,7 +6,7 @@ import os
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteReadBus, AxiLiteWriteBus
 from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
                                          AxiLiteWBus)
@@ -75,12 +75,19 @@ class Bench(pyuvm.uvm_component):
         self.on_cycle = []
 
     def start(self):
-        self.dut.rst_ni.value = 0
+        # Give rst_ni a falling edge at the start, so a random initial state
+        # meets an asynchronous reset as it would on silicon
+        self.dut.rst_ni.value = 1
+        cocotb.start_soon(self.assert_reset())
         self.dut.lane_valid_i.value = 0
         self.dut.lane_data_i.value = 0
         self.dut.m_axis_tready_i.value = 1
         Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start()
         cocotb.start_soon(self.loop())
+
+    async def assert_reset(self):
+        await Timer(1, unit="ps")
+        self.dut.rst_ni.value = 0
 
     # Lane driver
     def drive_lanes(self, lanes):
