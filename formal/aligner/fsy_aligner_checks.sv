@@ -1,0 +1,245 @@
+// Aligner frame-order checks
+
+`include "fsy_assert.svh"
+
+module fsy_aligner_checks
+  import fsy_pkg::*;
+(
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input lane_event_t [ LANES-1:0]      lane_event_i,
+    input logic        [ LANES-1:0][1:0] buffer_free_i,
+    input logic                          release_i,
+    input logic        [TIME_W-1:0]      anchor_i,
+    input logic                          open_i,
+    input logic                          close_i,
+    input logic                          release_fire_i,
+    input logic                          discard_fire_i,
+    input logic                          window_closed_i,
+    input logic        [ LANES-1:0]      head_valid_i,
+    input lane_event_t [ LANES-1:0]      head_i,
+    input logic        [ LANES-1:0]      tail_valid_i,
+    input lane_event_t [ LANES-1:0]      tail_i,
+    input logic        [ LANES-1:0]      taken_i,
+    input logic        [ LANES-1:0]      taken_buffer_i
+);
+
+  // The checks watch the receiver side of the aligner only through its ports: a completion event
+  // hands a buffer to the aligner and a buffer_free pulse hands it back. The window signals tie
+  // each hand-back to the window that took the completion.
+
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned SINCE_W = 5;
+  localparam int unsigned AGE_W = 4;
+  localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
+
+  // Completions handed to the aligner and not yet handed back
+  logic [  LANES-1:0][BUFFERS-1:0] completed_d;
+  logic [  LANES-1:0][BUFFERS-1:0] completed_q;
+  logic [  LANES-1:0][BUFFERS-1:0] done;
+  logic [  LANES-1:0][BUFFERS-1:0] remaining;
+  logic [  LANES-1:0]              oldest_d;
+  logic [  LANES-1:0]              oldest_q;
+  logic [  LANES-1:0]              oldest_now;
+
+  // Window in flight, from its close to its release or discard
+  logic                            in_flight_q;
+  logic                            handed_back_q;
+  logic                            handed_back_release_q;
+  logic [  LANES-1:0]              window_taken_q;
+  logic [  LANES-1:0]              window_buffer_q;
+  logic [  LANES-1:0][ TIME_W-1:0] window_stamp_q;
+  logic                            anchor_taken;
+  logic [  LANES-1:0]              window_free_ok;
+
+  // Release spacing and window age
+  logic [SINCE_W-1:0]              since_release_q;
+  logic                            waiting_q;
+  logic [  AGE_W-1:0]              wait_age_q;
+
+  // Holders of each completion
+  logic [  LANES-1:0][BUFFERS-1:0] in_head;
+  logic [  LANES-1:0][BUFFERS-1:0] in_tail;
+  logic [  LANES-1:0][BUFFERS-1:0] in_window;
+  logic [  LANES-1:0][BUFFERS-1:0] held_once;
+
+  // Track the completions by lane and buffer, and the oldest one of each lane
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        done[lane][b] = lane_event_i[lane].kind == LANE_EV_DONE && lane_event_i[lane].buffer == 1'(b);
+        in_head[lane][b] = head_valid_i[lane] && head_i[lane].buffer == 1'(b);
+        in_tail[lane][b] = tail_valid_i[lane] && tail_i[lane].buffer == 1'(b);
+        in_window[lane][b] = window_closed_i && taken_i[lane] && taken_buffer_i[lane] == 1'(b);
+        held_once[lane][b] = 2'(in_head[lane][b]) + 2'(in_tail[lane][b]) +
+            2'(in_window[lane][b]) + 2'(buffer_free_i[lane][b]) == 2'(completed_q[lane][b]);
+      end
+      remaining[lane] = completed_q[lane] & ~buffer_free_i[lane];
+      completed_d[lane] = remaining[lane] | done[lane];
+      oldest_now[lane] = remaining[lane][oldest_q[lane]] ? oldest_q[lane] : !oldest_q[lane];
+      oldest_d[lane] = remaining[lane] != '0 ? oldest_now[lane] : lane_event_i[lane].buffer;
+    end
+  end
+
+  // Compare the handed-back buffers and the anchor with the window that closed
+  always_comb begin
+    anchor_taken = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (window_taken_q[lane] && window_stamp_q[lane] == anchor_i) begin
+        anchor_taken = 1'b1;
+      end
+      window_free_ok[lane] = !window_taken_q[lane] ||
+          buffer_free_i[lane] == (BUFFERS'(1) << window_buffer_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completed_q <= '0;
+      oldest_q <= '0;
+      in_flight_q <= 1'b0;
+      handed_back_q <= 1'b0;
+      handed_back_release_q <= 1'b0;
+      window_taken_q <= '0;
+      window_buffer_q <= '0;
+      window_stamp_q <= '0;
+      since_release_q <= SINCE_MAX;
+      waiting_q <= 1'b0;
+      wait_age_q <= '0;
+    end else begin
+      completed_q <= completed_d;
+      oldest_q <= oldest_d;
+
+      // Open a window record at the close and end it at the release or discard
+      if (close_i) begin
+        in_flight_q <= 1'b1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          window_taken_q[lane]  <= head_valid_i[lane];
+          window_buffer_q[lane] <= head_i[lane].buffer;
+          window_stamp_q[lane]  <= head_i[lane].stamp;
+        end
+      end else if (release_fire_i || discard_fire_i) begin
+        in_flight_q <= 1'b0;
+      end
+      handed_back_q <= release_fire_i || discard_fire_i;
+      handed_back_release_q <= release_fire_i;
+
+      // Count the cycles since the last release
+      if (release_i) begin
+        since_release_q <= '0;
+      end else if (since_release_q != SINCE_MAX) begin
+        since_release_q <= since_release_q + 1'b1;
+      end
+
+      // Age the open window
+      if (open_i && !close_i) begin
+        waiting_q  <= 1'b1;
+        wait_age_q <= AGE_W'(1);
+      end else if (close_i) begin
+        waiting_q <= 1'b0;
+      end else if (waiting_q) begin
+        wait_age_q <= wait_age_q + 1'b1;
+      end
+    end
+  end
+
+`ifdef FSY_PROOF
+
+  // One-expression forms for the proof
+
+  // Order: one window in flight, released or discarded once
+  CloseWithNoneInFlight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !close_i || !in_flight_q);
+  FireOnlyInFlight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(release_fire_i || discard_fire_i) || in_flight_q);
+  ReleaseOrDiscard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(release_fire_i && discard_fire_i));
+  ReleaseIsWindow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_i == handed_back_release_q);
+  ReleaseAnchorTaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !release_i || anchor_taken);
+
+  // Spacing and progress
+  ReleaseSpacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !release_i || since_release_q >= SINCE_W'(RELEASE_FLOOR - 1));
+  WindowClosesInTime :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !waiting_q || close_i || wait_age_q < AGE_W'(SKEW_WINDOW));
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_proof_lane
+
+    // Conservation: each completion handed back once, by its window or as late
+    WindowHandsBack :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !handed_back_q || window_free_ok[lane]);
+    TakeOldest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(close_i && head_valid_i[lane]) ||
+        (head_i[lane].buffer == oldest_now[lane] && remaining[lane][oldest_now[lane]]));
+
+    for (genvar b = 0; b < BUFFERS; b++) begin : g_proof_buffer
+      FreeOnlyCompleted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !buffer_free_i[lane][b] || completed_q[lane][b]);
+      DoneOnFreeBuffer :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !done[lane][b] || !completed_q[lane][b]);
+      HeldOnce :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) held_once[lane][b]);
+    end
+  end
+
+`else
+
+  // Concurrent forms for simulation. The release spacing is the aligner's own ReleaseSpacing.
+
+  // Order: one window in flight, released or discarded once
+  `FSY_ASSERT(CloseWithNoneInFlight, close_i |-> !in_flight_q, clk_i, rst_ni)
+  `FSY_ASSERT(FireOnlyInFlight, release_fire_i || discard_fire_i |-> in_flight_q, clk_i, rst_ni)
+  `FSY_ASSERT(ReleaseIsWindow, release_i == handed_back_release_q, clk_i, rst_ni)
+  `FSY_ASSERT(ReleaseAnchorTaken, release_i |-> anchor_taken, clk_i, rst_ni)
+
+  // Progress
+  `FSY_ASSERT(WindowClosesInTime, open_i |-> ##[0:SKEW_WINDOW] close_i, clk_i, rst_ni)
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sim_lane
+
+    // Conservation: each completion handed back once, by its window or as late
+    `FSY_ASSERT(WindowHandsBack, handed_back_q |-> window_free_ok[lane], clk_i, rst_ni)
+    `FSY_ASSERT(TakeOldest,
+                close_i && head_valid_i[lane] |->
+                    head_i[lane].buffer == oldest_now[lane] && remaining[lane][oldest_now[lane]],
+                clk_i, rst_ni)
+
+    for (genvar b = 0; b < BUFFERS; b++) begin : g_sim_buffer
+      `FSY_ASSERT(FreeOnlyCompleted, buffer_free_i[lane][b] |-> completed_q[lane][b], clk_i, rst_ni)
+      `FSY_ASSERT(DoneOnFreeBuffer, done[lane][b] |-> !completed_q[lane][b], clk_i, rst_ni)
+      `FSY_ASSERT(HeldOnce, held_once[lane][b], clk_i, rst_ni)
+    end
+  end
+
+`endif
+
+endmodule
+
+// Attach the checks to every aligner
+bind fsy_aligner fsy_aligner_checks u_checks (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lane_event_i   (lane_event_i),
+    .buffer_free_i  (buffer_free_o),
+    .release_i      (release_o),
+    .anchor_i       (info_o.anchor),
+    .open_i         (open),
+    .close_i        (close),
+    .release_fire_i (release_fire),
+    .discard_fire_i (discard_fire),
+    .window_closed_i(window_q == WINDOW_CLOSED),
+    .head_valid_i   (head_valid_q),
+    .head_i         (head_q),
+    .tail_valid_i   (tail_valid_q),
+    .tail_i         (tail_q),
+    .taken_i        (taken),
+    .taken_buffer_i (taken_buffer)
+);

@@ -1,0 +1,243 @@
+// Aligner proof harness
+
+module fsy_aligner_props
+  import fsy_pkg::*;
+#(
+    parameter int unsigned ACTIVE_LANES = LANES
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic [TIME_W-1:0]              now_start_i,
+    input logic [ LANES-1:0]              beat_i,
+    input logic [ LANES-1:0]              header_i,
+    input logic [ LANES-1:0]              trailer_i,
+    input logic [ LANES-1:0]              crc_ok_i,
+    input logic [ LANES-1:0]              timeout_i,
+    input logic [ LANES-1:0]              seq_error_i,
+    input logic [ LANES-1:0]              cadence_error_i,
+    input logic [ LANES-1:0][FRAME_W-1:0] frame_i,
+    input cfg_t                           cfg_i,
+    input logic                           table_bank_i,
+    input logic                           mask_bank_i
+);
+
+  // Each lane is the receiver's control logic with its beats abstracted: a beat is a good header,
+  // a hit beat, a trailer with a free CRC outcome or any other beat, and a time-out may end any
+  // beatless cycle of a locked lane. Frames may therefore be any length from one beat on. The hit
+  // data is not driven, so the lane buffers and the raw frame fall out of the proof.
+
+  localparam int unsigned BUFFERS = 2;
+
+  typedef enum logic [1:0] {
+    RX_HUNT,
+    RX_RECEIVE,
+    RX_IDLE
+  } rx_state_e;
+
+  logic        [TIME_W-1:0]              now_q;
+  logic                                  started_q = 1'b0;
+  lane_write_t [ LANES-1:0]              lane_write;
+  lane_event_t [ LANES-1:0]              lane_event_q;
+  lane_state_t [ LANES-1:0]              lane_state;
+  logic        [ LANES-1:0][BUFFERS-1:0] buffer_free;
+
+  // Aligner outputs
+  logic                                  released;
+  frame_ctl_t                            ctl;
+  frame_info_t                           info;
+  sl_plane_t   [ LANES-1:0]              raw;
+  logic        [ LANES-1:0]              late;
+  logic        [ LANES-1:0]              skewed;
+  logic        [ LANES-1:0]              misaligned;
+  logic                                  discarded;
+
+  // Start in reset and stay out of it
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  // Keep the lanes above the proof size hunting
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane >= ACTIVE_LANES) begin
+        assume (!beat_i[lane]);
+      end
+    end
+  end
+
+  // Count cycles from a free start value
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= now_start_i;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    rx_state_e                 state_d;
+    rx_state_e                 state_q;
+    logic                      buffer_d;
+    logic                      buffer_q;
+    logic        [BUFFERS-1:0] in_use_now;
+    logic        [BUFFERS-1:0] in_use_d;
+    logic        [BUFFERS-1:0] in_use_q;
+    logic        [FRAME_W-1:0] frame_q;
+    logic                      locked;
+    logic                      header_seen;
+    logic                      overrun;
+    logic                      start;
+    logic                      trailer_beat;
+    logic                      framing_error;
+    logic                      timeout;
+    logic                      timeout_receive;
+    lane_event_t               event_d;
+
+    // Decode the abstract beat
+    assign locked = state_q != RX_HUNT;
+    assign header_seen = beat_i[lane] && header_i[lane] && state_q != RX_RECEIVE;
+    assign trailer_beat = beat_i[lane] && trailer_i[lane] && state_q == RX_RECEIVE;
+    assign framing_error = beat_i[lane] && !header_i[lane] && state_q == RX_IDLE;
+    assign timeout = locked && !beat_i[lane] && timeout_i[lane];
+    assign timeout_receive = timeout && state_q == RX_RECEIVE;
+
+    // Allocate a buffer at a good header
+    assign in_use_now = in_use_q & ~buffer_free[lane];
+    assign overrun = header_seen && &in_use_now;
+    assign start = header_seen && !(&in_use_now);
+    assign buffer_d = start ? in_use_now[0] : buffer_q;
+
+    always_comb begin
+      in_use_d = in_use_now;
+      if (start) begin
+        in_use_d[buffer_d] = 1'b1;
+      end
+      if (timeout_receive) begin
+        in_use_d[buffer_q] = 1'b0;
+      end
+    end
+
+    // Step the lane
+    always_comb begin
+      state_d = state_q;
+      case (state_q)
+        RX_HUNT: begin
+          if (start) begin
+            state_d = RX_RECEIVE;
+          end
+        end
+        RX_RECEIVE: begin
+          if (trailer_beat) begin
+            state_d = crc_ok_i[lane] ? RX_IDLE : RX_HUNT;
+          end else if (timeout) begin
+            state_d = RX_HUNT;
+          end
+        end
+        RX_IDLE: begin
+          if (start) begin
+            state_d = RX_RECEIVE;
+          end else if (beat_i[lane] || timeout) begin
+            state_d = RX_HUNT;
+          end
+        end
+        default: state_d = RX_HUNT;
+      endcase
+    end
+
+    // Form the event
+    always_comb begin
+      event_d = '0;
+      event_d.kind = LANE_EV_NONE;
+      event_d.cause = ABORT_CRC;
+      event_d.buffer = buffer_q;
+      event_d.frame = frame_q;
+      event_d.stamp = now_q;
+      if (trailer_beat) begin
+        event_d.kind = LANE_EV_DONE;
+        event_d.crc_ok = crc_ok_i[lane];
+        event_d.seq_error = crc_ok_i[lane] && seq_error_i[lane];
+        event_d.cadence_error = cadence_error_i[lane];
+      end else if (framing_error) begin
+        event_d.kind  = LANE_EV_ABORT;
+        event_d.cause = ABORT_CRC;
+      end else if (overrun) begin
+        event_d.kind  = LANE_EV_ABORT;
+        event_d.cause = ABORT_OVERRUN;
+      end else if (timeout_receive) begin
+        event_d.kind  = LANE_EV_ABORT;
+        event_d.cause = ABORT_TIMEOUT;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q <= RX_HUNT;
+        buffer_q <= 1'b0;
+        in_use_q <= '0;
+        frame_q <= '0;
+        lane_event_q[lane] <= '0;
+      end else begin
+        state_q <= state_d;
+        buffer_q <= buffer_d;
+        in_use_q <= in_use_d;
+        lane_event_q[lane] <= event_d;
+        if (start) begin
+          frame_q <= frame_i[lane];
+        end
+      end
+    end
+
+    assign lane_write[lane] = '0;
+    assign lane_state[lane].locked = locked;
+    assign lane_state[lane].in_frame = state_q == RX_RECEIVE;
+    assign lane_state[lane].held = in_use_q;
+  end
+
+  fsy_aligner u_dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .now_i        (now_q),
+      .lane_write_i (lane_write),
+      .lane_event_i (lane_event_q),
+      .lane_state_i (lane_state),
+      .buffer_free_o(buffer_free),
+      .cfg_i        (cfg_i),
+      .table_bank_i (table_bank_i),
+      .mask_bank_i  (mask_bank_i),
+      .release_o    (released),
+      .ctl_o        (ctl),
+      .info_o       (info),
+      .raw_o        (raw),
+      .late_o       (late),
+      .skewed_o     (skewed),
+      .misaligned_o (misaligned),
+      .discarded_o  (discarded)
+  );
+
+  // Show that the environment reaches every outcome
+  for (genvar lane = 0; lane < ACTIVE_LANES; lane++) begin : g_cover_lane
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        cover (late[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (released);
+      cover (discarded);
+      cover (skewed != '0);
+      cover (misaligned != '0);
+    end
+  end
+
+endmodule
