@@ -93,6 +93,7 @@ class RunTest(FsyTest):
         self.run = FrameRun(self, int(self.rng.integers(0, 1 << 32)))
         self.spy = SA.Spy(self)
         self.problems = []
+        self.initialized = False
 
     def check_stream(self, cfg, tables=None, frames=None):
         expected, packets, on_time = self.run.check(cfg, tables)
@@ -102,6 +103,11 @@ class RunTest(FsyTest):
 
     async def spy_frame(self, hits, superlayers=(), regions=(), status=False):
         """Send one frame with a spy request ahead of it; return what the spy holds."""
+        # Wait for the initializer, because the spy ignores frames released before it is done
+        if not self.initialized:
+            waited = await self.wait_init()
+            self.initialized = True
+            self.logger.info(f"STATUS.INIT_DONE after {waited} cycles of polling, spy captures start")
         await self.spy.arm()
         await self.spy.request()
         numbers, _ = self.run.send([hits])
