@@ -5,6 +5,7 @@ import pyuvm
 
 from fsymodel import params as P
 from fsymodel import records as R
+from fsymodel import stream as S
 
 import coverage_points as CV
 import fsy_regs as RG
@@ -13,6 +14,11 @@ from flows import (check, check_lane_counters, check_sector_counters, drive, irq
                    plan_frames, statuses, summary)
 from fsy_env import OKAY, SLVERR, FsyTest
 from scoreboard import Scoreboard, split_packets
+
+STALL_SPACING = 35
+STALL_BEATS = 5
+STATUS_BEATS = 2
+SUMMARY_LATE = 1 << 10
 
 
 def reset_values(build, regs):
@@ -153,6 +159,16 @@ class test_error_responses(FsyTest):
 
 @pyuvm.test()
 class test_w1c_and_irq(FsyTest):
+    """Interrupt causes, the error log, masking and write-one-to-clear after a run of errors.
+
+    Frame 30 is made late by the specification's definition. Lanes 0 and 1 complete it on time,
+    while lanes 2 to 5 send its header and five hit beats 35 cycles apart and then stop, so
+    they stay locked and time out (LANE_TIMEOUT 40) about 190 cycles after the anchor. The
+    window opens only then, so the frame closes after its FIFO entry cycle (anchor + L - 4 for
+    its two status beats) and its packet can only enter the FIFO late, whatever the pipeline's
+    own depth. It must raise cause 8, count once in LATE_FRAMES and log summary bit 10.
+    """
+
     async def body(self):
         regs = self.bus.load_regs()
         bus = self.bus
@@ -174,17 +190,27 @@ class test_w1c_and_irq(FsyTest):
         for index in range(10, 40):
             for lane_frame in plan.frames[index]:
                 lane_frame.renumber(lane_frame.number + 5 if index < 20 else lane_frame.number - 100)
-        for index in range(36):
+        for index in list(range(36)) + [38, 39]:
             plan.frames[index][5].bad_crc()
-        for lane in (4, 5):
-            plan.frames[30][lane].shift(-6)
-        for lane in range(4):
-            plan.frames[30][lane].truncate(1 + build.hit_beats)
-            plan.frames[31][lane].silence()
-            plan.frames[32][lane].silence()
+
+        # Stall lanes 2 to 5 inside frame 30 until they time out, long after lanes 0 and 1 complete
+        for lane in range(2, P.LANES):
+            for beat in range(1, 1 + STALL_BEATS):
+                plan.frames[30][lane].gap_before(beat, STALL_SPACING - 1)
+            plan.frames[30][lane].truncate(1 + STALL_BEATS)
+        for index in range(31, 37):
+            for lane_frame in plan.frames[index]:
+                lane_frame.silence()
         lanes = await drive(self, plan)
         expected, _ = check(self, lanes, timeout=40)
         frames = expected.frames
+
+        # Frame 30 closes after its FIFO entry cycle, so it is late whatever the pipeline depth
+        stalled = next(r for r, _, _ in frames if r.frame == plan.frames[30][0].number)
+        entry = stalled.anchor + S.LATENCY - STATUS_BEATS - 2
+        self.logger.info(f"frame {stalled.frame:#x}: anchor {stalled.anchor}, close {stalled.close}, "
+                         f"FIFO entry cycle {entry}, lane codes {stalled.lane_code}")
+        assert stalled.close > entry and stalled.late, "the stalled frame is not late in the model"
 
         # Interrupt status against the model's events
         want = irq_causes(expected) | 1 << 7
@@ -205,19 +231,22 @@ class test_w1c_and_irq(FsyTest):
         assert await bus.read_ok(regs.SPY_FRAME) == frames[0][0].frame
         assert await bus.read_ok(regs.STATUS) & RG.SPY_FROZEN, "SPY_FROZEN not set"
 
-        # Error log: oldest entry, count and losses
+        # Error log: entries up to the late frame's, count and losses
         logged = [(r.frame, summary(r, s)) for r, s, _ in frames if summary(r, s)]
         log_status = await bus.read_ok(regs.LOG_STATUS)
         assert log_status & 0x3F == min(32, len(logged)), f"LOG_STATUS {log_status:#x}"
         assert log_status >> 16 == max(0, len(logged) - 32), f"LOG_STATUS {log_status:#x}"
-        for frame, bits in logged[:2]:
+        popped = 1 + next(i for i, (frame, _) in enumerate(logged) if frame == stalled.frame)
+        assert popped <= 32 and logged[popped - 1][1] & SUMMARY_LATE, logged[popped - 1]
+        for frame, bits in logged[:popped]:
             head0 = await bus.read_ok(regs.LOG_HEAD0)
             head1 = await bus.read_ok(regs.LOG_HEAD1)
             if (head0, head1) != (frame, 1 << 31 | bits):
                 failures.append(f"log head {head0:#x} {head1:#x}, expected frame {frame:#x} "
                                 f"summary {bits:#x}")
             await bus.write_ok(regs.LOG_POP, 0)
-        assert await bus.read_ok(regs.LOG_STATUS) & 0x3F == min(32, len(logged)) - 2
+        self.logger.info(f"{popped} log entries read, the last one the late frame's")
+        assert await bus.read_ok(regs.LOG_STATUS) & 0x3F == min(32, len(logged)) - popped
 
         # Masking and write-one-to-clear
         await bus.write_ok(regs.IRQ_ENABLE, 0)
