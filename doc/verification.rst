@@ -73,6 +73,10 @@ Top-level tests
    * -
      - ``test_number_wrap``
      - Frames lost across the 32-bit wrap give a wrapping input-loss gap, not a restart
+   * -
+     - ``test_overrun``
+     - A lane two frames ahead overruns on its next good header, the frame is dropped and counted, and an
+       input-loss gap names it, in both builds
    * - ``test_output``
      - ``test_backpressure_drops``
      - FIFO fills, frames drop whole, gap records, the first frame accepted afterwards

@@ -5,8 +5,10 @@ import os
 import pyuvm
 
 from fsymodel import records as R
+from fsymodel import stream as S
 
 import coverage_points as CV
+import fsy_regs as RG
 
 from flows import check, check_lane_counters, check_sector_counters, drive, plan_frames, statuses
 from fsy_env import FsyTest
@@ -243,4 +245,77 @@ class test_number_wrap(FsyTest):
         assert len(gaps) == 1 and R.unpack_gap(gaps[0][0].data) == (0xFFFFFFFF, 0x2), \
             [hex(p[0].data) for p in gaps]
         assert not any(s.restart for s in statuses(expected))
+        await check_sector_counters(self, expected)
+
+
+# Overrun case: the stalled lanes time out 30 cycles after the ahead lane's first trailer
+OVERRUN_TIMEOUT = 20
+OVERRUN_AT = 4
+STALL_STEP = 12
+
+
+@pyuvm.test()
+class test_overrun(FsyTest):
+    """A lane that runs two frames ahead overruns on the next good header.
+
+    Lane 0 sends frames 4, 5 and 6 with trailers 26 cycles apart and the header of frame 6 in
+    the cycle after the trailer of frame 5. Lanes 1 to 5 send the header and a few hit beats of
+    frame 4 and stay silent otherwise, so they stay locked and no window opens until they time
+    out (LANE_TIMEOUT 20) three cycles after that header. Lane 0 then holds two completions,
+    so the header of frame 6 is an overrun: the frame is dropped, lane 0 counts one overrun and
+    hunts, and it rejoins on the header of frame 7. Frames 4 and 5 come out with lane 0 OK,
+    frame 7 follows an input-loss gap naming frame 6, and both early frames keep the latency.
+    The OVERRUN lane code itself is never seen in a status record here, because the lane still
+    holds a completion at the next close, which also clears the pending code.
+    """
+
+    async def body(self):
+        regs = self.bus.load_regs()
+        await self.bus.write_ok(regs.LANE_TIMEOUT, OVERRUN_TIMEOUT)
+        plan = plan_frames(self, 10, first_number=700, seed=23)
+        frames = plan.frames
+        first = frames[OVERRUN_AT][0].trailer_cycle
+        second = first + S.CADENCE_MIN
+        timeout_at = second + 4
+
+        # Send frames 5 and 6 on lane 0 right behind frame 4
+        frames[OVERRUN_AT + 1][0].shift(second - frames[OVERRUN_AT + 1][0].trailer_cycle)
+        frames[OVERRUN_AT + 2][0].shift(second + 1 - frames[OVERRUN_AT + 2][0].cycles[0])
+
+        # Stall lanes 1 to 5 inside frame 4 until they time out
+        last = timeout_at - OVERRUN_TIMEOUT
+        for lane in range(1, len(frames[0])):
+            lane_frame = frames[OVERRUN_AT][lane]
+            start = lane_frame.cycles[0]
+            count = -(-(last - start) // STALL_STEP)
+            lane_frame.cycles = [start + (i * (last - start)) // count
+                                 for i in range(len(lane_frame.cycles))]
+            lane_frame.truncate(1 + count)
+            frames[OVERRUN_AT + 1][lane].silence()
+            frames[OVERRUN_AT + 2][lane].silence()
+        self.logger.info(f"lane 0 trailers in cycles {first} and {second}, overrunning header in "
+                         f"cycle {second + 1}, lanes 1 to 5 time out in cycle {timeout_at}")
+
+        expected, packets = check(self, await drive(self, plan), timeout=OVERRUN_TIMEOUT)
+        found = statuses(expected)
+        numbers = [status.frame for status in found]
+        self.logger.info(f"released frames {numbers}, lane codes {[s.lane_code for s in found]}")
+        assert numbers == [700, 701, 702, 703, 704, 705, 707, 708, 709], numbers
+        assert found[4].lane_code == [R.LANE_OK] + [R.LANE_TIMEOUT] * 5, found[4]
+        assert found[5].lane_code == [R.LANE_OK] + [R.LANE_ABSENT] * 5, found[5]
+        assert all(code == R.LANE_OK for code in found[6].lane_code), found[6]
+        assert all(found[6].lane_seq), found[6]
+        assert [s["overrun"] for s in expected.stats["lanes"]] == [1, 0, 0, 0, 0, 0]
+        released = [r for r, _, _ in expected.frames]
+        assert not any(r.late for r in released), [(r.frame, r.anchor, r.release) for r in released]
+        gaps = [R.unpack_gap(p[0].data) for p in packets
+                if R.split_tuser(p[0].user)[0] == R.KIND_GAP_INPUT]
+        assert gaps == [(706, 706)], gaps
+
+        # Overrun and the other lane counters
+        counter = RG.LANE_INDEX[RG.LANE_COUNTER_NAMES.index("OVERRUN")]
+        overruns = await self.bus.read_ok(regs.lane_counter(0, counter))
+        self.logger.info(f"lane 0 overrun counter {overruns}")
+        assert overruns == 1, f"lane 0 counts {overruns} overruns"
+        await check_lane_counters(self, expected)
         await check_sector_counters(self, expected)
