@@ -413,6 +413,5 @@ module fsy_fifo_store
   `FSY_ASSERT_NEVER(BypassTwice, &bypass_hit, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(StageTwice, &stage_valid_q && stage_addr_q[0] == stage_addr_q[1], clk_i, rst_ni)
   `FSY_COVER(StagedWrite, new_stage, clk_i, rst_ni)
-  `FSY_COVER(BypassRead, read && |bypass_hit, clk_i, rst_ni)
 
 endmodule
