@@ -3,7 +3,9 @@
 module fsy_aligner_props
   import fsy_pkg::*;
 #(
-    parameter int unsigned ACTIVE_LANES = LANES
+    parameter int unsigned ACTIVE_LANES = LANES,
+    parameter bit FIXED_START = 1'b0,
+    parameter logic [TIME_W-1:0] START = '0
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
@@ -70,6 +72,13 @@ module fsy_aligner_props
       if (lane >= ACTIVE_LANES) begin
         assume (!beat_i[lane]);
       end
+    end
+  end
+
+  // Pin the cycle counter's start value where a task asks for it
+  always_comb begin
+    if (FIXED_START) begin
+      assume (now_start_i == START);
     end
   end
 
