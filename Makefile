@@ -34,6 +34,8 @@ help:
 	@echo "make check         lint, elab and test"
 	@echo "make format-check  Verible format check of rtl/"
 	@echo "make mutants       run the mutation table (UNITS= to pick units)"
+	@echo "make coverage      line and branch coverage of rtl/ under Verilator"
+	@echo "make formal        every proof in formal/"
 	@echo "make mutants-draw  add rows to the mutation table"
 
 all check: lint elab test
@@ -87,7 +89,7 @@ test:
 	@$(PYTHON) dv/run_tests.py --sim $(SIM) \
 		--sim-run '$(SIM_RUN_$(SIM))' --random-start '$(SIM_RANDOM_START_$(SIM))' \
 		--build $(BUILD) --tests '$(TESTS)' --seed $(SEED) --jobs $(JOBS) \
-		--build-jobs $(NPROC) --timeout $(TIMEOUT) --verilator-flags '$(VERILATOR_FLAGS)' \
+		--build-jobs $(NPROC) --timeout $(TIMEOUT) --verilator-flags='$(VERILATOR_FLAGS)' \
 		--rtl-root $(RTL_ROOT) --out $(BUILD_DIR)/test
 
 # Format
@@ -126,9 +128,27 @@ mutants:
 mutants-draw:
 	@$(PYTHON) scripts/mutants.py draw --table doc/mutants.rst $(MUTANT_UNITS)
 
+# Coverage
+# Run every test module under Verilator with line coverage, whose points also
+# cover each branch arm, then merge and report rtl/ against the target.
+COVERAGE_TARGET ?= 90
+COVERAGE_DIR = $(BUILD_DIR)/coverage
+
+coverage:
+	@rm -rf $(COVERAGE_DIR)
+	@$(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
+		BUILD_DIR=$(COVERAGE_DIR) || echo "coverage: some tests failed, their coverage still counts"
+	@$(PYTHON) scripts/coverage.py --data $(COVERAGE_DIR)/test --out $(COVERAGE_DIR) \
+		--exclusions dv/coverage_exclusions.txt --target $(COVERAGE_TARGET)
+
+# Proofs
+formal:
+	@$(PYTHON) scripts/formal.py --out $(BUILD_DIR)/formal --jobs $(JOBS) --timeout $(TIMEOUT)
+
 # Later steps
-coverage formal synth pnr model:
+synth pnr model:
 	@echo "$@: not yet built"; exit 1
 
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/mutants
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/mutants \
+		$(BUILD_DIR)/coverage $(BUILD_DIR)/formal

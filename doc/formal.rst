@@ -1,0 +1,135 @@
+Proofs and coverage
+===================
+
+Two checks complement the simulation tests. ``make formal`` proves, at small sizes, the ordering and
+ownership rules that simulation misses most easily. ``make coverage`` measures the line and branch coverage
+of the RTL that the whole regression reaches.
+
+Proofs
+------
+
+``make formal`` runs every task of every SymbiYosys file under ``formal/`` and prints, for each task, its
+outcome, its mode and its depth. A task passes only when SymbiYosys reports PASS. A failed property, an
+undecided result, an error or a time-out (``TIMEOUT``, 1,800 seconds a task by default) fails the target.
+Each task keeps its work folder and log under ``build/formal/``.
+
+Aligner proof
+~~~~~~~~~~~~~
+
+The proof in ``formal/aligner/`` checks that the aligner conserves the order of sector frames. The harness
+``fsy_aligner_props`` drives the aligner from abstract lane receivers. Each receiver runs the control logic
+of the lane receiver, that is its three states, the allocation of its two buffers and its events, but every
+beat is a free choice: a good header, a hit beat, a trailer with a free CRC outcome, or any other beat. A
+time-out may end any cycle without a beat on a locked lane. Frames may therefore be any length from one
+beat on, and completions may come in any cycle that the receiver's own rules allow. Frame numbers, sequence
+and cadence flags, the start value of the cycle counter and the register inputs are free.
+
+The properties sit in ``fsy_aligner_checks``, which a ``bind`` statement attaches to every instance of
+``fsy_aligner``. They watch the aligner at its ports: a completion event hands a buffer to the aligner and a
+``buffer_free_o`` pulse hands it back. The window's close, release and discard strobes and the held
+completions are read inside the aligner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - What it states
+   * - ``CloseWithNoneInFlight``
+     - A window closes only when no earlier window waits for its release or discard, so frames leave in the
+       order their windows closed.
+   * - ``FireOnlyInFlight``, ``ReleaseOrDiscard``
+     - Every release or discard ends exactly one closed window, so each window releases at most once.
+   * - ``ReleaseIsWindow``
+     - The release strobe at the port follows the release of the window in flight.
+   * - ``WindowHandsBack``
+     - The cycle after a release or discard, every lane that the window took gets back exactly the buffer of
+       the completion the window took.
+   * - ``ReleaseAnchorTaken``
+     - The anchor of a released frame is the completion cycle of one of the completions its own window took.
+   * - ``TakeOldest``
+     - A window takes the oldest completion that each lane has handed over and not got back.
+   * - ``FreeOnlyCompleted``
+     - A buffer is handed back only while it holds a completion, so no completion is taken twice.
+   * - ``DoneOnFreeBuffer``
+     - A completion never arrives on a buffer that still holds one.
+   * - ``HeldOnce``
+     - Every completion handed over and not yet handed back is in exactly one place: the head or the tail of
+       its lane's held completions, the window in flight, or the buffer pulse of this cycle (a late
+       completion is handed back the cycle after it arrives). None is lost.
+   * - ``ReleaseSpacing``
+     - Two releases are at least 24 cycles apart.
+   * - ``WindowClosesInTime``
+     - A window closes at most 8 cycles after the cycle it opens in.
+
+The proof runs at a size of three active lanes. Lanes 3 to 5 receive no beat and stay in HUNT, so they are
+never locked and never hold a completion. All other sizes are those of the design. The ``prove`` task
+leaves the start value of the cycle counter free. The ``anchor`` and ``cover`` tasks start it at 0xFFF0,
+which keeps their solvers fast, so the completion stamps wrap through zero inside every trace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+   * - ``prove``
+     - PDR (``abc pdr``)
+     - Unbounded
+     - Every property except ``ReleaseAnchorTaken`` is proved for all reachable states
+   * - ``anchor``
+     - Bounded model check (``abc bmc3``)
+     - 40 cycles from reset
+     - ``ReleaseAnchorTaken`` holds in every trace of 40 cycles
+   * - ``cover``
+     - ``smtbmc yices``
+     - 24 cycles
+     - A release, a discard, a SKEWED, a MISALIGNED and a LATE code on each active lane are reached, so the
+       properties are not vacuous
+
+``ReleaseAnchorTaken`` compares 16-bit completion stamps across the decision pipeline and does not converge
+under PDR, so only the bounded check covers it. The first release is reachable at cycle 10 and a second
+one at cycle 34, so a depth of 40 checks the anchor of up to two releases.
+
+The proof leaves out the following, which the simulation tests cover:
+
+* the hit data. The lane writes are not driven and the raw frame is not read, so the lane buffers and the
+  raw frame register drop out of the proof;
+* the lane framing, the CRC, the 24 hit beats and the time-out counter of the real receiver, which the
+  abstract receiver replaces by free choices that include every sequence the real one can make;
+* the frame number vote, the lane codes and the gap fields of the frame information, apart from the anchor;
+* the register snapshot and the bank inputs;
+* lanes 3 to 5, and reset after the start.
+
+Simulation
+~~~~~~~~~~
+
+The same properties run as concurrent assertions in every simulation. The test runner adds each
+``formal/<unit>/*_checks.sv`` file to every run, and its ``bind`` statement attaches the checks to the unit
+wherever the unit is instantiated. In simulation ``WindowClosesInTime`` is written as
+``open |-> ##[0:8] close``, and the release spacing is the aligner's own ``ReleaseSpacing`` assertion. The
+proof reads the RTL with ``SYNTHESIS`` and ``FSY_PROOF`` defined, which turns off the RTL's own concurrent
+assertions, because the proof tool does not read implications. The checks then take their one-expression
+form.
+
+Output FIFO proof
+~~~~~~~~~~~~~~~~~
+
+``formal/fsy_out_fifo.sby`` proves the output FIFO with a harness of its own, at a size of four frame
+packets. ``make formal`` runs it with the aligner proof and prints its outcome and depth the same way.
+
+Coverage
+--------
+
+``make coverage`` runs every top-level and unit test module, on both builds where a module asks for it,
+under Verilator with line coverage, and merges the data of all runs with ``verilator_coverage``. Verilator's
+line coverage gives one point for each block and one for each arm of every ``if`` and ``case``. The report
+counts the block points as lines and the arm points as branches, for the files in ``rtl/``. The simulation
+models in ``rtl/sim/`` do not count. The target fails when either figure is below 90%. A test that fails
+still adds its coverage, and the regression result is printed above the report.
+
+Each exclusion is a line of ``dv/coverage_exclusions.txt``: a path under ``rtl/``, an optional line or line
+range, and the reason. An exclusion without a reason, or one that matches no coverage point, fails the
+target. The report prints each file's figures and writes the missed lines to
+``build/coverage/missed_lines.txt``.

@@ -67,6 +67,8 @@ logs go to `build/`, which git ignores.
 | `make test SEED=n` | Another seed for the random initial state and for cocotb |
 | `make format-check` | The Verible format of the RTL |
 | `make mutants` | The mutation table in `doc/mutants.rst` |
+| `make formal` | Every proof in `formal/`, with each task's outcome and depth; an undecided proof fails (see the guide "Proofs and coverage") |
+| `make coverage` | Every test module under Verilator with line coverage, then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt` |
 | `.ci/run` | What CI runs, after installing the Python packages |
 
 `make test` prints one line a module as it runs and ends with the line
