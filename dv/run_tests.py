@@ -10,7 +10,9 @@ adds the small build, and ``TOPLEVEL = "name"`` overrides the toplevel.
 
 Each run reads the cocotb results file. A run fails when a test failed, when
 the simulator exited with an error or a failed assertion, and when it wrote
-no results. The last line printed is ``N passed, N failed``.
+no results. The property checks in formal/<unit>/*_checks.sv, which bind
+themselves to their unit, join every run. The last line printed is
+``N passed, N failed``.
 """
 
 import argparse
@@ -34,6 +36,7 @@ import filelist  # noqa: E402
 
 BUILD_LISTS = {"large": "rtl/fsy_large.f", "small": "rtl/fsy_small.f"}
 MODEL_LIST = "rtl/sim/fsy_sim_models.f"
+CHECKS = REPO / "formal"
 TOP_TESTS = REPO / "dv" / "tests"
 UNIT_TESTS = REPO / "dv" / "unit"
 SIM_ERROR = re.compile(r"^\s*(\[\d+\]\s*)?(ERROR:|%Error|FATAL:|%Fatal)", re.M)
@@ -168,8 +171,9 @@ def write_sources(module, build, folder, rtl_root):
     """Write the expanded source list of one run and return its path."""
     options, sources = filelist.read_list(rtl_root, MODEL_LIST)
     build_options, build_sources = filelist.read_list(rtl_root, BUILD_LISTS[build])
+    checks = sorted(CHECKS.glob("*/*_checks.sv"))
     path = folder / "sources.f"
-    filelist.write_list(options + build_options, sources + build_sources + module.extra_sources, path)
+    filelist.write_list(options + build_options, sources + build_sources + checks + module.extra_sources, path)
     return path
 
 
