@@ -290,8 +290,10 @@ At the close, every lane's oldest held completion is taken, and each lane gets o
      - ABSENT (7)
      - Zero
 
-Pending codes are cleared at every close. The lane codes SKEWED, CRC, MISALIGNED, LATE, TIMEOUT and OVERRUN
-each have a per-lane counter.
+A pending code stays noted until a close reports it, which is the first close at which the lane has no
+completion to hand over and is not LATE. That close clears it. So the sector frame whose data an overrun or a
+time-out lost carries the code, even when the lane still handed over an older completion at the close in
+between. The lane codes SKEWED, CRC, MISALIGNED, LATE, TIMEOUT and OVERRUN each have a per-lane counter.
 
 The sector frame number is the plurality of the frame numbers of the good, unskewed held completions. A tie
 goes to the expected number if it is among the tied numbers, and otherwise to the number of the lowest tied
@@ -594,8 +596,9 @@ last input beat to the last output beat is L for every frame.
 A frame is *late* when its packet enters the FIFO after its entry cycle (see Output FIFO). A late frame is sent
 as soon as it can be, in order, and is counted in ``LATE_FRAMES``. The cycle of a late frame is not specified.
 The pipeline keeps frames on time while their release comes at most 40 cycles after their anchor, so only a
-frame whose window closed after lane time-outs, or the frame released after it, can be late. A frame held back
-only by TREADY or by older packets in the FIFO is not late.
+frame whose window closed after lane time-outs, or the frame released after it, can be late. Whether a frame
+released more than 40 cycles after its anchor is late depends on the pipeline and is not specified. A frame held
+back only by TREADY or by older packets in the FIFO is not late.
 
 Output FIFO
 ~~~~~~~~~~~
