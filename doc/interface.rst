@@ -283,7 +283,7 @@ At the close, every lane's oldest held completion is taken, and each lane gets o
      - LATE (3)
      - Zero. The lane's next completion is discarded (counted as late, never held) unless the lane
        hunts first.
-   * - No completion, pending code noted since the previous close
+   * - No completion, a pending code noted
      - the pending code (CRC 1, TIMEOUT 2 or OVERRUN 6; the latest one if several)
      - Zero
    * - Otherwise
