@@ -164,6 +164,79 @@ def test_lane_one_frame_late_is_misaligned():
     assert released[2][0].lane_code[1] == R.LANE_MISALIGNED
 
 
+def early_lane_with_framing_error(count):
+    """Lane 0 runs 5 cycles early and sends a stray beat after frame 0."""
+    rng = np.random.default_rng(9)
+    frames = [(i, T.generate_frame(rng, P.LARGE, 1)[0]) for i in range(count)]
+    lanes = L.sector_stream(frames, start=10, skew={0: -5})
+    trailer_cycle = lanes[0][25][0]
+    lanes[0].insert(26, [trailer_cycle + 1, 0])
+    return lanes
+
+
+def lane_zero_codes(lanes):
+    released, stats = S.run_lanes(lanes, P.LARGE, F.Tables(P.LARGE),
+                                  P.default_config())
+    return [r.lane_code[0] for r, _, _ in released], stats["lanes"][0]
+
+
+def test_pending_code_outlives_a_close_with_a_completion():
+    # Drop lane 0's next header, so its frame 1 is lost while it hunts
+    lanes = early_lane_with_framing_error(3)
+    lanes[0] = L.set_beat(lanes[0], 27, 0)
+    codes, counters = lane_zero_codes(lanes)
+    print(f"lane 0 codes {codes}")
+    assert codes == [R.LANE_OK, R.LANE_CRC, R.LANE_OK]
+    assert counters["crc"] == 1
+
+
+def test_pending_code_outlives_late_closes():
+    # Delay lane 0's frame 1 trailer past its close and silence frames 2, 3
+    lanes = early_lane_with_framing_error(5)
+    lanes[0] = lanes[0][:27 + 26] + lanes[0][27 + 3 * 26:]
+    lanes[0][27 + 25][0] += 20
+    codes, counters = lane_zero_codes(lanes)
+    print(f"lane 0 codes {codes}")
+    assert codes == [R.LANE_OK, R.LANE_LATE, R.LANE_LATE, R.LANE_CRC,
+                     R.LANE_OK]
+    assert (counters["crc"], counters["late"]) == (1, 3)
+
+
+def test_newer_pending_code_replaces_older():
+    # Stop lane 0 inside frame 1 and silence frame 2, so it times out
+    lanes = early_lane_with_framing_error(4)
+    lanes[0] = lanes[0][:27 + 11] + lanes[0][27 + 2 * 26:]
+    codes, counters = lane_zero_codes(lanes)
+    print(f"lane 0 codes {codes}")
+    assert codes == [R.LANE_OK, R.LANE_LATE, R.LANE_TIMEOUT, R.LANE_OK]
+    assert (counters["crc"], counters["timeout"]) == (1, 1)
+
+
+@pytest.mark.parametrize("timeout, late, unspecified", [
+    (60, False, False), (61, True, True), (168, True, True),
+    (169, True, False)])
+def test_late_release_is_marked_unspecified(timeout, late, unspecified):
+    # Stall lanes 2 to 5 inside frame 1 until they time out
+    rng = np.random.default_rng(10)
+    frames = [(i, T.generate_frame(rng, P.LARGE, 1)[0]) for i in range(2)]
+    lanes = L.sector_stream(frames)
+    for lane in range(2, P.LANES):
+        lanes[lane] = lanes[lane][:26 + 6]
+    released, stats = S.run_lanes(lanes, P.LARGE, F.Tables(P.LARGE),
+                                  P.default_config(), timeout)
+    frame, _, result = released[1]
+    entry = S.entry_cycle(frame.anchor, 2 + len(result.tracks))
+    print(f"release {frame.release - frame.anchor} cycles after the anchor, "
+          f"entry cycle {entry - frame.anchor}, late {frame.late}, "
+          f"unspecified {frame.late_unspecified}")
+    assert frame.lane_code == [R.LANE_OK] * 2 + [R.LANE_TIMEOUT] * 4
+    assert (frame.late, frame.late_unspecified) == (late, unspecified)
+    assert stats["sector"]["late_frames"] == int(late)
+    if late:
+        assert O.due_cycle(frame) == frame.release + S.LATENCY - S.RELEASE_RESERVE
+    assert not released[0][0].late and not released[0][0].late_unspecified
+
+
 def test_fifo_drops_and_gap_records():
     rng = np.random.default_rng(6)
     hits = T.generate_frame(rng, P.LARGE, 1)[0]

@@ -149,6 +149,7 @@ class Released:
     gap: tuple
     hits: np.ndarray
     late: bool = False
+    late_unspecified: bool = False
 
 
 class Aligner:
@@ -218,6 +219,7 @@ class Aligner:
                 receiver.late_discard = True
             elif receiver.pending is not None:
                 code = receiver.pending
+                receiver.pending = None
             else:
                 code = R.LANE_ABSENT
             name = {R.LANE_SKEWED: "skewed", R.LANE_MISALIGNED: "misaligned",
@@ -225,8 +227,6 @@ class Aligner:
             if name:
                 receiver.count(name, cycle)
             codes.append(code)
-        for receiver in self.receivers:
-            receiver.pending = None
         if number is None:
             self.count("discarded", cycle)
             return None
@@ -275,6 +275,11 @@ class Aligner:
         return tied[0]
 
 
+def entry_cycle(anchor, beats):
+    """Cycle an on-time frame packet of `beats` beats enters the output FIFO."""
+    return anchor + LATENCY - beats + 1 - ENTRY_LEAD
+
+
 def run_lanes(lanes, build, tables, cfg, timeout=32, until=None):
     """Receive and align; return (released frames with their results, stats).
 
@@ -307,6 +312,11 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None):
             result.coef_ded, result.tracking_off, released.restart,
             result.sl_count, result.region_count, len(result.tracks),
             table_bank, mask_bank)
+
+        # Mark a late frame that the pipeline could still have kept on time
+        if released.late:
+            entry = entry_cycle(released.anchor, 2 + len(result.tracks))
+            released.late_unspecified = released.release <= entry
         frames.append((released, status, result))
     events = sorted(aligner.events + [e for r in receivers for e in r.events],
                     key=lambda e: (e[0], -1 if e[1] is None else e[1]))
