@@ -40,6 +40,7 @@ module fsy_aligner
   localparam int unsigned SINCE_W = 5;
   localparam int unsigned BACKLOG_W = 2;
   localparam int unsigned CFG_DELAY = 4;
+  localparam int unsigned DECIDE_DELAY = 4;
   localparam int unsigned HELD_AGE_LIMIT = 1024;
   localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
 
@@ -98,6 +99,7 @@ module fsy_aligner
   logic                                          close;
   logic        [       LANES-1:0]                late_code;
   logic        [       LANES-1:0]                late_now;
+  logic        [       LANES-1:0]                report;
 
   // Lane events
   logic        [       LANES-1:0]                done;
@@ -163,6 +165,9 @@ module fsy_aligner
   assign late_code = close ? waited & locked_q & ~held : '0;
   assign late_now = late_q | late_code;
 
+  // Report a pending code at a close that takes nothing from the lane and finds it not late
+  assign report = close ? pending_valid_q & ~held & ~late_code : '0;
+
   // Sort the lane events
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -198,11 +203,12 @@ module fsy_aligner
     end
   end
 
-  // Keep the late mark until the next completion or a hunt, and the latest pending code
+  // Keep the late mark until the next completion or a hunt, and the latest pending code until
+  // a close reports it
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       late_d[lane] = late_now[lane] && !done[lane] && lane_state_i[lane].locked;
-      pending_valid_d[lane] = pending_valid_q[lane] && !close;
+      pending_valid_d[lane] = pending_valid_q[lane] && !report[lane];
       pending_code_d[lane] = pending_code_q[lane];
       if (abort[lane]) begin
         pending_valid_d[lane] = 1'b1;
@@ -427,6 +433,29 @@ module fsy_aligner
     `FSY_ASSERT(HeldIsRecent,
                 head_valid_q[lane] |-> 32'(now_i - head_q[lane].stamp) < HELD_AGE_LIMIT, clk_i,
                 rst_ni)
+  end
+
+  // Check the pending codes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pending
+    `FSY_ASSERT(PendingIsLaneLoss,
+                pending_valid_q[lane] |->
+                    pending_code_q[lane] inside {LANE_CRC, LANE_TIMEOUT, LANE_OVERRUN},
+                clk_i, rst_ni)
+    `FSY_ASSERT(PendingCodeSteady,
+                !abort[lane] |=> pending_code_q[lane] == $past(pending_code_q[lane]), clk_i, rst_ni)
+    `FSY_ASSERT(UnreportedPendingKept,
+                pending_valid_q[lane] && !(close && !held[lane] && !late_code[lane]) |=>
+                    pending_valid_q[lane],
+                clk_i, rst_ni)
+    `FSY_ASSERT(ReportedPendingCleared,
+                close && pending_valid_q[lane] && !held[lane] && !late_code[lane] && !abort[lane]
+                |=> !pending_valid_q[lane],
+                clk_i, rst_ni)
+    `FSY_ASSERT(ReportedPendingDecided,
+                report[lane] |-> ##DECIDE_DELAY decision.lane_code[lane] == $past(
+                    pending_code_q[lane], DECIDE_DELAY
+                ),
+                clk_i, rst_ni)
   end
 
   `FSY_ASSERT(OneWindowOpen, open |-> window_q == WINDOW_IDLE && !ready_q, clk_i, rst_ni)
