@@ -12,6 +12,10 @@ checks that the copy builds, runs the row's test on it and records killed,
 survived, no-build or line gone in the table. A build error or a wall-clock
 time-out is no kill; a failed test, the cycle watchdog included, is. A test
 written module::name runs only that test function of the module.
+
+equiv: tries to prove one row's mutant equal to its original module with eqy
+and marks the row equivalent when it succeeds. A run keeps that mark while
+the row's line exists, and counts the row as settled.
 """
 
 import argparse
@@ -301,11 +305,11 @@ def say(text):
         print(text, flush=True)
 
 
-def copy_rtl(root):
-    """Copy the committed rtl/ folder to root."""
+def copy_rtl(root, commit):
+    """Copy the rtl/ folder of a commit to root."""
     shutil.rmtree(root, ignore_errors=True)
     root.mkdir(parents=True)
-    archive = subprocess.run(["git", "archive", "HEAD", "rtl"], cwd=REPO, capture_output=True, check=True)
+    archive = subprocess.run(["git", "archive", commit, "rtl"], cwd=REPO, capture_output=True, check=True)
     subprocess.run(["tar", "-x", "-C", str(root)], input=archive.stdout, check=True)
 
 
@@ -360,12 +364,14 @@ def run_row(row, args, baseline, out):
     """Apply one row to its own copy and run its test; return the result."""
     started = time.monotonic()
     root = out / row["ID"]
-    copy_rtl(root)
+    copy_rtl(root, args.commit)
     target = root / row["File"]
     lines = target.read_text().splitlines(keepends=True) if target.is_file() else []
     index = find_line(lines, row["Original"], int(row["Line"]) - 1)
     if index is None:
         result = "line gone"
+    elif row["Result"] == "equivalent":
+        result = "equivalent"
     elif baseline[row["Test"]] != "passed":
         result = "test fails unmutated"
     else:
@@ -399,17 +405,19 @@ def run(args):
     out.mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
     jobs = max(1, args.jobs)
-    print(f"mutants: {len(chosen)} rows, {jobs} at a time")
+    args.commit = subprocess.run(["git", "rev-parse", "HEAD"], cwd=REPO, capture_output=True, text=True,
+                                 check=True).stdout.strip()
+    print(f"mutants: {len(chosen)} rows on the RTL of commit {args.commit[:12]}, {jobs} at a time")
 
     # Check each test on the unchanged RTL
     def check(test):
         root = out / ("baseline_" + re.sub(r"\W", "_", test))
-        copy_rtl(root)
+        copy_rtl(root, args.commit)
         result = run_test(args.command, test, root, args.timeout, root / "test.log")
         say(f"base  {test}: {result}")
         return test, result
 
-    tests = sorted({r["Test"] for r in chosen})
+    tests = sorted({r["Test"] for r in chosen if r["Result"] != "equivalent"})
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         baseline = dict(pool.map(check, tests))
 
@@ -421,12 +429,60 @@ def run(args):
 
     write_table(table, rows)
     killed = sum(r == "killed" for r in results)
+    settled = sum(r == "equivalent" for r in results)
     for name in ("survived", "no-build", "line gone", "timeout", "test fails unmutated"):
         count = sum(r == name for r in results)
         if count:
             print(f"mutants: {count} {name}")
-    print(f"mutants: {killed} of {len(chosen)} killed in {time.monotonic() - started:.0f} s")
-    return 0 if killed == len(chosen) else 1
+    print(f"mutants: {killed} of {len(chosen)} killed and {settled} proved equivalent in "
+          f"{time.monotonic() - started:.0f} s")
+    return 0 if killed + settled == len(chosen) else 1
+
+
+# Equivalence
+def equiv(args):
+    """Try to prove one row's mutant equal to its original module with eqy."""
+    rows = {r["ID"]: r for r in read_table(Path(args.table))}
+    if args.id not in rows:
+        print(f"mutants: no row {args.id}")
+        return 1
+    row = rows[args.id]
+    commit = subprocess.run(["git", "rev-parse", "HEAD"], cwd=REPO, capture_output=True, text=True,
+                            check=True).stdout.strip()
+    folder = (Path(args.out) / f"equiv_{row['ID']}").resolve()
+    copy_rtl(folder, commit)
+    gold = folder / row["File"]
+    lines = gold.read_text().splitlines(keepends=True)
+    index = find_line(lines, row["Original"], int(row["Line"]) - 1)
+    if index is None:
+        print(f"equiv {row['ID']}: line gone")
+        return 1
+
+    # Write the mutated module beside the copy
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["Mutant"] + "\n"
+    gate = folder / "gate" / gold.name
+    gate.parent.mkdir()
+    gate.write_text("".join(lines))
+
+    # Read the packages and the one module on each side
+    _, files = filelist.read_list(folder, "rtl/fsy_large.f")
+    packages = " ".join(str(f) for f in files if str(f).endswith("_pkg.sv"))
+    top = gold.stem
+    sides = []
+    for side, path in (("gold", gold), ("gate", gate)):
+        sides.append(f"[{side}]\nread_slang -D SYNTHESIS -I {folder / 'rtl'} {packages} {path} --top {top}\n"
+                     f"prep -top {top}\n")
+    config = folder / f"{row['ID']}.eqy"
+    config.write_text("\n".join(sides) + "\n[strategy sat]\nuse sat\n")
+    print(f"equiv {row['ID']}: {top}, line {index + 1}, proof in {folder.relative_to(REPO)}")
+    code = subprocess.run(["eqy", "-f", str(config), "-d", str(folder / "work"), "-j", str(args.jobs)],
+                          cwd=folder, stdout=subprocess.DEVNULL).returncode
+    print(f"equiv {row['ID']}: {'equivalent' if code == 0 else 'not proved'}")
+    if code == 0:
+        row["Result"] = "equivalent"
+        write_table(Path(args.table), list(rows.values()))
+    return code
 
 
 def main():
@@ -447,8 +503,14 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4, help="rows run at a time")
     run_parser.add_argument("command", nargs="+", help="test command, such as: make test")
 
+    equiv_parser = commands.add_parser("equiv", help="prove a row's mutant equivalent with eqy")
+    equiv_parser.add_argument("id", help="row ID, such as M14")
+    equiv_parser.add_argument("--table", default=str(REPO / "doc" / "mutants.rst"))
+    equiv_parser.add_argument("--out", default=str(REPO / "build" / "mutants"))
+    equiv_parser.add_argument("--jobs", type=int, default=4)
+
     args = parser.parse_args()
-    return draw(args) if args.command_name == "draw" else run(args)
+    return {"draw": draw, "run": run, "equiv": equiv}[args.command_name](args)
 
 
 if __name__ == "__main__":
