@@ -88,6 +88,9 @@ which keeps their solvers fast, so the completion stamps wrap through zero insid
      - A release, a discard, a SKEWED, a MISALIGNED and a LATE code on each active lane are reached, so the
        properties are not vacuous
 
+All three tasks pass. On 8 cores with other jobs running, ``prove`` took about 1 minute, ``cover`` about 2
+and ``anchor`` about 6.
+
 ``ReleaseAnchorTaken`` compares 16-bit completion stamps across the decision pipeline and does not converge
 under PDR, so only the bounded check covers it. The first release is reachable at cycle 10 and a second
 one at cycle 34, so a depth of 40 checks the anchor of up to two releases.
@@ -116,7 +119,7 @@ form.
 Output FIFO proof
 ~~~~~~~~~~~~~~~~~
 
-``formal/fsy_out_fifo.sby`` proves the output FIFO with a harness of its own, at a size of four frame
+``formal/fsy_out_fifo.sby`` proves the output FIFO with a harness of its own, at a reduced number of frame
 packets. ``make formal`` runs it with the aligner proof and prints its outcome and depth the same way.
 
 Coverage
