@@ -454,7 +454,7 @@ def test_run_counters_log_and_interrupts():
     print(f"log {state.log()}")
 
 
-def test_run_backpressure_drops_and_late_frames():
+def test_run_backpressure_drops_without_late_frames():
     rng = np.random.default_rng(6)
     hits = T.generate_frame(rng, P.LARGE, 1)[0]
     lanes = L.sector_stream([(i, hits) for i in range(70)])
@@ -464,13 +464,18 @@ def test_run_backpressure_drops_and_late_frames():
     fifo = O.play_output(released, lambda cycle: cycle > stop)
     state = RP.expected_registers(released, stats, fifo)
     sector, _ = state.counters()
+    held = [p for p in fifo.sent
+            if p.kind == R.KIND_STATUS and p.cycles[-1] > p.due]
     assert sector["fifo_dropped"] == 6 and sector["frames_sent"] == 64
-    assert sector["late_frames"] == sum(state.late) > 0
-    assert all(state.late[:64]) and not any(state.late[64:])
-    assert state.registers.irq_status >> RG.IRQ_FIFO_DROP & 1
-    assert len(state.registers.log) == 32 and state.registers.log_lost == 32
-    print(f"{sector['late_frames']} late frames, {sector['fifo_dropped']} "
-          f"dropped")
+    assert len(held) == 64
+
+    # Check that frames held back by TREADY are not late
+    assert sector["late_frames"] == 0 and not any(state.late)
+    assert not any(state.summaries)
+    assert state.registers.irq_status == 1 << RG.IRQ_FIFO_DROP
+    assert len(state.registers.log) == 0 and state.registers.log_lost == 0
+    print(f"{len(held)} frames held back, {sector['late_frames']} late, "
+          f"{sector['fifo_dropped']} dropped")
 
 
 def test_counter_clear_and_pop_in_a_run():

@@ -69,20 +69,15 @@ class RunState:
         return [(e.kind, e.word, e.summary) for e in self.registers.log]
 
 
-def frame_lateness(frames, fifo):
+def frame_lateness(frames):
     """Per frame: (late, cycle it was found late or None).
 
     A frame is late when it was released more than 40 cycles after its
-    anchor, or when its last beat left after its due cycle.
+    anchor. A frame held back only by TREADY or by older packets in the
+    FIFO is not late.
     """
-    late = [(True, released.release) if released.late else (False, None)
+    return [(True, released.release) if released.late else (False, None)
             for released, _, _ in frames]
-    for packet in fifo.sent:
-        if (packet.kind == R.KIND_STATUS and packet.source is not None
-                and not late[packet.source][0]
-                and packet.cycles[-1] > packet.due):
-            late[packet.source] = (True, packet.cycles[-1])
-    return late
 
 
 class Replay:
@@ -231,7 +226,7 @@ def expected_registers(frames, stats, fifo=None, events=(), build=P.LARGE,
     if fifo is None:
         fifo = O.play_output(frames, ready)
     replay = Replay(build)
-    late = frame_lateness(frames, fifo)
+    late = frame_lateness(frames)
     summaries = [RG.frame_summary(released, result, late[i][0])
                  for i, (released, _, result) in enumerate(frames)]
 
