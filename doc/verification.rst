@@ -77,6 +77,10 @@ Top-level tests
      - ``test_overrun``
      - A lane two frames ahead overruns on its next good header, the frame is dropped and counted, and an
        input-loss gap names it, in both builds
+   * -
+     - ``test_pending_code_outlives_close``
+     - The OVERRUN code stays noted through a close at which the lane hands over a completion, the frame whose
+       data the overrun lost reports it, and the next close shows ABSENT, in both builds
    * - ``test_output``
      - ``test_backpressure_drops``
      - FIFO fills, frames drop whole, gap records, the first frame accepted afterwards

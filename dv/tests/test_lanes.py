@@ -254,22 +254,14 @@ OVERRUN_AT = 4
 STALL_STEP = 12
 
 
-@pyuvm.test()
-class test_overrun(FsyTest):
-    """A lane that runs two frames ahead overruns on the next good header.
+class OverrunScenario(FsyTest):
+    """Lane 0 runs two frames ahead while lanes 1 to 5 stall inside frame 4."""
 
-    Lane 0 sends frames 4, 5 and 6 with trailers 26 cycles apart and the header of frame 6 in
-    the cycle after the trailer of frame 5. Lanes 1 to 5 send the header and a few hit beats of
-    frame 4 and stay silent otherwise, so they stay locked and no window opens until they time
-    out (LANE_TIMEOUT 20) three cycles after that header. Lane 0 then holds two completions,
-    so the header of frame 6 is an overrun: the frame is dropped, lane 0 counts one overrun and
-    hunts, and it rejoins on the header of frame 7. Frames 4 and 5 come out with lane 0 OK,
-    frame 7 follows an input-loss gap naming frame 6, and both early frames keep the latency.
-    The OVERRUN lane code itself is never seen in a status record here, because the lane still
-    holds a completion at the next close, which also clears the pending code.
-    """
+    async def overrun_plan(self, lanes_send_frame_6=False):
+        """Return the plan and the cycle of lane 0's overrunning header.
 
-    async def body(self):
+        With `lanes_send_frame_6` lanes 1 to 5 send frame 6 on time instead of staying silent.
+        """
         regs = self.bus.load_regs()
         await self.bus.write_ok(regs.LANE_TIMEOUT, OVERRUN_TIMEOUT)
         plan = plan_frames(self, 10, first_number=700, seed=23)
@@ -292,10 +284,40 @@ class test_overrun(FsyTest):
                                  for i in range(len(lane_frame.cycles))]
             lane_frame.truncate(1 + count)
             frames[OVERRUN_AT + 1][lane].silence()
-            frames[OVERRUN_AT + 2][lane].silence()
+            if not lanes_send_frame_6:
+                frames[OVERRUN_AT + 2][lane].silence()
         self.logger.info(f"lane 0 trailers in cycles {first} and {second}, overrunning header in "
                          f"cycle {second + 1}, lanes 1 to 5 time out in cycle {timeout_at}")
+        return plan, second + 1
 
+    async def check_overrun_counters(self, expected):
+        regs = self.bus.load_regs()
+        assert [s["overrun"] for s in expected.stats["lanes"]] == [1, 0, 0, 0, 0, 0]
+        counter = RG.LANE_INDEX[RG.LANE_COUNTER_NAMES.index("OVERRUN")]
+        overruns = await self.bus.read_ok(regs.lane_counter(0, counter))
+        self.logger.info(f"lane 0 overrun counter {overruns}")
+        assert overruns == 1, f"lane 0 counts {overruns} overruns"
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test()
+class test_overrun(OverrunScenario):
+    """A lane that runs two frames ahead overruns on the next good header.
+
+    Lane 0 sends frames 4, 5 and 6 with trailers 26 cycles apart and the header of frame 6 in
+    the cycle after the trailer of frame 5. Lanes 1 to 5 send the header and a few hit beats of
+    frame 4 and stay silent otherwise, so they stay locked and no window opens until they time
+    out (LANE_TIMEOUT 20) three cycles after that header. Lane 0 then holds two completions,
+    so the header of frame 6 is an overrun: the frame is dropped, lane 0 counts one overrun and
+    hunts, and it rejoins on the header of frame 7. Frames 4 and 5 come out with lane 0 OK,
+    frame 7 follows an input-loss gap naming frame 6, and both early frames keep the latency.
+    The OVERRUN lane code itself is never seen in a status record here, because lane 0 hands
+    over a completion at every later close, so the pending code stays noted to the end.
+    """
+
+    async def body(self):
+        plan, _ = await self.overrun_plan()
         expected, packets = check(self, await drive(self, plan), timeout=OVERRUN_TIMEOUT)
         found = statuses(expected)
         numbers = [status.frame for status in found]
@@ -305,17 +327,44 @@ class test_overrun(FsyTest):
         assert found[5].lane_code == [R.LANE_OK] + [R.LANE_ABSENT] * 5, found[5]
         assert all(code == R.LANE_OK for code in found[6].lane_code), found[6]
         assert all(found[6].lane_seq), found[6]
-        assert [s["overrun"] for s in expected.stats["lanes"]] == [1, 0, 0, 0, 0, 0]
         released = [r for r, _, _ in expected.frames]
         assert not any(r.late for r in released), [(r.frame, r.anchor, r.release) for r in released]
         gaps = [R.unpack_gap(p[0].data) for p in packets
                 if R.split_tuser(p[0].user)[0] == R.KIND_GAP_INPUT]
         assert gaps == [(706, 706)], gaps
+        await self.check_overrun_counters(expected)
 
-        # Overrun and the other lane counters
-        counter = RG.LANE_INDEX[RG.LANE_COUNTER_NAMES.index("OVERRUN")]
-        overruns = await self.bus.read_ok(regs.lane_counter(0, counter))
-        self.logger.info(f"lane 0 overrun counter {overruns}")
-        assert overruns == 1, f"lane 0 counts {overruns} overruns"
-        await check_lane_counters(self, expected)
-        await check_sector_counters(self, expected)
+
+@pyuvm.test()
+class test_pending_code_outlives_close(OverrunScenario):
+    """The sector frame whose lane data an overrun lost carries the OVERRUN code.
+
+    This is test_overrun with lanes 1 to 5 sending frame 6 on time and lane 0's frame 7
+    silenced. The close of frame 5 comes after the overrun, but lane 0 hands over its frame 5
+    completion there, so the pending code stays noted. At the close of frame 6 lane 0 hunts
+    with no completion, so the frame reports OVERRUN for lane 0 and the close clears the code.
+    Frame 7 then has lane 0 ABSENT, and lane 0 rejoins on frame 8.
+    """
+
+    async def body(self):
+        plan, overrun_cycle = await self.overrun_plan(lanes_send_frame_6=True)
+        plan.frames[OVERRUN_AT + 3][0].silence()
+        expected, packets = check(self, await drive(self, plan), timeout=OVERRUN_TIMEOUT)
+        found = statuses(expected)
+        released = [r for r, _, _ in expected.frames]
+        numbers = [status.frame for status in found]
+        self.logger.info(f"released frames {numbers}, lane 0 codes {[s.lane_code[0] for s in found]}, "
+                         f"closes {[r.close for r in released]}")
+        assert numbers == list(range(700, 710)), numbers
+        assert released[5].close > overrun_cycle, \
+            f"frame 705 closes in cycle {released[5].close}, before the overrun in {overrun_cycle}"
+
+        # Check the close with a completion, the report and the clear
+        assert found[5].lane_code == [R.LANE_OK] + [R.LANE_ABSENT] * 5, found[5]
+        assert found[6].lane_code == [R.LANE_OVERRUN] + [R.LANE_OK] * 5, found[6]
+        assert found[7].lane_code == [R.LANE_ABSENT] + [R.LANE_OK] * 5, found[7]
+        assert found[8].lane_code == [R.LANE_OK] * 6 and found[8].lane_seq[0], found[8]
+        assert not any(r.late for r in released), [(r.frame, r.anchor, r.release) for r in released]
+        gaps = [p for p in packets if R.split_tuser(p[0].user)[0] == R.KIND_GAP_INPUT]
+        assert not gaps, [R.unpack_gap(p[0].data) for p in gaps]
+        await self.check_overrun_counters(expected)
