@@ -25,6 +25,13 @@ runs the same modules under Verilator, which also measures line and branch cover
 Top-level tests
 ---------------
 
+Every module runs on the large build. ``test_frames``, ``test_spy`` and four tests of ``test_lanes``
+(``test_early_lane``, ``test_cadence_violation`` and the two overrun tests) also run on the small build, where
+the unit benches run as well. The other lane, output, register, segment and track tests are skipped on the
+small build, because their logic does not depend on the wire count and the large build covers it within the
+regression's time. ``test_cadence_violation`` is skipped on the large build, where a lane frame is 26 beats
+long, so two trailers 25 cycles apart cannot be sent.
+
 .. list-table::
    :header-rows: 1
 
