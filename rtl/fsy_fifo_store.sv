@@ -196,6 +196,12 @@ module fsy_fifo_store
 
   assign new_valid = append_count_q != '0;
 
+  // Pass a beat straight to the read pipeline when nothing older waits, so that a beat reaches the
+  // port three cycles after it is placed. It still takes its ring place, which is then read.
+  logic cut;
+
+  assign cut = new_valid && avail_q == '0 && !read_valid_q[0] && out_reserved < (OUT_W + 1)'(OUT_DEPTH);
+
   always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
       logic hit0;
@@ -205,7 +211,8 @@ module fsy_fifo_store
       hit1 = stage_valid_q[1] && stage_addr_q[1][0] == 1'(bank);
       from_stage[bank][0] = bank_free[bank] && hit0;
       from_stage[bank][1] = bank_free[bank] && !hit0 && hit1;
-      from_new[bank] = bank_free[bank] && !hit0 && !hit1 && new_valid && wr_addr_q[0] == 1'(bank);
+      from_new[bank] = bank_free[bank] && !hit0 && !hit1 && new_valid && !cut &&
+          wr_addr_q[0] == 1'(bank);
       bank_write[bank] = |from_stage[bank] || from_new[bank];
     end
   end
@@ -214,8 +221,8 @@ module fsy_fifo_store
   assign stage_done[1] = from_stage[0][1] || from_stage[1][1];
   assign stage_free = ~stage_valid_q | stage_done;
   assign new_direct = |from_new;
-  assign new_stage = new_valid && !new_direct && |stage_free;
-  assign append_pop = new_direct || new_stage;
+  assign new_stage = new_valid && !cut && !new_direct && |stage_free;
+  assign append_pop = cut || new_direct || new_stage;
 
   // Write staging
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -250,10 +257,10 @@ module fsy_fifo_store
       if (append_pop) begin
         wr_addr_q <= next_addr(wr_addr_q);
       end
-      if (read) begin
+      if (read || cut) begin
         rd_addr_q <= next_addr(rd_addr_q);
       end
-      avail_q <= avail_q + (ADDR_W + 1)'(append_pop) - (ADDR_W + 1)'(read);
+      avail_q <= avail_q + (ADDR_W + 1)'(append_pop && !cut) - (ADDR_W + 1)'(read);
     end
   end
 
@@ -302,7 +309,7 @@ module fsy_fifo_store
     if (!rst_ni) begin
       read_valid_q <= '0;
     end else begin
-      read_valid_q <= {read_valid_q[0], read};
+      read_valid_q <= {read_valid_q[0] || cut, read};
     end
   end
 
@@ -316,6 +323,9 @@ module fsy_fifo_store
     if (read_valid_q[0]) begin
       raw_code_q <= read_code;
       raw_addr_q <= read_addr_q;
+    end else if (cut) begin
+      raw_code_q <= new_code;
+      raw_addr_q <= wr_addr_q;
     end
   end
 
@@ -413,5 +423,7 @@ module fsy_fifo_store
   `FSY_ASSERT_NEVER(BypassTwice, &bypass_hit, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(StageTwice, &stage_valid_q && stage_addr_q[0] == stage_addr_q[1], clk_i, rst_ni)
   `FSY_COVER(StagedWrite, new_stage, clk_i, rst_ni)
+  `FSY_COVER(CutThrough, cut, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(CutOutOfOrder, cut && (read || read_valid_q[0]), clk_i, rst_ni)
 
 endmodule

@@ -39,13 +39,14 @@ module fsy_out_fifo
   localparam int unsigned GAPS_W = $clog2(GAPS + 1);
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned STORE_PUSHES = 3;
+  localparam int unsigned QUEUE_PUSHES = 3;
   localparam int unsigned PACKET_W = $clog2(MAX_PACKET_BEATS + 1);
 
   // Held packets
   logic [FRAMES_W-1:0] frames_q;
-  logic [FRAMES_W-1:0] frames_left;
   logic [GAPS_W-1:0] gaps_q;
-  logic [GAPS_W-1:0] gaps_left;
+  logic [GAPS_W-1:0] gaps_arrive;
+  logic gaps_full;
   logic depart_frame;
   logic depart_gap;
   logic track_sent;
@@ -55,7 +56,9 @@ module fsy_out_fifo
   logic [FRAME_W-1:0] run_first_q;
   logic [FRAME_W-1:0] run_last_q;
   logic [FRAME_W-1:0] run_next_q;
-  logic run_open_now;
+  logic run_open_arrive;
+  logic [FRAME_W-1:0] run_first_arrive;
+  logic [FRAME_W-1:0] run_last_arrive;
 
   // Incoming packet
   logic in_packet_q;
@@ -67,92 +70,101 @@ module fsy_out_fifo
   logic [FRAME_W-1:0] number;
   logic continues;
   logic accept;
+  logic drop;
   logic keep_beat;
 
   // Gap records
   logic queue_empty;
-  logic queue_single;
-  logic queue_clear;
-  logic [GAPS_W-1:0] gaps_drained;
-  logic gaps_full;
-  logic waiting;
-  logic drain;
-  logic close_depart;
+  logic queue_empty_arrive;
   logic close_arrive;
-  logic close;
   logic place_close;
   logic queue_close;
   logic place_input;
   logic queue_input;
-  gap_record_t run_record;
+  logic close_depart;
+  logic place_depart;
+  logic queue_depart;
+  logic drain;
+  gap_record_t arrive_record;
   gap_record_t input_record;
+  gap_record_t depart_record;
   beat_t queue_head;
   beat_t close_beat;
   beat_t input_beat;
-  logic [1:0] queue_push;
-  rec_type_e [1:0] queue_kind;
-  gap_record_t [1:0] queue_record;
+  beat_t depart_beat;
+  logic [QUEUE_PUSHES-1:0] queue_push;
+  rec_type_e [QUEUE_PUSHES-1:0] queue_kind;
+  gap_record_t [QUEUE_PUSHES-1:0] queue_record;
   logic merge;
 
   // Store
   logic [STORE_PUSHES-1:0] store_push;
   beat_t [STORE_PUSHES-1:0] store_beat;
 
-  // Free the places of departed packets
-  assign frames_left = frames_q - FRAMES_W'(depart_frame);
-  assign gaps_left = gaps_q - GAPS_W'(depart_gap);
-
-  // Move the oldest waiting record into the store
-  assign drain = !queue_empty && gaps_left < GAPS_W'(GAPS);
-  assign gaps_drained = gaps_left + GAPS_W'(drain);
-  assign queue_clear = queue_empty || (queue_single && drain);
-
-  // Close the run when a frame packet leaves
-  assign close_depart = depart_frame && run_open_q;
-  assign run_open_now = run_open_q && !close_depart;
+  // Each cycle takes the arriving beat first, on the state at the start of the cycle, and then the
+  // beat that leaves. A packet that leaves in the cycle another arrives still holds its place.
 
   // Classify the arriving beat
   assign first = beat_valid_i && !in_packet_q;
   assign gap_in = first && beat_i.user.kind == REC_GAP_INPUT;
   assign frame_in = first && !gap_in;
   assign number = beat_i.data[FRAME_W-1:0];
-  assign continues = run_open_now && number == run_next_q;
+  assign continues = run_open_q && number == run_next_q;
+  assign gaps_full = gaps_q == GAPS_W'(GAPS);
 
-  // Accept a frame packet only with a free frame place and nothing waiting ahead of it
-  assign gaps_full = gaps_drained == GAPS_W'(GAPS);
-  assign waiting = !queue_clear || (close_depart && gaps_full);
-  assign accept = frame_in && frames_left < FRAMES_W'(FRAMES) && !waiting &&
-      !(run_open_now && gaps_full);
+  // Accept a frame packet with a free frame place, nothing waiting, and a place for the run it closes
+  assign accept = frame_in && frames_q < FRAMES_W'(FRAMES) && queue_empty &&
+      !(run_open_q && gaps_full);
+  assign drop = frame_in && !accept;
 
   // Close the run at an input-loss gap, an accepted frame or a number that does not continue it.
   // The input-loss record precedes its frame, so closing at the record keeps the numbers in order.
-  assign close_arrive = run_open_now && (gap_in || (frame_in && (accept || !continues)));
-  assign close = close_depart || close_arrive;
+  assign close_arrive = run_open_q && (gap_in || (frame_in && (accept || !continues)));
 
   // Place the new records in the store, or queue them behind the waiting ones
-  assign place_close = close && queue_clear && !gaps_full;
-  assign queue_close = close && !place_close;
-  assign place_input = gap_in && !queue_close && queue_clear &&
-      gaps_drained + GAPS_W'(place_close) < GAPS_W'(GAPS);
+  assign place_close = close_arrive && queue_empty && !gaps_full;
+  assign queue_close = close_arrive && !place_close;
+  assign place_input = gap_in && !queue_close && queue_empty &&
+      gaps_q + GAPS_W'(place_close) < GAPS_W'(GAPS);
   assign queue_input = gap_in && !place_input;
 
-  assign run_record = '{first: run_first_q, last: run_last_q};
+  // State after the arrival
+  assign gaps_arrive = gaps_q + GAPS_W'(place_close) + GAPS_W'(place_input);
+  assign queue_empty_arrive = queue_empty && !queue_close && !queue_input;
+  assign run_open_arrive = (run_open_q && !close_arrive) || drop;
+  assign run_first_arrive = drop && !continues ? number : run_first_q;
+  assign run_last_arrive = drop ? number : run_last_q;
+
+  // Close the run when a frame packet leaves, and fill a freed gap place from the queue
+  assign close_depart = depart_frame && run_open_arrive;
+  assign place_depart = close_depart && queue_empty_arrive && gaps_arrive < GAPS_W'(GAPS);
+  assign queue_depart = close_depart && !place_depart;
+  assign drain = depart_gap && !queue_empty_arrive;
+
+  // Records
+  assign arrive_record = '{first: run_first_q, last: run_last_q};
   assign input_record = beat_i.data;
+  assign depart_record = '{first: run_first_arrive, last: run_last_arrive};
   assign close_beat = '{
           last: 1'b1,
           user: '{ecc_error: 1'b0, merged: 1'b0, kind: REC_GAP_FIFO},
-          data: run_record
+          data: arrive_record
       };
   assign input_beat = '{
           last: 1'b1,
           user: '{ecc_error: 1'b0, merged: 1'b0, kind: REC_GAP_INPUT},
           data: input_record
       };
+  assign depart_beat = '{
+          last: 1'b1,
+          user: '{ecc_error: 1'b0, merged: 1'b0, kind: REC_GAP_FIFO},
+          data: depart_record
+      };
 
   // Queue the records in order
-  assign queue_push = {queue_close && queue_input, queue_close || queue_input};
-  assign queue_kind = {REC_GAP_INPUT, queue_close ? REC_GAP_FIFO : REC_GAP_INPUT};
-  assign queue_record = {input_record, queue_close ? run_record : input_record};
+  assign queue_push = {queue_depart, queue_close && queue_input, queue_close || queue_input};
+  assign queue_kind = {REC_GAP_FIFO, REC_GAP_INPUT, queue_close ? REC_GAP_FIFO : REC_GAP_INPUT};
+  assign queue_record = {depart_record, input_record, queue_close ? arrive_record : input_record};
 
   fsy_gap_queue #(
       .DEPTH(QUEUE_DEPTH)
@@ -164,7 +176,6 @@ module fsy_out_fifo
       .push_record_i(queue_record),
       .pop_i        (drain),
       .empty_o      (queue_empty),
-      .single_o     (queue_single),
       .head_o       (queue_head),
       .merge_o      (merge)
   );
@@ -175,13 +186,8 @@ module fsy_out_fifo
   always_comb begin
     logic [1:0] slot;
     store_push = '0;
-    store_beat = {beat_i, beat_i, beat_i};
+    store_beat = {STORE_PUSHES{beat_i}};
     slot = '0;
-    if (drain) begin
-      store_push[slot] = 1'b1;
-      store_beat[slot] = queue_head;
-      slot = slot + 2'd1;
-    end
     if (place_close) begin
       store_push[slot] = 1'b1;
       store_beat[slot] = close_beat;
@@ -190,8 +196,17 @@ module fsy_out_fifo
     if (place_input) begin
       store_push[slot] = 1'b1;
       store_beat[slot] = input_beat;
+      slot = slot + 2'd1;
     end else if (keep_beat) begin
       store_push[slot] = 1'b1;
+      slot = slot + 2'd1;
+    end
+    if (place_depart) begin
+      store_push[slot] = 1'b1;
+      store_beat[slot] = depart_beat;
+    end else if (drain) begin
+      store_push[slot] = 1'b1;
+      store_beat[slot] = queue_head;
     end
   end
 
@@ -222,8 +237,8 @@ module fsy_out_fifo
       frames_q <= '0;
       gaps_q   <= '0;
     end else begin
-      frames_q <= frames_left + FRAMES_W'(accept);
-      gaps_q   <= gaps_left + GAPS_W'(drain) + GAPS_W'(place_close) + GAPS_W'(place_input);
+      frames_q <= frames_q + FRAMES_W'(accept) - FRAMES_W'(depart_frame);
+      gaps_q   <= gaps_arrive - GAPS_W'(depart_gap) + GAPS_W'(drain) + GAPS_W'(place_depart);
     end
   end
 
@@ -231,19 +246,15 @@ module fsy_out_fifo
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_open_q <= 1'b0;
-    end else if (frame_in && !accept) begin
-      run_open_q <= 1'b1;
-    end else if (close) begin
-      run_open_q <= 1'b0;
+    end else begin
+      run_open_q <= run_open_arrive && !close_depart;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (frame_in && !accept) begin
-      if (!continues) begin
-        run_first_q <= number;
-      end
-      run_last_q <= number;
+    run_first_q <= run_first_arrive;
+    run_last_q  <= run_last_arrive;
+    if (drop) begin
       run_next_q <= number + 1'b1;
     end
   end
@@ -271,7 +282,7 @@ module fsy_out_fifo
       frame_sent_o <= 1'b0;
       track_sent_o <= 1'b0;
     end else begin
-      dropped_o <= frame_in && !accept;
+      dropped_o <= drop;
       merge_o <= merge;
       frame_sent_o <= depart_frame;
       track_sent_o <= track_sent;
@@ -283,6 +294,7 @@ module fsy_out_fifo
   // Places
   `FSY_ASSERT(FramesBound, frames_q <= FRAMES_W'(FRAMES), clk_i, rst_ni)
   `FSY_ASSERT(GapsBound, gaps_q <= GAPS_W'(GAPS), clk_i, rst_ni)
+  `FSY_ASSERT(QueueOnFull, queue_empty || gaps_full, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(FrameDepartEmpty, depart_frame && frames_q == '0, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(GapDepartEmpty, depart_gap && gaps_q == '0, clk_i, rst_ni)
 
@@ -294,7 +306,8 @@ module fsy_out_fifo
   // Order
   `FSY_ASSERT_NEVER(Overtake, accept && (queue_close || queue_input), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(InputInPacket, place_input && keep_beat, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(LeaveInPacket, (place_depart || drain) && keep_beat, clk_i, rst_ni)
   `FSY_COVER(MergeSeen, merge, clk_i, rst_ni)
-  `FSY_COVER(FullDrop, frame_in && frames_left == FRAMES_W'(FRAMES), clk_i, rst_ni)
+  `FSY_COVER(FullDrop, frame_in && frames_q == FRAMES_W'(FRAMES), clk_i, rst_ni)
 
 endmodule

@@ -52,10 +52,10 @@ module fsy_record_fmt
 );
 
   // Output timing. A completion stamp is taken one cycle after the trailer is at the lane port. A
-  // beat on beat_o reaches the stream port five cycles later with the FIFO empty, and a launch
-  // puts the first beat on beat_o two cycles later.
+  // beat on beat_o enters the FIFO and reaches the stream port three cycles later with the FIFO
+  // empty, and a launch puts the first beat on beat_o two cycles later.
   localparam int unsigned STAMP_OFFSET = 1;
-  localparam int unsigned FIFO_DELAY = 5;
+  localparam int unsigned FIFO_DELAY = 3;
   localparam int unsigned LAUNCH_DELAY = 2;
   localparam int unsigned LAUNCH_OFFSET = LATENCY - STAMP_OFFSET - FIFO_DELAY - LAUNCH_DELAY + 1;
 

@@ -2,10 +2,13 @@
 
 The reference below follows the output FIFO rules of the interface specification: frame packets
 held until their last beat leaves, whole-packet drops, drop runs over consecutive numbers, gap
-places, the gap queue of four with merging, and SECDED on stored beats. Within one cycle it takes
-the events in this order: packets leave, the oldest waiting gap record takes a free place, a run
-closed by a leaving frame packet forms its record, then the arriving beat is handled. An
-input-loss gap record closes an open run, since the frame that follows it never continues the run.
+places, the gap queue of four with merging, and SECDED on stored beats. A packet enters in the
+cycle its first beat is offered. Within one cycle the arriving beat comes first, on the state at the
+start of the cycle, so a packet that leaves in that cycle still holds its place. Then the leaving
+packet frees its place: a frame packet closes the open run, and a gap record lets the oldest
+waiting record take its place. An input-loss gap record closes an open run, since the frame that
+follows it never continues the run. A frame that would close a run whose record must wait is
+dropped, so that no frame passes a waiting record.
 """
 
 import random
@@ -109,18 +112,20 @@ class FifoModel:
 
     def step(self, beat, departed):
         """Advance one cycle with the arriving beat (or None) and the role of the beat that left."""
+        if beat is not None:
+            self.arrive(beat)
         if departed == "frame":
             self.frames -= 1
+            if self.run is not None:
+                self.close_run()
         elif departed == "gap":
             self.gaps -= 1
-        if self.queue and self.gaps < self.gaps_max:
-            kind, first, last, merged = self.queue.pop(0)
-            self.gaps += 1
-            self.place(Beat(((last & MASK32) << 32) | first, kind, True, merged, role="gap"))
-        if departed == "frame" and self.run is not None:
-            self.close_run()
-        if beat is None:
-            return
+            if self.queue:
+                kind, first, last, merged = self.queue.pop(0)
+                self.gaps += 1
+                self.place(Beat(((last & MASK32) << 32) | first, kind, True, merged, role="gap"))
+
+    def arrive(self, beat):
         if self.in_packet:
             if self.keep:
                 self.place(Beat(beat.data, beat.kind, beat.last, role=beat.role))
