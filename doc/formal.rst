@@ -88,8 +88,8 @@ which keeps their solvers fast, so the completion stamps wrap through zero insid
      - A release, a discard, a SKEWED, a MISALIGNED and a LATE code on each active lane are reached, so the
        properties are not vacuous
 
-All three tasks pass. On 8 cores with other jobs running, ``prove`` took about 1 minute, ``cover`` about 2
-and ``anchor`` about 6.
+All three tasks pass. On 8 cores each took between 20 seconds and 6 minutes, depending on the other jobs
+running, with ``anchor`` the longest.
 
 ``ReleaseAnchorTaken`` compares 16-bit completion stamps across the decision pipeline and does not converge
 under PDR, so only the bounded check covers it. The first release is reachable at cycle 10 and a second
