@@ -89,15 +89,8 @@ module fsy_regs
   localparam int unsigned COUNTERS = LANES * LANE_COUNTERS + SECTOR_COUNTERS;
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
   localparam int unsigned SECTOR_FIRST = LANES * LANE_COUNTERS;
-  localparam int unsigned INC_W = 4;
   localparam int unsigned LOG_SOURCES = 4;
   localparam logic [LOG_SUMMARY_W-1:0] LOG_DOUBLE = 16'h0002;
-
-  typedef enum logic [1:0] {
-    SWAP_IDLE,
-    SWAP_PENDING,
-    SWAP_DRAINING
-  } swap_state_e;
 
   // Request, possibly held
   logic                                                    held_q;
@@ -158,16 +151,10 @@ module fsy_regs
   logic          [        IRQ_CAUSES-1:0]                  irq_clear;
 
   // Swaps and drain tracking
-  swap_state_e                                             table_state_q;
-  swap_state_e                                             mask_state_q;
   logic                                                    table_bank_q;
   logic                                                    mask_bank_q;
-  logic          [             SLOTS-1:0]                  table_busy_q;
-  logic          [             SLOTS-1:0]                  table_slot_bank_q;
-  logic          [             SLOTS-1:0]                  mask_busy_q;
-  logic          [             SLOTS-1:0]                  mask_slot_bank_q;
-  logic                                                    table_old_busy;
-  logic                                                    mask_old_busy;
+  logic                                                    table_swap_busy;
+  logic                                                    mask_swap_busy;
 
   // Config bus
   logic                                                    forward_q;
@@ -185,7 +172,6 @@ module fsy_regs
 
   // Counters
   count_events_t                                           events_q;
-  logic          [          COUNTERS-1:0][      INC_W-1:0] counter_inc;
   logic          [          COUNTERS-1:0][AXIL_DATA_W-1:0] counters_q;
   logic          [2**COUNTER_INDEX_W-1:0][AXIL_DATA_W-1:0] counters_read;
 
@@ -325,8 +311,8 @@ module fsy_regs
       end
       REG_STATUS: begin
         register_rdata[STATUS_INIT_DONE] = init_done_q;
-        register_rdata[STATUS_TABLE_SWAP_PENDING] = table_state_q != SWAP_IDLE;
-        register_rdata[STATUS_MASK_SWAP_PENDING] = mask_state_q != SWAP_IDLE;
+        register_rdata[STATUS_TABLE_SWAP_PENDING] = table_swap_busy;
+        register_rdata[STATUS_MASK_SWAP_PENDING] = mask_swap_busy;
         register_rdata[STATUS_TABLE_BANK] = table_bank_q;
         register_rdata[STATUS_MASK_BANK] = mask_bank_q;
         register_rdata[STATUS_SPY_ARMED] = spy_armed_i;
@@ -427,8 +413,8 @@ module fsy_regs
   // Refuse writes to an active bank or to a pair with a swap pending
   always_comb begin
     case (window_target)
-      CFG_SHIFT, CFG_MASK: bank_writable = mask_state_q == SWAP_IDLE && window_bank != mask_bank_q;
-      CFG_ROAD, CFG_COEF: bank_writable = table_state_q == SWAP_IDLE && window_bank != table_bank_q;
+      CFG_SHIFT, CFG_MASK: bank_writable = !mask_swap_busy && window_bank != mask_bank_q;
+      CFG_ROAD, CFG_COEF: bank_writable = !table_swap_busy && window_bank != table_bank_q;
       default: bank_writable = 1'b0;
     endcase
   end
@@ -515,91 +501,34 @@ module fsy_regs
     end
   end
 
-  // Track the frames on each bank
-  assign table_old_busy = |(table_busy_q & (table_slot_bank_q ^{SLOTS{table_bank_q}}));
-  assign mask_old_busy = |(mask_busy_q & (mask_slot_bank_q ^{SLOTS{mask_bank_q}}));
-  assign table_bank_next_o = table_state_q == SWAP_PENDING ? !table_bank_q : table_bank_q;
-  assign mask_bank_next_o = mask_state_q == SWAP_PENDING ? !mask_bank_q : mask_bank_q;
+  // Swap the table and mask banks
+  fsy_bank_swap u_table_swap (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .swap_i        (table_swap),
+      .release_i     (release_i),
+      .release_bank_i(release_ctl_i.table_bank),
+      .release_slot_i(release_ctl_i.slot),
+      .done_i        (fit_done_i),
+      .done_slot_i   (fit_ctl_i.slot),
+      .bank_o        (table_bank_q),
+      .bank_next_o   (table_bank_next_o),
+      .busy_o        (table_swap_busy)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_busy_q <= '0;
-      table_slot_bank_q <= '0;
-      mask_busy_q <= '0;
-      mask_slot_bank_q <= '0;
-    end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (release_i && release_ctl_i.slot == SLOT_W'(slot)) begin
-          table_busy_q[slot] <= 1'b1;
-          table_slot_bank_q[slot] <= release_ctl_i.table_bank;
-          mask_busy_q[slot] <= 1'b1;
-          mask_slot_bank_q[slot] <= release_ctl_i.mask_bank;
-        end else begin
-          if (fit_done_i && fit_ctl_i.slot == SLOT_W'(slot)) begin
-            table_busy_q[slot] <= 1'b0;
-          end
-          if (finder_done_i && finder_ctl_i.slot == SLOT_W'(slot)) begin
-            mask_busy_q[slot] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Swap the table banks with the first frame released on the shadow bank. The release
-  // carries the bank sampled for the frame, which may predate a swap written just before.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_state_q <= SWAP_IDLE;
-      table_bank_q  <= 1'b0;
-    end else begin
-      case (table_state_q)
-        SWAP_IDLE: begin
-          if (table_swap) begin
-            table_state_q <= SWAP_PENDING;
-          end
-        end
-        SWAP_PENDING: begin
-          if (release_i && release_ctl_i.table_bank != table_bank_q) begin
-            table_state_q <= SWAP_DRAINING;
-            table_bank_q  <= !table_bank_q;
-          end
-        end
-        default: begin
-          if (!table_old_busy) begin
-            table_state_q <= SWAP_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Swap the mask banks
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_state_q <= SWAP_IDLE;
-      mask_bank_q  <= 1'b0;
-    end else begin
-      case (mask_state_q)
-        SWAP_IDLE: begin
-          if (mask_swap) begin
-            mask_state_q <= SWAP_PENDING;
-          end
-        end
-        SWAP_PENDING: begin
-          if (release_i && release_ctl_i.mask_bank != mask_bank_q) begin
-            mask_state_q <= SWAP_DRAINING;
-            mask_bank_q  <= !mask_bank_q;
-          end
-        end
-        default: begin
-          if (!mask_old_busy) begin
-            mask_state_q <= SWAP_IDLE;
-          end
-        end
-      endcase
-    end
-  end
+  fsy_bank_swap u_mask_swap (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .swap_i        (mask_swap),
+      .release_i     (release_i),
+      .release_bank_i(release_ctl_i.mask_bank),
+      .release_slot_i(release_ctl_i.slot),
+      .done_i        (finder_done_i),
+      .done_slot_i   (finder_ctl_i.slot),
+      .bank_o        (mask_bank_q),
+      .bank_next_o   (mask_bank_next_o),
+      .busy_o        (mask_swap_busy)
+  );
 
   // Forward window accesses, held until the stores are initialized
   always_comb begin
@@ -705,62 +634,14 @@ module fsy_regs
     end
   end
 
-  // Map the events to counters
-  always_comb begin
-    counter_inc = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      counter_inc[LANE_COUNTERS*lane+LANE_CNT_CRC] = INC_W'(events_q.lane_crc[lane]);
-      counter_inc[LANE_COUNTERS*lane+LANE_CNT_TIMEOUT] = INC_W'(events_q.lane_timeout[lane]);
-      counter_inc[LANE_COUNTERS*lane+LANE_CNT_SEQUENCE] = INC_W'(events_q.lane_seq[lane]);
-      counter_inc[LANE_COUNTERS*lane+LANE_CNT_CADENCE] = INC_W'(events_q.lane_cadence[lane]);
-      counter_inc[LANE_COUNTERS*lane+LANE_CNT_OVERRUN] = INC_W'(events_q.lane_overrun[lane]);
-      counter_inc[LANE_COUNTERS*lane+LANE_CNT_LATE] = INC_W'(events_q.lane_late[lane]);
-      counter_inc[LANE_COUNTERS*lane+LANE_CNT_SKEWED] = INC_W'(events_q.lane_skewed[lane]);
-      counter_inc[LANE_COUNTERS*lane+LANE_CNT_MISALIGNED] = INC_W'(events_q.lane_misaligned[lane]);
-    end
-    counter_inc[SECTOR_FIRST+CNT_FRAMES_RELEASED] = INC_W'(events_q.released);
-    counter_inc[SECTOR_FIRST+CNT_FRAMES_DISCARDED] = INC_W'(events_q.discarded);
-    counter_inc[SECTOR_FIRST+CNT_INPUT_GAPS] = INC_W'(events_q.input_gap);
-    counter_inc[SECTOR_FIRST+CNT_RESTARTS] = INC_W'(events_q.restart);
-    counter_inc[SECTOR_FIRST+CNT_FIFO_DROPPED] = INC_W'(events_q.fifo_dropped);
-    counter_inc[SECTOR_FIRST+CNT_GAP_MERGES] = INC_W'(events_q.gap_merge);
-    counter_inc[SECTOR_FIRST+CNT_REGION_OVERFLOWS] = INC_W'(events_q.region_overflow);
-    counter_inc[SECTOR_FIRST+CNT_TRACK_OVERFLOWS] = INC_W'(events_q.track_overflow);
-    counter_inc[SECTOR_FIRST+CNT_ROAD_SEC] = events_q.road_sec;
-    counter_inc[SECTOR_FIRST+CNT_ROAD_DED] = events_q.road_ded;
-    counter_inc[SECTOR_FIRST+CNT_COEF_SEC] = events_q.coef_sec;
-    counter_inc[SECTOR_FIRST+CNT_COEF_DED] = events_q.coef_ded;
-    counter_inc[SECTOR_FIRST+CNT_FIFO_SEC] = INC_W'(events_q.fifo_sec);
-    counter_inc[SECTOR_FIRST+CNT_FIFO_DED] = INC_W'(events_q.fifo_ded);
-    counter_inc[SECTOR_FIRST+CNT_SPY_SEC] = INC_W'(events_q.spy_sec);
-    counter_inc[SECTOR_FIRST+CNT_SPY_DED] = INC_W'(events_q.spy_ded);
-    counter_inc[SECTOR_FIRST+CNT_SCRUB_SEC] = INC_W'(events_q.scrub_sec);
-    counter_inc[SECTOR_FIRST+CNT_SCRUB_DED] = INC_W'(events_q.scrub_ded);
-    counter_inc[SECTOR_FIRST+CNT_LATE_FRAMES] = INC_W'(events_q.late_frame);
-    counter_inc[SECTOR_FIRST+CNT_FRAMES_SENT] = INC_W'(events_q.frame_sent);
-    counter_inc[SECTOR_FIRST+CNT_TRACKS_SENT] = INC_W'(events_q.track_sent);
-  end
-
-  // Count, saturating, with the clear winning
-  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    logic [AXIL_DATA_W:0] sum;
-
-    assign sum = {1'b0, counters_q[index]} + (AXIL_DATA_W + 1)'(counter_inc[index]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        counters_q[index] <= '0;
-      end else if (counter_clear_q) begin
-        counters_q[index] <= '0;
-      end else if (counter_inc[index] != '0) begin
-        counters_q[index] <= sum[AXIL_DATA_W] ? '1 : sum[AXIL_DATA_W-1:0];
-      end
-    end
-
-    `FSY_ASSERT(CounterNeverWraps,
-                counters_q[index] == '1 && !counter_clear_q |=> counters_q[index] == '1, clk_i,
-                rst_ni)
-  end
+  // Event counters
+  fsy_counters u_counters (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .events_i  (events_q),
+      .clear_i   (counter_clear_q),
+      .counters_o(counters_q)
+  );
 
   // Pad the counters to a power of two for the read
   always_comb begin
@@ -865,15 +746,6 @@ module fsy_regs
                                    coef_req_o.valid, spy_req_o.valid}), clk_i, rst_ni)
   `FSY_ASSERT(ForwardHeld, forward_req.valid && !forward_rsp.ready |=> forward_req.valid && $stable
                            (forward_req), clk_i, rst_ni)
-  `FSY_ASSERT(
-      TableBankFromSwap,
-      release_i && release_ctl_i.table_bank != table_bank_q |-> table_state_q == SWAP_PENDING,
-      clk_i, rst_ni)
-  `FSY_ASSERT(MaskBankFromSwap,
-              release_i && release_ctl_i.mask_bank != mask_bank_q |-> mask_state_q == SWAP_PENDING,
-              clk_i, rst_ni)
-  `FSY_ASSERT(SwapBankStable, table_state_q != SWAP_PENDING |-> table_bank_next_o == table_bank_q,
-              clk_i, rst_ni)
   `FSY_ASSERT(WritableBankOnly, window_forward && request_write |-> window_target != CFG_SPY,
               clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {rsp_valid_o, irq_o, table_bank_next_o, mask_bank_next_o}, clk_i,

@@ -26,6 +26,8 @@ rtl/fsy_noise_filter.sv
 rtl/fsy_reg_pkg.sv
 rtl/fsy_err_log.sv
 rtl/fsy_axil_slave.sv
+rtl/fsy_counters.sv
+rtl/fsy_bank_swap.sv
 rtl/fsy_regs.sv
 rtl/fsy_scrubber.sv
 rtl/fsy_spy.sv

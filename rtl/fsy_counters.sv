@@ -1,0 +1,79 @@
+// Event counters
+
+`include "fsy_assert.svh"
+
+module fsy_counters
+  import fsy_pkg::*;
+  import fsy_reg_pkg::*;
+#(
+    localparam int unsigned COUNTERS = LANES * LANE_COUNTERS + SECTOR_COUNTERS
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  count_events_t                                 events_i,
+    input  logic                                          clear_i,
+    output logic          [COUNTERS-1:0][AXIL_DATA_W-1:0] counters_o
+);
+
+  localparam int unsigned SECTOR_FIRST = LANES * LANE_COUNTERS;
+  localparam int unsigned INC_W = 4;
+
+  logic [COUNTERS-1:0][INC_W-1:0] counter_inc;
+
+  // Map the events to counters
+  always_comb begin
+    counter_inc = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_CRC] = INC_W'(events_i.lane_crc[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_TIMEOUT] = INC_W'(events_i.lane_timeout[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_SEQUENCE] = INC_W'(events_i.lane_seq[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_CADENCE] = INC_W'(events_i.lane_cadence[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_OVERRUN] = INC_W'(events_i.lane_overrun[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_LATE] = INC_W'(events_i.lane_late[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_SKEWED] = INC_W'(events_i.lane_skewed[lane]);
+      counter_inc[LANE_COUNTERS*lane+LANE_CNT_MISALIGNED] = INC_W'(events_i.lane_misaligned[lane]);
+    end
+    counter_inc[SECTOR_FIRST+CNT_FRAMES_RELEASED] = INC_W'(events_i.released);
+    counter_inc[SECTOR_FIRST+CNT_FRAMES_DISCARDED] = INC_W'(events_i.discarded);
+    counter_inc[SECTOR_FIRST+CNT_INPUT_GAPS] = INC_W'(events_i.input_gap);
+    counter_inc[SECTOR_FIRST+CNT_RESTARTS] = INC_W'(events_i.restart);
+    counter_inc[SECTOR_FIRST+CNT_FIFO_DROPPED] = INC_W'(events_i.fifo_dropped);
+    counter_inc[SECTOR_FIRST+CNT_GAP_MERGES] = INC_W'(events_i.gap_merge);
+    counter_inc[SECTOR_FIRST+CNT_REGION_OVERFLOWS] = INC_W'(events_i.region_overflow);
+    counter_inc[SECTOR_FIRST+CNT_TRACK_OVERFLOWS] = INC_W'(events_i.track_overflow);
+    counter_inc[SECTOR_FIRST+CNT_ROAD_SEC] = events_i.road_sec;
+    counter_inc[SECTOR_FIRST+CNT_ROAD_DED] = events_i.road_ded;
+    counter_inc[SECTOR_FIRST+CNT_COEF_SEC] = events_i.coef_sec;
+    counter_inc[SECTOR_FIRST+CNT_COEF_DED] = events_i.coef_ded;
+    counter_inc[SECTOR_FIRST+CNT_FIFO_SEC] = INC_W'(events_i.fifo_sec);
+    counter_inc[SECTOR_FIRST+CNT_FIFO_DED] = INC_W'(events_i.fifo_ded);
+    counter_inc[SECTOR_FIRST+CNT_SPY_SEC] = INC_W'(events_i.spy_sec);
+    counter_inc[SECTOR_FIRST+CNT_SPY_DED] = INC_W'(events_i.spy_ded);
+    counter_inc[SECTOR_FIRST+CNT_SCRUB_SEC] = INC_W'(events_i.scrub_sec);
+    counter_inc[SECTOR_FIRST+CNT_SCRUB_DED] = INC_W'(events_i.scrub_ded);
+    counter_inc[SECTOR_FIRST+CNT_LATE_FRAMES] = INC_W'(events_i.late_frame);
+    counter_inc[SECTOR_FIRST+CNT_FRAMES_SENT] = INC_W'(events_i.frame_sent);
+    counter_inc[SECTOR_FIRST+CNT_TRACKS_SENT] = INC_W'(events_i.track_sent);
+  end
+
+  // Count, saturating, with the clear winning
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    logic [AXIL_DATA_W:0] sum;
+
+    assign sum = {1'b0, counters_o[index]} + (AXIL_DATA_W + 1)'(counter_inc[index]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counters_o[index] <= '0;
+      end else if (clear_i) begin
+        counters_o[index] <= '0;
+      end else if (counter_inc[index] != '0) begin
+        counters_o[index] <= sum[AXIL_DATA_W] ? '1 : sum[AXIL_DATA_W-1:0];
+      end
+    end
+
+    `FSY_ASSERT(CounterNeverWraps, counters_o[index] == '1 && !clear_i |=> counters_o[index] == '1,
+                clk_i, rst_ni)
+  end
+
+endmodule
