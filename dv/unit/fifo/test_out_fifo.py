@@ -439,3 +439,52 @@ async def test_ecc_upsets(dut):
     assert bench.ded_addresses == [double.address, boundary.address]
     assert int(dut.frames_o.value) == 0
     bench.finish()
+
+
+async def hold_full_then_offer(bench, offset):
+    """Fill 64 frame packets, then offer one more `offset` cycles after the first one leaves."""
+    dut = bench.dut
+    bench.ready_hold = False
+    packets, number = stream(bench.rng, FRAMES, first=900, gap_rate=0.0, tracks=(1, 3))
+    bench.send(packets, idle=(1, 1))
+    await bench.run_until_sent()
+    for _ in range(30):
+        await bench.tick()
+    assert int(dut.frames_o.value) == FRAMES
+    extra = frame_packet(number, 2, bench.rng)
+    bench.ready_hold = True
+    # Find the cycle in which the first packet's last beat is transferred
+    while not (bench.model.expected[0].role == "frame" and int(dut.m_axis_tvalid_o.value)):
+        await bench.tick()
+    for _ in range(offset):
+        await bench.tick()
+        bench.ready_hold = False
+    bench.send([extra])
+    await bench.tick()
+    bench.ready_hold = False
+    await bench.run_until_sent()
+    return number
+
+
+@cocotb.test()
+async def test_leave_and_enter(dut):
+    """A packet whose last beat leaves in the cycle another enters still holds its place."""
+    bench = Bench(dut, seed=16)
+    await bench.reset()
+    number = await hold_full_then_offer(bench, 0)
+    dut._log.info(f"frame {number} offered as the first packet left: {bench.model.drops} dropped")
+    assert bench.model.drops == 1
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_enter_after_leave(dut):
+    """A packet offered the cycle after a packet left takes the freed place."""
+    bench = Bench(dut, seed=17)
+    await bench.reset()
+    number = await hold_full_then_offer(bench, 1)
+    dut._log.info(f"frame {number} offered a cycle after the first packet left: {bench.model.drops} dropped")
+    assert bench.model.drops == 0
+    await bench.drain()
+    bench.finish()
