@@ -617,7 +617,8 @@ FIFO. A closed run becomes a FIFO-overflow gap record naming its first and last 
 whether from a drop run or an input loss, takes its place in the output order at the time it is formed and
 leaves after every packet formed before it and before every packet formed after it. When the 128 gap places
 are in use, gap records wait in a gap queue of four. While any gap record waits there, frame packets are
-dropped, and if the queue is full a new gap record is merged into the newest queued one: that record's last
+dropped. A frame packet that would close an open drop run while all 128 gap places are in use is dropped as
+well and joins the run, because its run's record could not be placed ahead of it. If the queue is full a new gap record is merged into the newest queued one: that record's last
 frame becomes the new record's last frame and its merged bit is set. A merged record is the one case where a
 gap record covers frame numbers that were delivered.
 
