@@ -252,6 +252,77 @@ def test_fifo_drops_and_gap_records():
     assert kinds[64] == (R.KIND_GAP_FIFO, None, 64, 69)
 
 
+def frame_at(number):
+    """A two-beat frame packet that is due at once."""
+    beats = [R.Beat(number, R.tuser(R.KIND_STATUS), False),
+             R.Beat(0, R.tuser(R.KIND_STATUS), True)]
+    return O.Packet(R.KIND_STATUS, beats, 0, frame=number)
+
+
+def test_frame_closing_a_run_without_gap_place_is_dropped():
+    fifo = O.OutputFifo()
+    cycle = 0
+
+    # Fill every frame slot and every gap place
+    fifo.offer(frame_at(0), cycle)
+    for index in range(S.GAP_PLACES):
+        fifo.form_gap(R.KIND_GAP_INPUT, 1000 + index, 1000 + index, cycle)
+    for number in range(1, S.FIFO_FRAMES):
+        assert fifo.offer(frame_at(number), cycle)
+    assert not fifo.offer(frame_at(100), cycle)
+
+    # Let frame 0 leave, so the run's record waits and frame 101 is dropped
+    while fifo.frames == S.FIFO_FRAMES:
+        cycle += 1
+        fifo.transfer(cycle, True)
+    assert len(fifo.waiting) == 1 and fifo.run is None
+    assert not fifo.offer(frame_at(101), cycle + 1)
+
+    # Let one gap record leave, so the waiting record takes the last place
+    assert fifo.queue[0].kind == R.KIND_GAP_INPUT
+    cycle += 1
+    fifo.transfer(cycle, True)
+    assert (fifo.gaps, len(fifo.waiting)) == (S.GAP_PLACES, 0)
+
+    # Frame 102 would close run 101 with no place for its record
+    held = fifo.frames
+    assert held < S.FIFO_FRAMES
+    assert not fifo.offer(frame_at(102), cycle + 1)
+    assert fifo.run == (101, 102)
+
+    # With a place free the record goes ahead of frame 103
+    cycle += 2
+    fifo.transfer(cycle, True)
+    assert fifo.offer(frame_at(103), cycle + 1)
+    tail = [(p.kind, p.first, p.last, p.frame) for p in list(fifo.queue)[-2:]]
+    assert tail == [(R.KIND_GAP_FIFO, 101, 102, None),
+                    (R.KIND_STATUS, None, None, 103)]
+    assert fifo.counters["fifo_dropped"] == 3
+    print(f"frame 102 dropped with {held} frame packets held")
+
+
+def test_input_loss_record_enters_a_cycle_ahead_of_its_frame():
+    rng = np.random.default_rng(6)
+    hits = T.generate_frame(rng, P.LARGE, 1)[0]
+    numbers = list(range(66)) + list(range(70, 74))
+    lanes = L.sector_stream([(n, hits) for n in numbers])
+    released, _ = S.run_lanes(lanes, P.LARGE, F.Tables(P.LARGE),
+                              P.default_config())
+    assert released[66][0].gap == (66, 69)
+    stop = released[-1][0].anchor + 400
+    fifo = O.play_output(released, lambda cycle: cycle > stop)
+    gaps = [(p.kind, p.first, p.last, p.offered) for p in fifo.sent
+            if p.kind != R.KIND_STATUS]
+    entry = [p.offered for p in fifo.dropped if p.frame == 70][0]
+
+    # Check that the record closes run 64..65 and stays behind its record
+    assert gaps == [(R.KIND_GAP_FIFO, 64, 65, entry - 1),
+                    (R.KIND_GAP_INPUT, 66, 69, entry - 1),
+                    (R.KIND_GAP_FIFO, 70, 73, gaps[2][3])]
+    print(f"input-loss record entered in cycle {entry - 1}, frame 70 in "
+          f"{entry}")
+
+
 def test_register_defaults_decode_to_config():
     assert P.config_from_registers({}) == P.default_config()
     cfg = P.config_from_registers({"CTRL": 1, "FILTER": 0x33})

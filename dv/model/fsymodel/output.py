@@ -62,7 +62,8 @@ class OutputFifo:
     def form_gap(self, kind, first, last, cycle, earliest=None):
         if earliest is None:
             earliest = cycle + ENTRY_LEAD
-        packet = Packet(kind, [], earliest, first=first, last=last)
+        packet = Packet(kind, [], earliest, first=first, last=last,
+                        offered=cycle)
         packet.finish()
         if self.gaps < GAP_PLACES and not self.waiting:
             self.enter_gap(packet)
@@ -85,16 +86,25 @@ class OutputFifo:
             self.run = None
             self.form_gap(R.KIND_GAP_FIFO, first, last, cycle)
 
-    def offer(self, packet, cycle, input_gap=None):
+    def offer_gap(self, first, last, cycle, earliest):
+        """A frame's input-loss gap record reaches the FIFO at `cycle`.
+
+        It closes an open run, because the frame behind it never continues
+        that run, so the run's record stays ahead of it.
+        """
+        self.close_run(cycle)
+        self.form_gap(R.KIND_GAP_INPUT, first, last, cycle, earliest)
+
+    def offer(self, packet, cycle):
         """A frame packet reaches the FIFO at `cycle`."""
         number = packet.frame
         packet.offered = cycle
         if self.run is not None and number != (self.run[1] + 1) & MASK32:
             self.close_run(cycle)
-        if input_gap is not None:
-            self.form_gap(R.KIND_GAP_INPUT, *input_gap, cycle,
-                          packet.earliest - 1)
-        if self.frames >= FIFO_FRAMES or self.waiting:
+
+        # Drop when the run this packet would close has no gap place
+        blocked = self.run is not None and self.gaps >= GAP_PLACES
+        if self.frames >= FIFO_FRAMES or self.waiting or blocked:
             self.count("fifo_dropped", cycle)
             self.dropped.append(packet)
             self.run = (number, number) if self.run is None else (
@@ -145,6 +155,7 @@ def play_output(frames, ready=None, until=None):
 
     Besides `sent` and `counters` it holds `dropped` (frame packets dropped
     whole, with their `offered` cycle) and `events` ([cycle, None, name]).
+    A gap record's `offered` is the cycle it was formed.
     """
     ready = ready or (lambda cycle: True)
     arrivals = []
@@ -154,18 +165,27 @@ def play_output(frames, ready=None, until=None):
         earliest = due - len(beats) + 1
         packet = Packet(R.KIND_STATUS, beats, earliest, frame=released.frame,
                         due=due, source=index)
-        arrivals.append((earliest - ENTRY_LEAD, packet, released.gap))
+        entry = earliest - ENTRY_LEAD
+
+        # Enter the input-loss gap record one cycle ahead of its frame
+        if released.gap is not None:
+            arrivals.append((entry - 1, index, 0, released.gap, earliest - 1))
+        arrivals.append((entry, index, 1, packet, None))
     fifo = OutputFifo()
     if not arrivals:
         return fifo
-    cycle = min(a[0] for a in arrivals)
-    until = until or max(a[0] for a in arrivals) + 100_000
-    pending = deque(sorted(arrivals, key=lambda a: a[0]))
+    arrivals.sort(key=lambda a: a[:3])
+    cycle = arrivals[0][0]
+    until = until or arrivals[-1][0] + 100_000
+    pending = deque(arrivals)
     while cycle <= until and (pending or fifo.queue or fifo.waiting
                               or fifo.run):
         while pending and pending[0][0] == cycle:
-            _, packet, gap = pending.popleft()
-            fifo.offer(packet, cycle, gap)
+            _, _, is_frame, item, earliest = pending.popleft()
+            if is_frame:
+                fifo.offer(item, cycle)
+            else:
+                fifo.offer_gap(*item, cycle, earliest)
         fifo.transfer(cycle, ready(cycle))
         if not pending and not fifo.queue and not fifo.waiting:
             fifo.close_run(cycle)
