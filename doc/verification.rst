@@ -101,6 +101,10 @@ long, so two trailers 25 cycles apart cannot be sent.
      - ``test_drop_run_closed_without_input``
      - A drop run just before the input stops is reported once the FIFO drains
    * -
+     - ``test_gap_places_full``
+     - With all 128 gap places in use and no frame packet held, frames that continue an open drop run are
+       dropped and join it, and the run's record goes out ahead of the next accepted frame
+   * -
      - ``test_fifo_upsets``
      - A single-bit upset in a stored beat changes nothing, a double-bit upset sets the TUSER error bit
    * - ``test_regs``

@@ -1,10 +1,14 @@
 """Output FIFO: backpressure, drops, gap records and upsets in the stored beats."""
 
+import numpy as np
 import pyuvm
 from cocotb.triggers import Timer
 
 import hierarchy
 
+from fsymodel import frame as F
+from fsymodel import output as O
+from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel import stream as S
 
@@ -132,6 +136,108 @@ class test_drop_run_closed_without_input(HoldTest):
         expected, packets = await self.hold_and_check(plan, hold_until(plan, 65, 600))
         assert kinds(packets)[-1] == R.KIND_GAP_FIFO, describe(packets[-3:])
         assert R.unpack_gap(packets[-1][0].data) == (77 + 64, 77 + 65), describe(packets[-3:])
+
+
+# Frames after the held 64 that each bring an input-loss gap, and the idle
+# cycles ahead of the last frames
+SPACED_FRAMES = 70
+TAIL_FRAMES = 5
+TAIL_PAUSE = 400
+
+
+def gap_places_plan(test, base):
+    """Frame numbers that fill the frame slots, then the gap places and queue."""
+    numbers = list(range(base, base + FIFO_FRAMES))
+    numbers += [base + FIFO_FRAMES - 1 + 2 * k for k in range(1, SPACED_FRAMES + 1)]
+    tail = numbers[-1] + 2
+    numbers += list(range(tail, tail + TAIL_FRAMES))
+    plan = plan_frames(test, len(numbers), first_number=base, seed=65, tracks=(0, 1))
+    for index, number in enumerate(numbers):
+        for lane_frame in plan.frames[index]:
+            lane_frame.renumber(number)
+            if index >= len(numbers) - TAIL_FRAMES:
+                lane_frame.shift(TAIL_PAUSE)
+    return plan, tail
+
+
+def entry_cycles(frames):
+    """Cycle each released frame packet enters the output FIFO, by frame number."""
+    entries, beats = {}, {}
+    for released, _, result in frames:
+        count = 2 + len(result.tracks)
+        entries[released.frame] = O.due_cycle(released) - count + 1 - S.ENTRY_LEAD
+        beats[released.frame] = count
+    return entries, beats
+
+
+@pyuvm.test()
+class test_gap_places_full(FsyTest):
+    async def body(self):
+        bench = self.bench
+        base = 3000
+        plan, tail = gap_places_plan(self, base)
+        lanes = plan.lanes()
+
+        # Find the FIFO entry cycles of every frame in the model
+        frames, _ = S.run_lanes(lanes, self.build, F.Tables(self.build), P.default_config())
+        entries, beats = entry_cycles(frames)
+        last_spaced = tail - 2
+
+        # Drain the 64 frames, then move only the queued gap records into their places
+        drain_start = entries[last_spaced] + 4
+        held_beats = sum(beats[n] for n in range(base, base + FIFO_FRAMES))
+        refill_start = entries[tail] + 2
+        release = entries[tail + 2] + 8
+        assert drain_start + held_beats < entries[tail] - 1, "the pause does not hold the drain"
+        assert refill_start + S.GAP_QUEUE < entries[tail + 1], "the refill overlaps a frame"
+        table = np.zeros(release, dtype=bool)
+        table[drain_start:drain_start + held_beats] = True
+        table[refill_start:refill_start + S.GAP_QUEUE] = True
+        self.logger.info(f"TREADY high for {held_beats} cycles from {drain_start}, for "
+                         f"{S.GAP_QUEUE} cycles from {refill_start} and from {release} on")
+
+        # Check that the model drops frames tail+1 and tail+2 with no frame packet held
+        fifo = O.play_output(frames, lambda cycle: cycle >= len(table) or bool(table[cycle]))
+        dropped = {p.frame: p.offered for p in fifo.dropped}
+        assert tail + 1 in dropped and tail + 2 in dropped, "the model accepts the run's frames"
+        order = [(p.kind, p.first, p.last, p.frame) for p in fifo.sent]
+        place = order.index((R.KIND_GAP_FIFO, tail, tail + 2, None))
+        assert order[place + 1] == (R.KIND_STATUS, None, None, tail + 3), order[place - 2:place + 3]
+        held = [p for p in fifo.sent if p.kind == R.KIND_STATUS
+                and p.offered < dropped[tail + 1] <= p.cycles[-1]]
+        assert not held, f"{len(held)} frame packets held when frame {tail + 1:#x} is offered"
+        self.logger.info(f"model: frame {tail + 1:#x} offered in cycle {dropped[tail + 1]} with "
+                         f"no frame packet held is dropped into run {tail:#x}..{tail + 2:#x}, "
+                         f"{fifo.counters['gap_merges']} merges")
+
+        # Drive the frames and read the frame packets held after frame tail+1 is dropped
+        bench.set_ready("table", table)
+        bench.drive_lanes(lanes)
+        await bench.wait_until(dropped[tail + 1] + 2)
+        regs = self.bus.load_regs()
+        status = await self.bus.read_ok(regs.STATUS)
+        count = status >> RG.FIFO_FRAMES_SHIFT & 0x7F
+        self.logger.info(f"STATUS {status:#x}: {count} frame packets held in cycle {bench.cycle}")
+        assert bench.cycle < entries[tail + 2], "the STATUS read ended after the next frame"
+        await bench.wait_until(max(c for items in lanes for c, _ in items) + 250)
+        await self.drain()
+
+        # Check the records against the model and the invariants
+        expected, packets = check(self, lanes, drops=True, ready=bench.ready_function())
+        gaps = [(p[0].data & 0xFFFFFFFF, p[0].data >> 32) for p in packets
+                if R.split_tuser(p[0].user)[0] != R.KIND_STATUS]
+        self.logger.info(f"{len(gaps)} gap records, {expected.counters['gap_merges']} merges, "
+                         f"stream around the run: {describe(packets[-TAIL_FRAMES - 3:])}")
+        found = [i for i, p in enumerate(packets) if R.split_tuser(p[0].user)[0] == R.KIND_GAP_FIFO
+                 and R.unpack_gap(p[0].data)[0] == tail]
+        assert found, f"no FIFO gap record starts at frame {tail:#x}"
+        assert R.unpack_gap(packets[found[0]][0].data) == (tail, tail + 2), \
+            describe(packets[found[0]:found[0] + 2])
+        assert packets[found[0] + 1][0].data & 0xFFFFFFFF == tail + 3, \
+            describe(packets[found[0]:found[0] + 2])
+        assert count == 0, f"STATUS shows {count} frame packets held, the model none"
+        await check_sector_counters(self, expected, ["FIFO_DROPPED", "GAP_MERGES", "INPUT_GAPS",
+                                                     "FRAMES_RELEASED"])
 
 
 # Output FIFO beats: 64 frame slots of 20 beats
