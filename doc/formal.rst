@@ -136,3 +136,22 @@ Each exclusion is a line of ``dv/coverage_exclusions.txt``: a path under ``rtl/`
 range, and the reason. An exclusion without a reason, or one that matches no coverage point, fails the
 target. The report prints each file's figures and writes the missed lines to
 ``build/coverage/missed_lines.txt``.
+
+The last full measurement merged 15 of the 16 runs. ``test_segments`` passed its time-out of 1,800 seconds
+under Verilator with coverage on a loaded machine and wrote no data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points in ``rtl/``
+     - Covered
+     - Total
+     - Coverage
+   * - Lines
+     - 2,619
+     - 2,641
+     - 99.2%
+   * - Branches
+     - 2,031
+     - 2,069
+     - 98.2%
