@@ -137,7 +137,7 @@ range, and the reason. An exclusion without a reason, or one that matches no cov
 target. The report prints each file's figures and writes the missed lines to
 ``build/coverage/missed_lines.txt``.
 
-The last full measurement merged 15 of the 16 runs. ``test_segments`` passed its time-out of 1,800 seconds
+The last full measurement merged 15 of the 16 runs. ``test_segments`` ran past its time-out of 1,800 seconds
 under Verilator with coverage on a loaded machine and wrote no data.
 
 .. list-table::
