@@ -103,16 +103,12 @@ module fsy_fifo_store
   // Read pipeline
   logic read;
   logic read_bank;
-  logic [1:0] bypass_hit;
   logic [1:0] read_valid_q;
   logic read_bank_q;
-  logic read_bypass_q;
-  code_t read_bypass_code_q;
   logic [ADDR_W-1:0] read_addr_q;
   code_t raw_code_q;
   logic [ADDR_W-1:0] raw_addr_q;
   code_t [1:0] bank_rdata;
-  code_t read_code;
 
   // Output buffer
   out_entry_t [OUT_DEPTH-1:0] out_q;
@@ -299,11 +295,6 @@ module fsy_fifo_store
     );
   end
 
-  // Take a staged beat in place of the bank
-  for (genvar slot = 0; slot < 2; slot++) begin : g_bypass
-    assign bypass_hit[slot] = stage_valid_q[slot] && stage_addr_q[slot] == rd_addr_q;
-  end
-
   // Read pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,20 +307,16 @@ module fsy_fifo_store
   always_ff @(posedge clk_i) begin
     if (read) begin
       read_bank_q <= read_bank;
-      read_bypass_q <= |bypass_hit;
-      read_bypass_code_q <= bypass_hit[0] ? stage_code_q[0] : stage_code_q[1];
       read_addr_q <= rd_addr_q;
     end
     if (read_valid_q[0]) begin
-      raw_code_q <= read_code;
+      raw_code_q <= bank_rdata[read_bank_q];
       raw_addr_q <= read_addr_q;
     end else if (cut) begin
       raw_code_q <= new_code;
       raw_addr_q <= wr_addr_q;
     end
   end
-
-  assign read_code = read_bypass_q ? read_bypass_code_q : bank_rdata[read_bank_q];
 
   // Correct the beat and vote its boundary bits
   word_t fixed_word;
@@ -420,8 +407,16 @@ module fsy_fifo_store
   `FSY_ASSERT(PushOrder, (push_i & (push_i + 1'b1)) == '0, clk_i, rst_ni)
   `FSY_ASSERT(RingRoom, avail_q <= (ADDR_W + 1)'(BEATS), clk_i, rst_ni)
   `FSY_ASSERT(OutRoom, out_count_q <= (OUT_W + 1)'(OUT_DEPTH), clk_i, rst_ni)
-  `FSY_ASSERT_NEVER(BypassTwice, &bypass_hit, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(StageTwice, &stage_valid_q && stage_addr_q[0] == stage_addr_q[1], clk_i, rst_ni)
+
+  // Read no staged beat. A beat is staged only while a read holds its bank, and the next read takes
+  // the other bank, so the staged beat is written in the next cycle, before its own read.
+  `FSY_ASSERT_NEVER(StageWaits, (stage_valid_q & ~stage_done) != '0, clk_i, rst_ni)
+  for (genvar slot = 0; slot < 2; slot++) begin : g_staged
+    `FSY_ASSERT_NEVER(ReadStaged, read && stage_valid_q[slot] && stage_addr_q[slot] == rd_addr_q,
+                      clk_i, rst_ni)
+  end
+
   `FSY_COVER(StagedWrite, new_stage, clk_i, rst_ni)
   `FSY_COVER(CutThrough, cut, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(CutOutOfOrder, cut && (read || read_valid_q[0]), clk_i, rst_ni)
