@@ -122,9 +122,11 @@ module fsy_sp_ram #(
     // Select the row by the upper address bits, and remember it for the read
     if (ROWS > 1) begin : g_rows
       localparam int unsigned ROW_W = $clog2(ROWS);
+      localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
 
       logic [ROW_W-1:0] row;
       logic [ROW_W-1:0] row_q;
+      logic [ROW_SLOTS-1:0][PADDED_W-1:0] slot_rdata;
 
       assign row = addr_i[MACRO_ADDR_W+:ROW_W];
 
@@ -138,7 +140,9 @@ module fsy_sp_ram #(
         assign row_enable[r] = req_i && row == ROW_W'(r);
       end
 
-      assign padded_rdata = row_rdata[row_q];
+      // Pad the rows to a power of two with zeros, so that every row select reads a defined word
+      assign slot_rdata   = (ROW_SLOTS * PADDED_W)'(row_rdata);
+      assign padded_rdata = slot_rdata[row_q];
 
     end else begin : g_one_row
       assign row_enable   = req_i;
