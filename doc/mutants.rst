@@ -82,7 +82,7 @@ Rows
      - ``end else if (overrun) begin``
      - ``end else if (!(overrun)) begin``
      - ``test_lanes``
-     -
+     - killed
    * - M02
      - lane_rx
      - ``rtl/fsy_lane_rx.sv``
@@ -90,7 +90,7 @@ Rows
      - ``assign in_use_now = in_use_q & ~buffer_free_i;``
      - ``assign in_use_now = in_use_q | ~buffer_free_i;``
      - ``test_lanes``
-     -
+     - killed
    * - M03
      - aligner
      - ``rtl/fsy_align_decide.sv``
@@ -98,7 +98,7 @@ Rows
      - ``end else if (pending_valid_q[i]) begin``
      - ``end else if (!(pending_valid_q[i])) begin``
      - ``test_lanes``
-     -
+     - killed
    * - M04
      - aligner
      - ``rtl/fsy_aligner.sv``
@@ -106,7 +106,7 @@ Rows
      - ``late_out_q[lane] <= late_total[lane] != '0;``
      - ``late_out_q[lane] <= late_total[lane] == '0;``
      - ``test_lanes``
-     -
+     - killed
    * - M05
      - mask_filter
      - ``rtl/fsy_noise_filter.sv``
@@ -114,7 +114,7 @@ Rows
      - ``if (start_i) begin``
      - ``if (!(start_i)) begin``
      - ``test_frames``
-     -
+     - killed
    * - M06
      - mask_filter
      - ``rtl/fsy_noise_filter.sv``
@@ -122,7 +122,7 @@ Rows
      - ``hits_d[s][l] = hits_i[s][l] & keep[s];``
      - ``hits_d[s][l] = hits_i[s][l] | keep[s];``
      - ``test_frames``
-     -
+     - killed
    * - M07
      - finder
      - ``rtl/fsy_seg_finder.sv``
@@ -130,7 +130,7 @@ Rows
      - ``if (select_valid_q) begin``
      - ``if (!(select_valid_q)) begin``
      - ``seg``
-     -
+     - killed
    * - M08
      - finder
      - ``rtl/fsy_shift_table.sv``
@@ -138,7 +138,7 @@ Rows
      - ``cfg_req_i.addr[AXIL_ADDR_W-1:WINDOW_SPAN_W] == WINDOW_BASE[AXIL_ADDR_W-1:WINDOW_SPAN_W];``
      - ``cfg_req_i.addr[AXIL_ADDR_W-1:WINDOW_SPAN_W] != WINDOW_BASE[AXIL_ADDR_W-1:WINDOW_SPAN_W];``
      - ``seg``
-     -
+     - killed
    * - M09
      - suppressor
      - ``rtl/fsy_suppressor.sv``
@@ -146,7 +146,7 @@ Rows
      - ``done_q  <= 1'b0;``
      - ``done_q  <= 1'b1;``
      - ``seg``
-     -
+     - killed
    * - M10
      - suppressor
      - ``rtl/fsy_suppressor.sv``
@@ -154,7 +154,7 @@ Rows
      - ``partial[g] = partial[g] + partial[g+step];``
      - ``partial[g] = partial[g] - partial[g+step];``
      - ``seg``
-     -
+     - killed
    * - M11
      - pairer
      - ``rtl/fsy_region_pairer.sv``
@@ -162,7 +162,7 @@ Rows
      - ``if (busy_q) begin``
      - ``if (!(busy_q)) begin``
      - ``test_segments::test_region_caps_full_rate``
-     -
+     - killed
    * - M12
      - pairer
      - ``rtl/fsy_region_pairer.sv``
@@ -170,7 +170,7 @@ Rows
      - ``best_d[w] = merge_phase_q == '0 ? '0 : best_q[w];``
      - ``best_d[w] = merge_phase_q != '0 ? '0 : best_q[w];``
      - ``test_segments::test_region_caps_full_rate``
-     -
+     - killed
    * - M13
      - compactor
      - ``rtl/fsy_compactor.sv``
@@ -178,7 +178,7 @@ Rows
      - ``list_gap[r] |= list_q[r][slot].valid && !list_q[r][slot-1].valid;``
      - ``list_gap[r] |= list_q[r][slot].valid || !list_q[r][slot-1].valid;``
      - ``test_segments::test_region_caps_full_rate``
-     -
+     - killed
    * - M14
      - compactor
      - ``rtl/fsy_compactor.sv``
@@ -186,7 +186,7 @@ Rows
      - ``flags_q.count[r] <= total_q[r] > TOTAL_W'(REGION_COUNT_MAX) ? REGION_COUNT_MAX :``
      - ``flags_q.count[r] <= total_q[r] >= TOTAL_W'(REGION_COUNT_MAX) ? REGION_COUNT_MAX :``
      - ``test_segments::test_region_caps_full_rate``
-     -
+     - survived
    * - M15
      - linker
      - ``rtl/fsy_road_linker.sv``
@@ -194,7 +194,7 @@ Rows
      - ``emit_buffer_q  <= 1'b0;``
      - ``emit_buffer_q  <= 1'b1;``
      - ``linker``
-     -
+     - killed
    * - M16
      - linker
      - ``rtl/fsy_road_linker.sv``
@@ -202,7 +202,7 @@ Rows
      - ``buffer_flags_q[fill_buffer_q].road_sec || slot_sec_q;``
      - ``buffer_flags_q[fill_buffer_q].road_sec && slot_sec_q;``
      - ``linker``
-     -
+     - killed
    * - M17
      - table_store
      - ``rtl/fsy_table_store.sv``
@@ -210,7 +210,7 @@ Rows
      - ``scrub_active_q <= 1'b0;``
      - ``scrub_active_q <= 1'b1;``
      - ``linker``
-     -
+     - timeout
    * - M18
      - table_store
      - ``rtl/fsy_table_store.sv``
@@ -218,7 +218,7 @@ Rows
      - ``sec_count_o <= '0;``
      - ``sec_count_o <= 1;``
      - ``linker``
-     -
+     - killed
    * - M19
      - fitter
      - ``rtl/fsy_track_fitter.sv``
@@ -226,7 +226,7 @@ Rows
      - ``end else if (shifted < CODE_MIN) begin``
      - ``end else if (!(shifted < CODE_MIN)) begin``
      - ``test_tracks``
-     -
+     - test fails unmutated
    * - M20
      - fitter
      - ``rtl/fsy_track_fitter.sv``
@@ -234,7 +234,7 @@ Rows
      - ``partial_q[c][1] <= acc_t'(product_q[c][2]) + acc_t'(product_q[c][3]);``
      - ``partial_q[c][1] <= acc_t'(product_q[c][2]) - acc_t'(product_q[c][3]);``
      - ``test_tracks``
-     -
+     - test fails unmutated
    * - M21
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -242,7 +242,7 @@ Rows
      - ``if (launch) begin``
      - ``if (!(launch)) begin``
      - ``test_frames``
-     -
+     - survived
    * - M22
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -250,7 +250,7 @@ Rows
      - ``coef_sec: tracking && head.fit.coef_sec,``
      - ``coef_sec: tracking || head.fit.coef_sec,``
      - ``test_frames``
-     -
+     - survived
    * - M23
      - out_fifo
      - ``rtl/fsy_out_fifo.sv``
@@ -258,7 +258,7 @@ Rows
      - ``packet_beats_q <= beat_i.last ? '0 : packet_beats_q + PACKET_W'(1);``
      - ``packet_beats_q <= beat_i.last ? '0 : packet_beats_q - PACKET_W'(1);``
      - ``fifo``
-     -
+     - killed
    * - M24
      - out_fifo
      - ``rtl/fsy_gap_queue.sv``
@@ -266,7 +266,7 @@ Rows
      - ``merges = merges + 2'd1;``
      - ``merges = merges + 2'd2;``
      - ``fifo``
-     -
+     - killed
    * - M25
      - fifo_store
      - ``rtl/fsy_fifo_store.sv``
@@ -274,15 +274,7 @@ Rows
      - ``frame_last: last_vote && !gap_vote,``
      - ``frame_last: last_vote || !gap_vote,``
      - ``fifo``
-     -
-   * - M26
-     - fifo_store
-     - ``rtl/fsy_fifo_store.sv``
-     - 218
-     - ``assign append_pop = new_direct || new_stage;``
-     - ``assign append_pop = new_direct && new_stage;``
-     - ``fifo``
-     -
+     - killed
    * - M27
      - regs
      - ``rtl/fsy_axil_slave.sv``
@@ -290,7 +282,7 @@ Rows
      - ``end else if (req_valid_o) begin``
      - ``end else if (!(req_valid_o)) begin``
      - ``test_regs::test_reset_values``
-     -
+     - killed
    * - M28
      - regs
      - ``rtl/fsy_regs.sv``
@@ -298,7 +290,7 @@ Rows
      - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;``
      - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence == '0;``
      - ``test_regs::test_reset_values``
-     -
+     - killed
    * - M29
      - scrub_spy
      - ``rtl/fsy_spy.sv``
@@ -306,7 +298,7 @@ Rows
      - ``end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&``
      - ``end else if (bus_state_q == BUS_IDLE || cfg_req_i.valid && frozen_q && !cfg_req_i.write &&``
      - ``test_spy``
-     -
+     - test fails unmutated
    * - M30
      - scrub_spy
      - ``rtl/fsy_spy.sv``
@@ -314,4 +306,69 @@ Rows
      - ``seg_row_q   <= seg_row_q + 1'b1;``
      - ``seg_row_q   <= seg_row_q - 1'b1;``
      - ``test_spy``
+     - test fails unmutated
+   * - M31
+     - fifo_store
+     - ``rtl/fsy_fifo_store.sv``
+     - 217
+     - ``assign stage_done[1] = from_stage[0][1] || from_stage[1][1];``
+     - ``assign stage_done[1] = from_stage[0][1] && from_stage[1][1];``
+     - ``fifo``
      -
+
+Rows not yet killed
+-------------------
+
+A run of all thirty rows takes about 19 minutes with four rows at a time. The
+rows below are neither killed nor proved equivalent.
+
+Row M26 left the table when its line in ``fsy_fifo_store.sv``, ``assign
+append_pop = new_direct || new_stage;``, was rewritten. Row M31 was drawn for
+the same unit in its place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Result
+     - Analysis
+   * - M14
+     - equivalent
+     - The row changes the saturation test of a region count from ``>`` to
+       ``>=``. At a total of exactly ``REGION_COUNT_MAX`` both arms of the
+       choice give ``REGION_COUNT_MAX``, so the output never changes. You
+       check the proof with ``scripts/mutants.py equiv M14``, which runs eqy
+       on ``fsy_compactor`` before and after the change.
+   * - M17
+     - timeout
+     - The store comes out of reset with a scrub active, so ``scrub_ready_o``
+       never rises. The scrub helper of the linker bench waits for
+       ``scrub_ready_o`` without a bound, and the run stops only at the
+       wall-clock limit, which is no kill. A bound on that wait, like the
+       100-cycle bound on the scrub response, or a cycle watchdog in the
+       linker bench, kills the row in ``bus_and_scrub``.
+   * - M21
+     - survived
+     - The formatter takes the frame summary one cycle before the launch
+       instead of at it. One cycle early the launch time is not yet reached,
+       so every summary of an on-time frame carries the late bit, and the
+       error log takes an entry for every frame. ``test_frames`` never reads
+       the error log. The missing test sends error-free frames on time and
+       then checks ``LOG_STATUS`` and the logged summaries against the
+       model's summaries.
+   * - M22
+     - survived
+     - The summary's ``coef_sec`` bit is set for every frame with tracking
+       on, so the error log takes an entry for every such frame. The same
+       missing check of ``LOG_STATUS`` and the logged summaries after
+       error-free frames with tracking on kills it.
+   * - M19, M20
+     - test fails unmutated
+     - ``test_tracks`` fails on the unchanged RTL in
+       ``test_bank_swap_in_flight`` and ``test_ecc_upsets``. Both rows fail
+       ``test_tracks_bit_exact`` alone. They join the runs once
+       ``test_tracks`` passes.
+   * - M29, M30
+     - test fails unmutated
+     - ``test_spy`` fails on the unchanged RTL through the spy's copy
+       assertions. The rows join the runs once ``test_spy`` passes.

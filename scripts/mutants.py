@@ -280,7 +280,7 @@ def draw(args):
             operator, new = choices[(len(rows) + int(number)) % len(choices)]
             rows.append(
                 {
-                    "ID": f"M{len(rows) + 1:02d}",
+                    "ID": f"M{max([int(r['ID'][1:]) for r in rows], default=0) + 1:02d}",
                     "Unit": unit,
                     "File": name,
                     "Line": number,
@@ -474,7 +474,9 @@ def equiv(args):
         sides.append(f"[{side}]\nread_slang -D SYNTHESIS -I {folder / 'rtl'} {packages} {path} --top {top}\n"
                      f"prep -top {top}\n")
     config = folder / f"{row['ID']}.eqy"
-    config.write_text("\n".join(sides) + "\n[strategy sat]\nuse sat\n")
+    # Prove the partitions with the SMT solver, since the plain SAT strategy
+    # takes minutes on each large unchanged partition
+    config.write_text("\n".join(sides) + "\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
     print(f"equiv {row['ID']}: {top}, line {index + 1}, proof in {folder.relative_to(REPO)}")
     code = subprocess.run(["eqy", "-f", str(config), "-d", str(folder / "work"), "-j", str(args.jobs)],
                           cwd=folder, stdout=subprocess.DEVNULL).returncode
