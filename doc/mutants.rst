@@ -57,6 +57,9 @@ result column then reads as follows.
      - The test ran past ``MUTANT_TIMEOUT`` seconds of wall-clock time. This is no kill.
    * - test fails unmutated
      - The test already fails on the unchanged copy, so the row tells nothing yet.
+   * - equivalent
+     - ``scripts/mutants.py equiv ID`` proved the change equivalent with eqy. A run keeps this
+       result without a simulation while the row's line exists.
 
 A survivor either gets a new test or is proved equivalent with eqy or mcy. At
 most two survivors may be waived, each with its reason below the table.
@@ -186,7 +189,7 @@ Rows
      - ``flags_q.count[r] <= total_q[r] > TOTAL_W'(REGION_COUNT_MAX) ? REGION_COUNT_MAX :``
      - ``flags_q.count[r] <= total_q[r] >= TOTAL_W'(REGION_COUNT_MAX) ? REGION_COUNT_MAX :``
      - ``test_segments::test_region_caps_full_rate``
-     - survived
+     - equivalent
    * - M15
      - linker
      - ``rtl/fsy_road_linker.sv``
@@ -314,13 +317,13 @@ Rows
      - ``assign stage_done[1] = from_stage[0][1] || from_stage[1][1];``
      - ``assign stage_done[1] = from_stage[0][1] && from_stage[1][1];``
      - ``fifo``
-     -
+     - survived
 
-Rows not yet killed
--------------------
+Rows that are not killed
+------------------------
 
 A run of all thirty rows takes about 19 minutes with four rows at a time. The
-rows below are neither killed nor proved equivalent.
+rows below are not killed.
 
 Row M26 left the table when its line in ``fsy_fifo_store.sv``, ``assign
 append_pop = new_direct || new_stage;``, was rewritten. Row M31 was drawn for
@@ -338,7 +341,8 @@ the same unit in its place.
        ``>=``. At a total of exactly ``REGION_COUNT_MAX`` both arms of the
        choice give ``REGION_COUNT_MAX``, so the output never changes. You
        check the proof with ``scripts/mutants.py equiv M14``, which runs eqy
-       on ``fsy_compactor`` before and after the change.
+       on ``fsy_compactor`` before and after the change. It proves all 2,715
+       partitions equal in about 30 minutes with four jobs.
    * - M17
      - timeout
      - The store comes out of reset with a scrub active, so ``scrub_ready_o``
@@ -362,6 +366,18 @@ the same unit in its place.
        on, so the error log takes an entry for every such frame. The same
        missing check of ``LOG_STATUS`` and the logged summaries after
        error-free frames with tracking on kills it.
+   * - M31
+     - survived
+     - The row never frees the second write staging slot once it holds a
+       beat. The slot then writes its stale beat again whenever its bank is
+       free, which corrupts the beat that later takes the same ring place. No
+       test fills the second slot. With in-order reads the read bank
+       alternates, so the first slot seems always free again when a second
+       beat must wait, which would leave the second slot unreachable and the
+       row equivalent. That is not proved yet. A cover of the second slot in
+       the FIFO's formal proof settles it: if the cover is reachable, the
+       missing test is the trace that reaches it, run long enough for the ring
+       to come back to the stale place.
    * - M19, M20
      - test fails unmutated
      - ``test_tracks`` fails on the unchanged RTL in

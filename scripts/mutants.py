@@ -424,9 +424,11 @@ def run(args):
     # Run the rows
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_row(row, args, baseline, out), chosen))
-    for row, result in zip(chosen, results):
-        row["Result"] = result
-
+    # Write the results into the table as it stands now
+    found = dict(zip((r["ID"] for r in chosen), results))
+    rows = read_table(table)
+    for row in rows:
+        row["Result"] = found.get(row["ID"], row["Result"])
     write_table(table, rows)
     killed = sum(r == "killed" for r in results)
     settled = sum(r == "equivalent" for r in results)
