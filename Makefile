@@ -134,10 +134,15 @@ mutants-draw:
 COVERAGE_TARGET ?= 90
 COVERAGE_DIR = $(BUILD_DIR)/coverage
 
+# test_segments is left out: its 5,000-track runs take over half an hour under Verilator
+# with coverage, and the segment path's lines are reached by the seg unit bench.
+COVERAGE_TESTS ?= test_frames test_lanes test_output test_regs test_spy test_tracks seg linker fifo
+
 coverage:
 	@rm -rf $(COVERAGE_DIR)
 	@$(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
-		BUILD_DIR=$(COVERAGE_DIR) || echo "coverage: some tests failed, their coverage still counts"
+		TESTS="$(COVERAGE_TESTS)" BUILD_DIR=$(COVERAGE_DIR) \
+		|| echo "coverage: some tests failed, their coverage still counts"
 	@$(PYTHON) scripts/coverage.py --data $(COVERAGE_DIR)/test --out $(COVERAGE_DIR) \
 		--exclusions dv/coverage_exclusions.txt --target $(COVERAGE_TARGET)
 

@@ -57,7 +57,7 @@ logs go to `build/`, which git ignores.
 
 | Command | What it checks |
 | --- | --- |
-| `make lint elab test` | The full set of checks that CI runs |
+| `make lint elab test formal mutants coverage` | The full set of checks that CI runs, in that order |
 | `make lint` | Verilator `-Wall` and slang on the large and the small build |
 | `make elab` | The elaboration check on both builds, refusing latches, loops and undriven or multiply driven nets |
 | `make test` | Every cocotb test module on the simulator, on the large build and on the small build where a module asks for it |
@@ -66,9 +66,9 @@ logs go to `build/`, which git ignores.
 | `make test SIM=verilator` | The same modules under Verilator |
 | `make test SEED=n` | Another seed for the random initial state and for cocotb |
 | `make format-check` | The Verible format of the RTL |
-| `make mutants` | The mutation table in `doc/mutants.rst` |
+| `make mutants` | Every row of the mutation table in `doc/mutants.rst`, each a deliberate bug applied to a copy of the RTL (`UNITS=` picks units, `make mutants-draw` adds rows) |
 | `make formal` | Every proof in `formal/`, with each task's outcome and depth; an undecided proof fails (see the guide "Proofs and coverage") |
-| `make coverage` | Every test module under Verilator with line coverage, then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt` |
+| `make coverage` | The test modules under Verilator with line coverage (all but `test_segments`, whose 5,000-track runs take over half an hour there), then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt` |
 | `.ci/run` | What CI runs, after installing the Python packages |
 
 `make test` prints one line a module as it runs and ends with the line
