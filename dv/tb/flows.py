@@ -4,8 +4,11 @@ import numpy as np
 
 from fsymodel import params as P
 from fsymodel import records as R
+from fsymodel import regs as MR
+from fsymodel import replay as RP
 
 import coverage_points as CV
+import fsy_regs as RG
 from lane_stim import regular_schedule
 from scoreboard import Scoreboard, split_packets
 
@@ -80,6 +83,58 @@ async def check_sector_counters(test, expected, names=None):
     for name in names or model:
         assert got[name] == model[name], f"{name} is {got[name]}, the model says {model[name]}"
     return got
+
+
+def register_model(test, expected, ready=None):
+    """Replay a checked run into the register model; return its RunState."""
+    return RP.expected_registers(expected.frames, expected.stats, build=test.build, ready=ready)
+
+
+async def check_run_registers(test, state, counters):
+    """Sector counters, IRQ_STATUS and the error log against the register model; return the problems.
+
+    `counters` holds the sector counters as read. Every log entry is popped, from the block and
+    from the model alike.
+    """
+    bus = test.bus
+    regs = bus.load_regs()
+    model = state.registers
+    problems = []
+
+    # Compare the sector counters and the interrupt causes
+    for name, value in counters.items():
+        want = model.sector_counters[RG.SECTOR[name]]
+        if value != want:
+            problems.append(f"{name} is {value}, the model says {want}")
+    irq = await bus.read_ok(regs.IRQ_STATUS)
+    if irq != model.irq_status:
+        problems.append(f"IRQ_STATUS {irq:#05x}, the model says {model.irq_status:#05x}")
+
+    # Compare the log level and lost count
+    status = await bus.read_ok(regs.LOG_STATUS)
+    want_status, _ = model.read(MR.LOG_STATUS)
+    test.logger.info(f"LOG_STATUS {status:#x}, the model says {want_status:#x}, IRQ_STATUS {irq:#05x}")
+    if status != want_status:
+        problems.append(f"LOG_STATUS {status:#x}, the model says {want_status:#x}")
+
+    # Pop every entry that the block or the model holds
+    entries = min(max(status & RG.LOG_COUNT_MASK, len(model.log)), RG.LOG_ENTRIES)
+    for index in range(entries):
+        head = (await bus.read_ok(regs.LOG_HEAD0), await bus.read_ok(regs.LOG_HEAD1))
+        want = (model.read(MR.LOG_HEAD0)[0], model.read(MR.LOG_HEAD1)[0])
+        if head != want:
+            problems.append(f"log entry {index}: LOG_HEAD0 {head[0]:#x} LOG_HEAD1 {head[1]:#x}, "
+                            f"the model says {want[0]:#x} {want[1]:#x}")
+        await bus.write_ok(regs.LOG_POP, 0)
+        model.write(MR.LOG_POP, 0)
+
+    # Check that the popped log reads empty
+    status = await bus.read_ok(regs.LOG_STATUS)
+    head1 = await bus.read_ok(regs.LOG_HEAD1)
+    if status & RG.LOG_COUNT_MASK or head1 & RG.LOG_VALID:
+        problems.append(f"after {entries} pops LOG_STATUS {status:#x}, LOG_HEAD1 {head1:#x}")
+    test.logger.info(f"{entries} error log entries popped and compared with the model")
+    return problems
 
 
 ERROR_CODES = {R.LANE_CRC, R.LANE_TIMEOUT, R.LANE_LATE, R.LANE_SKEWED, R.LANE_MISALIGNED,

@@ -12,6 +12,7 @@ from fsymodel import tables as TB
 
 import coverage_points as CV
 import fsy_regs as RG
+from flows import check_run_registers, register_model
 from fsy_env import FsyTest
 from lane_stim import regular_schedule
 from scoreboard import Scoreboard, split_packets
@@ -27,7 +28,11 @@ LATENCY = 152
 
 
 class RandomFramesBase(FsyTest):
-    """Random frames with noise and tracks, tracking on with a loaded road subset."""
+    """Random frames with noise and tracks, tracking on with a loaded road subset.
+
+    After the stream, the sector counters, IRQ_STATUS and every error log entry are compared with
+    the register model, which logs only the frames whose summary is not zero.
+    """
 
     SEED = 101
     FRAMES = FRAMES
@@ -127,6 +132,15 @@ class RandomFramesBase(FsyTest):
         assert counters["FRAMES_SENT"] == self.FRAMES, counters
         assert counters["TRACKS_SENT"] == tracks, counters
         assert counters["LATE_FRAMES"] == 0, counters
+
+        # Check the counters, interrupt causes and error log against the register model
+        state = register_model(self, expected, ready=self.bench.ready_function())
+        logged = sum(1 for summary in state.summaries if summary)
+        self.logger.info(f"the model logs {logged} of {len(state.summaries)} frames")
+        problems = await check_run_registers(self, state, counters)
+        for text in problems[:10]:
+            self.logger.error(text)
+        assert not problems, f"{len(problems)} register mismatches, first: {problems[0]}"
 
 
 @pyuvm.test(skip=BUILD != "large")
