@@ -23,6 +23,9 @@ CLOCK_NS = 2
 INIT_CYCLES = 2200
 ROAD_WINDOW = 0x20000
 CFG_ROAD = 2
+WATCHDOG_CYCLES = 20_000
+BUS_WAIT = 200
+SCRUB_WAIT = 100
 
 DATA_W = 32
 CHECK_W = 7
@@ -219,6 +222,7 @@ class Bench:
         dut.clk_i.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(self.watchdog(WATCHDOG_CYCLES))
         dut.start_i.value = 0
         dut.ctl_i.value = 0
         dut.list_i.value = 0
@@ -233,6 +237,11 @@ class Bench:
         assert int(dut.init_done_o.value), "initializer not done in time"
         dut._log.info("store initialized after %d cycles", cycle)
         cocotb.start_soon(self.monitor())
+
+    async def watchdog(self, cycles):
+        """Fail the test once it runs past `cycles` clock cycles."""
+        await ClockCycles(self.dut.clk_i, cycles)
+        raise AssertionError(f"watchdog: the test ran past {cycles} cycles")
 
     async def monitor(self):
         dut = self.dut
@@ -277,7 +286,7 @@ class Bench:
         await FallingEdge(dut.clk_i)
         dut.cfg_req_i.value = ((1 << 56) | (int(write) << 55) | (CFG_ROAD << 52) |
                                (address << 32) | data)
-        for _ in range(200):
+        for _ in range(BUS_WAIT):
             await FallingEdge(dut.clk_i)
             response = int(dut.cfg_rsp_o.value)
             if response >> 33 & 1:
@@ -288,12 +297,16 @@ class Bench:
     async def scrub(self, ram, row):
         dut = self.dut
         await FallingEdge(dut.clk_i)
-        while not int(dut.scrub_ready_o.value):
+        for _ in range(SCRUB_WAIT):
+            if int(dut.scrub_ready_o.value):
+                break
             await FallingEdge(dut.clk_i)
+        else:
+            raise AssertionError(f"scrub port not ready within {SCRUB_WAIT} cycles")
         dut.scrub_req_i.value = (1 << 16) | (ram << 12) | row
         await FallingEdge(dut.clk_i)
         dut.scrub_req_i.value = 0
-        for _ in range(100):
+        for _ in range(SCRUB_WAIT):
             response = int(dut.scrub_rsp_o.value)
             if response >> 18 & 1:
                 return bool(response >> 17 & 1), bool(response >> 16 & 1), (response >> 12) & 0xF, \
