@@ -25,6 +25,9 @@ BEATS = FRAMES * 20
 BUILDS = ["large", "small"]
 MASK32 = (1 << 32) - 1
 
+# A packet enters three cycles before its first beat is due, so a beat waits far less than this
+STALL_LIMIT = 64
+
 STATUS, TRACK, GAP_FIFO, GAP_INPUT = 0, 1, 2, 3
 
 # Stored word layout of one beat (data, kind, merged, last, boundary copies, check bits)
@@ -172,6 +175,8 @@ class Bench:
         self.ded_addresses = []
         self.delivered = []
         self.errors = 0
+        self.first_error = None
+        self.stalled = 0
         self.check_order = check_order
 
     async def reset(self):
@@ -196,6 +201,8 @@ class Bench:
 
     def fail(self, text):
         self.errors += 1
+        if self.first_error is None:
+            self.first_error = f"cycle {self.cycle}: {text}"
         if self.errors <= 10:
             self.dut._log.error(f"cycle {self.cycle}: {text}")
 
@@ -221,7 +228,8 @@ class Bench:
             self.ded_addresses.append(int(dut.ded_addr_o.value))
 
         departed = None
-        if ready and int(dut.m_axis_tvalid_o.value):
+        transfer = ready and int(dut.m_axis_tvalid_o.value)
+        if transfer:
             data = int(dut.m_axis_tdata_o.value)
             user = int(dut.m_axis_tuser_o.value)
             last = int(dut.m_axis_tlast_o.value)
@@ -235,6 +243,19 @@ class Bench:
                 departed = want.role if want.role != "beat" else None
                 self.delivered.append(want)
         self.model.step(beat, departed)
+
+        # Count cycles with TREADY high in which an expected beat does not leave
+        if transfer or not self.model.expected:
+            self.stalled = 0
+        elif ready:
+            self.stalled += 1
+            if self.stalled > STALL_LIMIT:
+                self.fail(f"no beat left for {STALL_LIMIT} cycles with TREADY high, "
+                          f"{len(self.model.expected)} expected")
+
+        # Stop at the first cycle with a mismatch, since the reference no longer follows the FIFO
+        if self.errors:
+            raise AssertionError(f"{self.errors} mismatches, first at {self.first_error}")
         self.cycle += 1
         await FallingEdge(dut.clk_i)
 
@@ -270,7 +291,7 @@ class Bench:
         for name, value in checks.items():
             if self.counts[name] != value:
                 self.fail(f"{name}_o counted {self.counts[name]}, expected {value}")
-        assert self.errors == 0, f"{self.errors} mismatches"
+        assert self.errors == 0, f"{self.errors} mismatches, first at {self.first_error}"
 
 
 def stream(rng, count, first=0, gap_rate=0.1, tracks=(0, 16)):
