@@ -40,7 +40,8 @@ long, so two trailers 25 cycles apart cannot be sent.
      - What it checks
    * - ``test_frames``
      - ``test_random_frames``
-     - Random frames with noise and tracks at one frame per 32 cycles, records bit-exact, constant latency
+     - Random frames with noise and tracks at one frame per 32 cycles, records bit-exact, constant latency,
+       then the sector counters, IRQ_STATUS, LOG_STATUS and every error log entry against the model
    * -
      - ``test_small_build_frames``
      - The same on the small build
