@@ -342,7 +342,7 @@ smaller ones to flops. Every macro-mapped store carries SECDED.
    * - Coefficients
      - 11 RAMs, row ``{bank, class}``, 39 bits
    * - Output FIFO beats
-     - Two single-port banks (even and odd beats), reads first, write staging with read bypass
+     - Two single-port banks (even and odd beats), reads first, a one-beat write staging register
    * - Spy hits and spy segments
      - Two RAMs, so the hit copy and the segment writes never share a port
 

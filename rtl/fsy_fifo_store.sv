@@ -96,9 +96,9 @@ module fsy_fifo_store
   logic [ADDR_W:0] avail_q;
 
   // Write staging
-  logic [1:0] stage_valid_q;
-  logic [1:0][ADDR_W-1:0] stage_addr_q;
-  code_t [1:0] stage_code_q;
+  logic stage_valid_q;
+  logic [ADDR_W-1:0] stage_addr_q;
+  code_t stage_code_q;
 
   // Read pipeline
   logic read;
@@ -179,67 +179,54 @@ module fsy_fifo_store
   assign read = avail_q != '0 && out_reserved < (OUT_W + 1)'(OUT_DEPTH);
   assign read_bank = rd_addr_q[0];
 
-  // Give each bank free of the read one write, staged beats first
+  // Give each bank free of the read one write, the staged beat first
   logic new_valid;
   logic [1:0] bank_free;
-  logic [1:0][1:0] from_stage;
+  logic [1:0] from_stage;
   logic [1:0] from_new;
   logic [1:0] bank_write;
-  logic [1:0] stage_done;
-  logic [1:0] stage_free;
+  logic stage_done;
   logic new_direct;
   logic new_stage;
 
   assign new_valid = append_count_q != '0;
 
   // Pass a beat straight to the read pipeline when nothing older waits, so that a beat reaches the
-  // port three cycles after it is placed. It still takes its ring place, which is then read.
+  // port three cycles after it is placed. The beat is not written to its ring place, and the read
+  // pointer steps past that place.
   logic cut;
 
   assign cut = new_valid && avail_q == '0 && !read_valid_q[0] && out_reserved < (OUT_W + 1)'(OUT_DEPTH);
 
   always_comb begin
     for (int unsigned bank = 0; bank < 2; bank++) begin
-      logic hit0;
-      logic hit1;
+      logic hit;
       bank_free[bank] = !(read && read_bank == 1'(bank));
-      hit0 = stage_valid_q[0] && stage_addr_q[0][0] == 1'(bank);
-      hit1 = stage_valid_q[1] && stage_addr_q[1][0] == 1'(bank);
-      from_stage[bank][0] = bank_free[bank] && hit0;
-      from_stage[bank][1] = bank_free[bank] && !hit0 && hit1;
-      from_new[bank] = bank_free[bank] && !hit0 && !hit1 && new_valid && !cut &&
-          wr_addr_q[0] == 1'(bank);
-      bank_write[bank] = |from_stage[bank] || from_new[bank];
+      hit = stage_valid_q && stage_addr_q[0] == 1'(bank);
+      from_stage[bank] = bank_free[bank] && hit;
+      from_new[bank] = bank_free[bank] && !hit && new_valid && !cut && wr_addr_q[0] == 1'(bank);
+      bank_write[bank] = from_stage[bank] || from_new[bank];
     end
   end
 
-  assign stage_done[0] = from_stage[0][0] || from_stage[1][0];
-  assign stage_done[1] = from_stage[0][1] || from_stage[1][1];
-  assign stage_free = ~stage_valid_q | stage_done;
+  assign stage_done = |from_stage;
   assign new_direct = |from_new;
-  assign new_stage = new_valid && !cut && !new_direct && |stage_free;
+  assign new_stage  = new_valid && !cut && !new_direct;
   assign append_pop = cut || new_direct || new_stage;
 
-  // Write staging
+  // Write staging. A staged beat is always written in the next cycle, so one place holds it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
+      stage_valid_q <= 1'b0;
     end else begin
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        if (stage_done[slot]) begin
-          stage_valid_q[slot] <= 1'b0;
-        end
-      end
-      if (new_stage) begin
-        stage_valid_q[stage_free[0]?0 : 1] <= 1'b1;
-      end
+      stage_valid_q <= new_stage;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (new_stage) begin
-      stage_addr_q[stage_free[0]?0 : 1] <= wr_addr_q;
-      stage_code_q[stage_free[0]?0 : 1] <= new_code;
+      stage_addr_q <= wr_addr_q;
+      stage_code_q <= new_code;
     end
   end
 
@@ -273,12 +260,9 @@ module fsy_fifo_store
       wdata = new_code;
       if (bank_read) begin
         row = rd_addr_q[ADDR_W-1:1];
-      end else if (from_stage[bank][0]) begin
-        row   = stage_addr_q[0][ADDR_W-1:1];
-        wdata = stage_code_q[0];
-      end else if (from_stage[bank][1]) begin
-        row   = stage_addr_q[1][ADDR_W-1:1];
-        wdata = stage_code_q[1];
+      end else if (from_stage[bank]) begin
+        row   = stage_addr_q[ADDR_W-1:1];
+        wdata = stage_code_q;
       end
     end
 
@@ -407,15 +391,11 @@ module fsy_fifo_store
   `FSY_ASSERT(PushOrder, (push_i & (push_i + 1'b1)) == '0, clk_i, rst_ni)
   `FSY_ASSERT(RingRoom, avail_q <= (ADDR_W + 1)'(BEATS), clk_i, rst_ni)
   `FSY_ASSERT(OutRoom, out_count_q <= (OUT_W + 1)'(OUT_DEPTH), clk_i, rst_ni)
-  `FSY_ASSERT_NEVER(StageTwice, &stage_valid_q && stage_addr_q[0] == stage_addr_q[1], clk_i, rst_ni)
 
   // Read no staged beat. A beat is staged only while a read holds its bank, and the next read takes
   // the other bank, so the staged beat is written in the next cycle, before its own read.
-  `FSY_ASSERT_NEVER(StageWaits, (stage_valid_q & ~stage_done) != '0, clk_i, rst_ni)
-  for (genvar slot = 0; slot < 2; slot++) begin : g_staged
-    `FSY_ASSERT_NEVER(ReadStaged, read && stage_valid_q[slot] && stage_addr_q[slot] == rd_addr_q,
-                      clk_i, rst_ni)
-  end
+  `FSY_ASSERT_NEVER(StageWaits, stage_valid_q && !stage_done, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(ReadStaged, read && stage_valid_q && stage_addr_q == rd_addr_q, clk_i, rst_ni)
 
   `FSY_COVER(StagedWrite, new_stage, clk_i, rst_ni)
   `FSY_COVER(CutThrough, cut, clk_i, rst_ni)
