@@ -213,7 +213,7 @@ Rows
      - ``scrub_active_q <= 1'b0;``
      - ``scrub_active_q <= 1'b1;``
      - ``linker``
-     - timeout
+     - killed
    * - M18
      - table_store
      - ``rtl/fsy_table_store.sv``
@@ -229,7 +229,7 @@ Rows
      - ``end else if (shifted < CODE_MIN) begin``
      - ``end else if (!(shifted < CODE_MIN)) begin``
      - ``test_tracks``
-     - test fails unmutated
+     - killed
    * - M20
      - fitter
      - ``rtl/fsy_track_fitter.sv``
@@ -237,7 +237,7 @@ Rows
      - ``partial_q[c][1] <= acc_t'(product_q[c][2]) + acc_t'(product_q[c][3]);``
      - ``partial_q[c][1] <= acc_t'(product_q[c][2]) - acc_t'(product_q[c][3]);``
      - ``test_tracks``
-     - test fails unmutated
+     - killed
    * - M21
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -245,7 +245,7 @@ Rows
      - ``if (launch) begin``
      - ``if (!(launch)) begin``
      - ``test_frames``
-     - survived
+     - killed
    * - M22
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -253,7 +253,7 @@ Rows
      - ``coef_sec: tracking && head.fit.coef_sec,``
      - ``coef_sec: tracking || head.fit.coef_sec,``
      - ``test_frames``
-     - survived
+     - killed
    * - M23
      - out_fifo
      - ``rtl/fsy_out_fifo.sv``
@@ -301,7 +301,7 @@ Rows
      - ``end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&``
      - ``end else if (bus_state_q == BUS_IDLE || cfg_req_i.valid && frozen_q && !cfg_req_i.write &&``
      - ``test_spy``
-     - test fails unmutated
+     - killed
    * - M30
      - scrub_spy
      - ``rtl/fsy_spy.sv``
@@ -309,15 +309,15 @@ Rows
      - ``seg_row_q   <= seg_row_q + 1'b1;``
      - ``seg_row_q   <= seg_row_q - 1'b1;``
      - ``test_spy``
-     - test fails unmutated
-   * - M31
+     - killed
+   * - M32
      - fifo_store
      - ``rtl/fsy_fifo_store.sv``
-     - 217
-     - ``assign stage_done[1] = from_stage[0][1] || from_stage[1][1];``
-     - ``assign stage_done[1] = from_stage[0][1] && from_stage[1][1];``
+     - 274
+     - ``.req_i  (bank_read || bank_write[bank]),``
+     - ``.req_i  (bank_read && bank_write[bank]),``
      - ``fifo``
-     - survived
+     -
 
 Rows that are not killed
 ------------------------
