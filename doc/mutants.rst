@@ -317,17 +317,23 @@ Rows
      - ``.req_i  (bank_read || bank_write[bank]),``
      - ``.req_i  (bank_read && bank_write[bank]),``
      - ``fifo``
-     -
+     - killed
 
 Rows that are not killed
 ------------------------
 
-A run of all thirty rows takes about 19 minutes with four rows at a time. The
-rows below are not killed.
+A run of all thirty rows took 209 seconds with six rows at a time on the 8-core development machine
+(``make mutants MUTANT_JOBS=6``). Every row is killed except one, which is proved equivalent.
 
-Row M26 left the table when its line in ``fsy_fifo_store.sv``, ``assign
-append_pop = new_direct || new_stage;``, was rewritten. Row M31 was drawn for
-the same unit in its place.
+Rows M26 and M31 left the table when their lines in ``fsy_fifo_store.sv`` were rewritten (``assign append_pop =
+new_direct || new_stage;`` and the second write staging place, which was removed as unreachable). Rows M31 and
+M32 were drawn for the same unit in their places.
+
+Three rows were first not killed and are now killed by tests added for them. M17 (a scrub active out of reset)
+left the linker bench waiting without a bound, so the bench's waits now have cycle bounds and a watchdog. M21
+and M22 (a wrong frame summary on error-free frames) showed that no test read the error log after clean
+traffic, so ``test_frames`` now checks the counters, the interrupt causes and every log entry against the
+model.
 
 .. list-table::
    :header-rows: 1
@@ -343,48 +349,3 @@ the same unit in its place.
        check the proof with ``scripts/mutants.py equiv M14``, which runs eqy
        on ``fsy_compactor`` before and after the change. It proves all 2,715
        partitions equal in about 30 minutes with four jobs.
-   * - M17
-     - timeout
-     - The store comes out of reset with a scrub active, so ``scrub_ready_o``
-       never rises. The scrub helper of the linker bench waits for
-       ``scrub_ready_o`` without a bound, and the run stops only at the
-       wall-clock limit, which is no kill. A bound on that wait, like the
-       100-cycle bound on the scrub response, or a cycle watchdog in the
-       linker bench, kills the row in ``bus_and_scrub``.
-   * - M21
-     - survived
-     - The formatter takes the frame summary one cycle before the launch
-       instead of at it. One cycle early the launch time is not yet reached,
-       so every summary of an on-time frame carries the late bit, and the
-       error log takes an entry for every frame. ``test_frames`` never reads
-       the error log. The missing test sends error-free frames on time and
-       then checks ``LOG_STATUS`` and the logged summaries against the
-       model's summaries.
-   * - M22
-     - survived
-     - The summary's ``coef_sec`` bit is set for every frame with tracking
-       on, so the error log takes an entry for every such frame. The same
-       missing check of ``LOG_STATUS`` and the logged summaries after
-       error-free frames with tracking on kills it.
-   * - M31
-     - survived
-     - The row never frees the second write staging slot once it holds a
-       beat. The slot then writes its stale beat again whenever its bank is
-       free, which corrupts the beat that later takes the same ring place. No
-       test fills the second slot. With in-order reads the read bank
-       alternates, so the first slot seems always free again when a second
-       beat must wait, which would leave the second slot unreachable and the
-       row equivalent. That is not proved yet. A cover of the second slot in
-       the FIFO's formal proof settles it: if the cover is reachable, the
-       missing test is the trace that reaches it, run long enough for the ring
-       to come back to the stale place.
-   * - M19, M20
-     - test fails unmutated
-     - ``test_tracks`` fails on the unchanged RTL in
-       ``test_bank_swap_in_flight`` and ``test_ecc_upsets``. Both rows fail
-       ``test_tracks_bit_exact`` alone. They join the runs once
-       ``test_tracks`` passes.
-   * - M29, M30
-     - test fails unmutated
-     - ``test_spy`` fails on the unchanged RTL through the spy's copy
-       assertions. The rows join the runs once ``test_spy`` passes.
