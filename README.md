@@ -47,6 +47,14 @@ says otherwise. The targets are the requirements' figures.
 | Segment efficiency with 10% of one superlayer's wires dead and masked | within 1% of the clean run | 0.9984 against 0.9984 clean | `make test TESTS=test_segments` (`test_dead_wires`) |
 | Fake segments per frame in that superlayer | printed | 0.384 with dead wires, 0.028 clean | `make test TESTS=test_segments` (`test_dead_wires`) |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
+| Regression, top-level and unit tests, both builds | every test passes | 78 passed, 0 failed | `make test` |
+| Line and branch coverage of `rtl/` | 90% each | 99.9% of lines, 99.8% of branches | `make coverage` |
+| Proofs of frame-order conservation | every task passes | 5 of 5: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles | `make formal` |
+| Mutation table, 30 deliberate one-line bugs | each killed, at most two waived | 29 killed, 1 proved equivalent | `make mutants` |
+
+The whole of `.ci/run` (installation, lint, elab, test, formal, mutants and coverage) took 20 minutes on the
+8-core development machine. It has not been timed on a 2-core machine, where coverage and the mutation runs
+take longest.
 
 ## Running the checks
 
