@@ -34,10 +34,12 @@ Weaknesses
        superlayers. In 20,000 model cases the two pattern indexes differed by 2 or more in 42% of pairs, so about
        that share of real pairs fails at the default tolerance of 1. The model's generator uses whole-wire
        offsets and does not show it. Raising ``SLOPE_TOL`` recovers the pairs at the cost of more candidates.
-   * - A lane that starts sending 9 to 23 cycles early is reported LATE on every frame
-     - The window rules then see it as still inside its frame at every close, so it is flagged LATE and its
-       frames are discarded, instead of SKEWED. The other five lanes are used either way, as the requirement asks.
-       A lane that drifts early gradually is reported SKEWED.
+   * - A lane whose frames jump 9 to 23 cycles earlier in one step is reported LATE on every frame
+     - The testbench saw this when it moved a lane's frames earlier by 9 to 23 cycles from one frame to the
+       next. Such a jump breaks the input contract's 26-cycle trailer spacing, and the window rules then find
+       the lane inside a frame at every close, so it is flagged LATE and its frames are discarded instead of
+       SKEWED. The other five lanes are used either way, as the requirement asks. A lane that drifts early
+       within the contract is reported SKEWED (``test_lanes::test_early_lane``).
    * - The error log holds one pending entry per source
      - A second entry from the same source within about four cycles is lost and counted in LOG_STATUS even when
        the log has room. Only a burst of uncorrectable FIFO beats can cause it. The specification names a full
