@@ -59,32 +59,39 @@ def _children(handle, name):
         index += 1
 
 
-def flip_bits(dut, store, ram, row, bits):
-    """Invert the given bits of one stored word in RAM ``ram`` of ``store``."""
+def word_cells(dut, store, ram, row):
+    """The RAM model cells that hold one stored word, with the bit offset of each."""
     path, count = STORES[store]
     assert 0 <= ram < count, f"{store} has {count} RAMs"
     wrapper = _resolve(dut, path.format(ram=ram))
-
-    # Flop array
     if hasattr(wrapper, "g_flops"):
-        cell = wrapper.g_flops.mem[row]
+        return [(wrapper.g_flops.mem[row], 0)]
+    grid_rows = _children(wrapper.g_macros, "g_row")
+    first = grid_rows[0].g_column[0].g_macro.u_ram.mem
+    depth, width = len(first), len(first[0].value)
+    columns = _children(grid_rows[0], "g_column")
+    return [(grid_rows[row // depth].g_column[column].g_macro.u_ram.mem[row % depth], column * width)
+            for column in range(len(columns))]
+
+
+def stored_word(dut, store, ram, row):
+    """Read one stored word from the RAM models, whatever the tiling."""
+    return sum(int(cell.value) << offset for cell, offset in word_cells(dut, store, ram, row))
+
+
+def flip_bits(dut, store, ram, row, bits):
+    """Invert the given bits of one stored word in RAM ``ram`` of ``store``.
+
+    Each model cell is written once, because the simulator applies a deposited
+    value at the end of the time step and a second write to the same cell would
+    replace the first.
+    """
+    cells = word_cells(dut, store, ram, row)
+    for index, (cell, offset) in enumerate(cells):
+        end = cells[index + 1][1] if index + 1 < len(cells) else None
         mask = 0
         for bit in bits:
-            mask ^= 1 << bit
-        cell.value = int(cell.value) ^ mask
-        return
-
-    # Macro grid: depth and width from the first macro model. Each macro word is
-    # written once, because the simulator applies a deposited value at the end of
-    # the cycle and a second write to the same word would replace the first.
-    grid = wrapper.g_macros.g_row
-    first = grid[0].g_column[0].g_macro.u_ram.mem
-    depth = len(first)
-    width = len(first[0].value)
-    masks = {}
-    for bit in bits:
-        column = bit // width
-        masks[column] = masks.get(column, 0) ^ (1 << (bit % width))
-    for column, mask in masks.items():
-        cell = grid[row // depth].g_column[column].g_macro.u_ram.mem[row % depth]
-        cell.value = int(cell.value) ^ mask
+            if bit >= offset and (end is None or bit < end):
+                mask ^= 1 << (bit - offset)
+        if mask:
+            cell.value = int(cell.value) ^ mask

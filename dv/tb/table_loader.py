@@ -122,42 +122,6 @@ def bank_schedule(changes):
 
 # Upsets in the table stores
 
-def word_cells(dut, store, ram, row):
-    """The RAM model cells that hold one stored word, with the bit offset of each."""
-    path, _ = HY.STORES[store]
-    wrapper = HY._resolve(dut, path.format(ram=ram))
-    if hasattr(wrapper, "g_flops"):
-        return [(wrapper.g_flops.mem[row], 0)]
-    grid_rows = HY._children(wrapper.g_macros, "g_row")
-    first = grid_rows[0].g_column[0].g_macro.u_ram.mem
-    depth, width = len(first), len(first[0].value)
-    columns = HY._children(grid_rows[0], "g_column")
-    return [(grid_rows[row // depth].g_column[column].g_macro.u_ram.mem[row % depth], column * width)
-            for column in range(len(columns))]
-
-
-def stored_word(dut, store, ram, row):
-    """Read one stored codeword from the RAM models, whatever the tiling."""
-    return sum(int(cell.value) << offset for cell, offset in word_cells(dut, store, ram, row))
-
-
-def flip_word_bits(dut, store, ram, row, bits):
-    """Invert bits of one stored word with one write per RAM cell.
-
-    A deposit only shows when the time step ends, so flipping bit by bit in one cell would
-    keep only the last flip.
-    """
-    cells = word_cells(dut, store, ram, row)
-    for index, (cell, offset) in enumerate(cells):
-        end = cells[index + 1][1] if index + 1 < len(cells) else None
-        mask = 0
-        for bit in bits:
-            if bit >= offset and (end is None or bit < end):
-                mask |= 1 << (bit - offset)
-        if mask:
-            cell.value = int(cell.value) ^ mask
-
-
 class Upsets:
     """Flips bits of road and coefficient codewords and undoes them."""
 
@@ -173,16 +137,16 @@ class Upsets:
         return "coef", word, HY.coef_row(bank, class_id)
 
     def read(self, location):
-        return stored_word(self.dut, *location)
+        return HY.stored_word(self.dut, *location)
 
     def flip(self, location, bits):
         """Flip bits of one word; call settle() before the same word is touched again."""
-        flip_word_bits(self.dut, *location, bits)
+        HY.flip_bits(self.dut, *location, bits)
         self.flipped.append((location, tuple(bits)))
 
     def undo(self):
         for location, bits in reversed(self.flipped):
-            flip_word_bits(self.dut, *location, bits)
+            HY.flip_bits(self.dut, *location, bits)
         self.flipped = []
 
     @staticmethod
