@@ -150,9 +150,16 @@ coverage:
 formal:
 	@$(PYTHON) scripts/formal.py --out $(BUILD_DIR)/formal --jobs $(JOBS) --timeout $(TIMEOUT)
 
-# Later steps
-synth pnr model:
-	@echo "$@: not yet built"; exit 1
+# Synthesis
+synth:
+	@echo "synth: not yet built"; exit 1
+
+# Layout
+pnr:
+	@echo "pnr: not yet built"; exit 1
+
+model:
+	@echo "model: not yet built"; exit 1
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/mutants \
