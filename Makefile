@@ -25,7 +25,7 @@ MODEL_SOURCES = $(shell $(FILELIST) sources $(MODEL_LIST))
 MACROS = $(shell $(FILELIST) macros $(MODEL_LIST))
 
 .PHONY: help all check lint elab test format-check coverage formal mutants \
-	mutants-draw synth pnr model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+	mutants-draw synth pnr clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint          Verilator -Wall and slang on both builds"
@@ -157,9 +157,6 @@ synth:
 # Layout
 pnr:
 	@echo "pnr: not yet built"; exit 1
-
-model:
-	@echo "model: not yet built"; exit 1
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/mutants \
