@@ -10,7 +10,9 @@ adds the small build, and ``TOPLEVEL = "name"`` overrides the toplevel.
 
 Each run reads the cocotb results file. A run fails when a test failed, when
 the simulator exited with an error or a failed assertion, and when it wrote
-no results. The property checks in formal/<unit>/*_checks.sv, which bind
+no results. A test marked ``expect_fail=True`` counts as passed while it fails
+and as failed when it passes, as cocotb records it; the summary also says how
+many of the passed tests failed as expected. The property checks in formal/<unit>/*_checks.sv, which bind
 themselves to their unit, join every run. The last line printed is
 ``N passed, N failed``.
 """
@@ -40,6 +42,8 @@ CHECKS = REPO / "formal"
 TOP_TESTS = REPO / "dv" / "tests"
 UNIT_TESTS = REPO / "dv" / "unit"
 SIM_ERROR = re.compile(r"^\s*(\[\d+\]\s*)?(ERROR:|%Error|FATAL:|%Fatal)", re.M)
+EXPECTED_FAIL = re.compile(r"cocotb\.regression\s+\S+?\.(\w+) (?:passed|xfailed): (?:failed|errored) as expected")
+UNEXPECTED_PASS = "passed but we expected a failure"
 
 print_lock = threading.Lock()
 
@@ -70,6 +74,7 @@ class Outcome:
     build: str
     passed: int = 0
     failed: int = 0
+    expected_failures: int = 0
     notes: list = field(default_factory=list)
 
 
@@ -177,8 +182,12 @@ def write_sources(module, build, folder, rtl_root):
     return path
 
 
-def read_results(results, outcome):
-    """Count the passed and failed tests of a cocotb results file."""
+def read_results(results, outcome, log):
+    """Count the passed and failed tests of a cocotb results file.
+
+    The results file records a test that failed as expected like a passed
+    one, so the log names the expected failures.
+    """
     if not results.is_file():
         outcome.failed += 1
         outcome.notes.append("no results file")
@@ -189,17 +198,27 @@ def read_results(results, outcome):
         outcome.failed += 1
         outcome.notes.append(f"unreadable results file ({error})")
         return
+    expected = set(EXPECTED_FAIL.findall(log.read_text(errors="replace"))) if log.is_file() else set()
     count = 0
     for case in cases:
         count += 1
         name = case.get("name")
-        if case.find("failure") is not None or case.find("error") is not None:
+        failure = case.find("failure")
+        if failure is None:
+            failure = case.find("error")
+        if failure is not None:
             outcome.failed += 1
-            outcome.notes.append(f"{name} FAIL")
+            if failure.get("message") == UNEXPECTED_PASS:
+                outcome.notes.append(f"{name} FAIL: passed, but it is marked expect_fail")
+            else:
+                outcome.notes.append(f"{name} FAIL")
         elif case.find("skipped") is not None:
             outcome.notes.append(f"{name} skipped")
         else:
             outcome.passed += 1
+            if name in expected:
+                outcome.expected_failures += 1
+                outcome.notes.append(f"{name} failed as expected")
     if count == 0:
         outcome.failed += 1
         outcome.notes.append("results file holds no test")
@@ -263,7 +282,7 @@ class Runner:
             if self.args.random_start:
                 command += shlex.split(self.args.random_start.format(**fields))
         code = run_logged(command, log, env, self.args.timeout, folder)
-        read_results(results, outcome)
+        read_results(results, outcome, log)
         if code is None:
             outcome.failed += 1
             outcome.notes.append(f"time-out after {self.args.timeout} s")
@@ -370,6 +389,9 @@ def main():
 
     passed = sum(o.passed for o in outcomes)
     failed = sum(o.failed for o in outcomes)
+    expected = sum(o.expected_failures for o in outcomes)
+    if expected:
+        say(f"{expected} of the passed tests are marked expect_fail and failed as expected")
     say(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
