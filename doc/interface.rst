@@ -413,6 +413,18 @@ candidate with the highest sum wins and a tie goes to the lower p. The region se
 sum, ``lo_a``, ``lo_s`` and both layer-hit vectors. Its wire list is ``cell + o[lo][l]`` for every layer l set
 in the vector.
 
+The slope tolerance resets to 7. The stereo wires are skewed by 6 degrees relative to the axial wires (as in
+"A Massively Parallel Track-Finding System for the Level 2 Trigger in the CLAS Detector at CEBAF", section
+I), so the stereo image of a straight track is offset from its axial image by a fraction of a wire and its
+slope differs slightly. The two superlayers then often reach their best count with patterns several indexes
+apart, and a tolerance of 1 loses about 40% of real pairs. In the small build the default tolerance accepts
+every pair of slopes.
+
+At the default settings the pairer must keep at least 99% of the tracks whose axial and stereo segments are
+both found. A track's segment is found when a superlayer segment lies within one cell of the track's layer-0
+wire in that superlayer. The track is kept when a region segment of its region has ``wa`` within one cell of
+the axial layer-0 wire and ``wa + p - 8`` within one cell of the stereo layer-0 wire.
+
 Compactor
 ~~~~~~~~~
 
@@ -707,7 +719,7 @@ Register map
    * - 0x024
      - SLOPE_TOL
      - RW
-     - 1
+     - 7
      - 3:0 slope tolerance, 0 to 15
    * - 0x028
      - LANE_TIMEOUT
