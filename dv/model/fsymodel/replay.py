@@ -92,6 +92,7 @@ class Replay:
         self.frozen = None
         self.responses = []
         self.actions = []
+        self.observer = None
 
     def at(self, cycle, phase, action):
         self.actions.append((cycle, phase, len(self.actions), action))
@@ -101,11 +102,16 @@ class Replay:
         for cycle, _, _, action in sorted(self.actions,
                                           key=lambda a: a[:3]):
             if current is not None and cycle != current:
-                self.registers.end_cycle()
+                self.end_cycle(current)
             current = cycle
             action(cycle)
-        self.registers.end_cycle()
+        self.end_cycle(current)
         self.registers.spy = self.spy
+
+    def end_cycle(self, cycle):
+        self.registers.end_cycle()
+        if self.observer is not None and cycle is not None:
+            self.observer(cycle, self.registers, self.spy)
 
     # Bus writes
     def bus_write(self, event):
@@ -216,16 +222,20 @@ SECTOR_CAUSES = {"input_gaps": (RG.IRQ_INPUT_GAP,),
 
 
 def expected_registers(frames, stats, fifo=None, events=(), build=P.LARGE,
-                       ready=None):
+                       ready=None, observer=None):
     """Replay a run into the register model and return its RunState.
 
     frames and stats come from stream.run_lanes, fifo from
     output.play_output (run here with `ready` when not given), and events
     holds the bus writes and the upsets the test caused, as Event objects.
+    observer(cycle, registers, spy), when given, is called at the end of
+    every cycle that has an event, so a test can read the model as it stood
+    then.
     """
     if fifo is None:
         fifo = O.play_output(frames, ready)
     replay = Replay(build)
+    replay.observer = observer
     late = frame_lateness(frames)
     summaries = [RG.frame_summary(released, result, late[i][0])
                  for i, (released, _, result) in enumerate(frames)]
