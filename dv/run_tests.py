@@ -10,11 +10,11 @@ adds the small build, and ``TOPLEVEL = "name"`` overrides the toplevel.
 
 Each run reads the cocotb results file. A run fails when a test failed, when
 the simulator exited with an error or a failed assertion, and when it wrote
-no results. A test marked ``expect_fail=True`` counts as passed while it fails
-and as failed when it passes, as cocotb records it; the summary also says how
-many of the passed tests failed as expected. The property checks in formal/<unit>/*_checks.sv, which bind
-themselves to their unit, join every run. The last line printed is
-``N passed, N failed``.
+no results. A test marked ``expect_fail=True`` counts as passed while it
+fails and as failed when it passes, as cocotb records it, and the summary says
+how many of the passed tests failed as expected. The property checks in
+formal/<unit>/*_checks.sv, which bind themselves to their unit, join every
+run. The last line printed is ``N passed, N failed``.
 """
 
 import argparse
@@ -75,6 +75,7 @@ class Outcome:
     passed: int = 0
     failed: int = 0
     expected_failures: int = 0
+    cpu: float = 0.0
     notes: list = field(default_factory=list)
 
 
@@ -225,23 +226,42 @@ def read_results(results, outcome, log):
 
 
 def run_logged(command, log, env, timeout, cwd):
-    """Run a command into a log file; return its exit code or None on time-out."""
+    """Run a command into a log file.
+
+    Returns its exit code, or None on time-out, and the CPU seconds (user and
+    system) of the command and the children it waited for.
+    """
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
         handle.flush()
-        try:
-            return subprocess.run(
-                [str(c) for c in command],
-                stdout=handle,
-                stderr=subprocess.STDOUT,
-                stdin=subprocess.DEVNULL,
-                env=env,
-                cwd=cwd,
-                timeout=timeout,
-            ).returncode
-        except subprocess.TimeoutExpired:
+        process = subprocess.Popen(
+            [str(c) for c in command],
+            stdout=handle,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            env=env,
+            cwd=cwd,
+        )
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            process.kill()
+
+        timer = threading.Timer(timeout, stop) if timeout else None
+        if timer:
+            timer.start()
+
+        # Reap the process here rather than through Popen, to read its CPU time
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        if timer:
+            timer.cancel()
+        cpu = usage.ru_utime + usage.ru_stime
+        if expired.is_set():
             handle.write(f"run_tests: stopped after {timeout} s\n")
-            return None
+            return None, cpu
+        return process.returncode, cpu
 
 
 class Runner:
@@ -250,6 +270,7 @@ class Runner:
         self.out = Path(args.out).resolve() / args.sim
         self.rtl_root = Path(args.rtl_root).resolve()
         self.compile_locks = {}
+        self.build_cpu = {}
         self.lock = threading.Lock()
 
     def run(self, module, build):
@@ -281,7 +302,7 @@ class Runner:
             command = shlex.split(self.args.sim_run.format(**fields))
             if self.args.random_start:
                 command += shlex.split(self.args.random_start.format(**fields))
-        code = run_logged(command, log, env, self.args.timeout, folder)
+        code, outcome.cpu = run_logged(command, log, env, self.args.timeout, folder)
         read_results(results, outcome, log)
         if code is None:
             outcome.failed += 1
@@ -330,10 +351,14 @@ class Runner:
                 "-f", sources,
                 Path(share) / "lib" / "verilator" / "verilator.cpp",
             ]
-            if run_logged(command, log, None, None, folder) != 0:
+            code, self.build_cpu[key] = run_logged(command, log, None, None, folder)
+            if code != 0:
                 return None
             make = ["make", "-C", folder, "-f", "Vtop.mk", f"-j{self.args.build_jobs}"]
-            if run_logged(make, log, None, None, folder) != 0:
+            code, cpu = run_logged(make, log, None, None, folder)
+            self.build_cpu[key] += cpu
+            say(f"built {module.toplevel} [{build}], cpu {self.build_cpu[key]:.0f} s")
+            if code != 0:
                 return None
             return binary
 
@@ -342,7 +367,7 @@ class Runner:
         state = "FAIL" if outcome.failed else "ok"
         say(
             f"{state:5} {outcome.label} [{outcome.build}] "
-            f"{outcome.passed} passed, {outcome.failed} failed, {seconds:.0f} s"
+            f"{outcome.passed} passed, {outcome.failed} failed, {seconds:.0f} s, cpu {outcome.cpu:.0f} s"
         )
         for note in outcome.notes:
             say(f"        {note}")
@@ -390,6 +415,8 @@ def main():
     passed = sum(o.passed for o in outcomes)
     failed = sum(o.failed for o in outcomes)
     expected = sum(o.expected_failures for o in outcomes)
+    cpu = sum(o.cpu for o in outcomes) + sum(runner.build_cpu.values())
+    say(f"CPU time of the runs and builds: {cpu:.0f} s")
     if expected:
         say(f"{expected} of the passed tests are marked expect_fail and failed as expected")
     say(f"{passed} passed, {failed} failed")
