@@ -81,7 +81,10 @@ logs go to `build/`, which git ignores.
 
 `make test` prints one line a module as it runs and ends with the line
 `N passed, N failed`. A module fails when a test fails, when the simulator
-reports an error or a failed assertion, and when it writes no results.
+reports an error or a failed assertion, and when it writes no results. A test
+marked `expect_fail=True` (a listed known issue) counts as passed while it
+fails and as failed once it passes, and a line above the last says how many
+such tests failed as expected. Each module's line also gives its CPU time.
 
 A top-level test module is `dv/tests/test_*.py` and runs on `fsy_top`. A unit
 test module is `dv/unit/<unit>/test_*.py`. The first word of the file
