@@ -13,7 +13,8 @@ invariants:
 
 The testbench uses cocotb with pyuvm, cocotb-coverage and cocotbext-axi. Top-level tests start from a random
 two-state initial state, run with assertions on and fixed seeds, and stop through a cycle watchdog if the
-design hangs. The finder and suppressor, the road linker and the output FIFO also have unit testbenches.
+design hangs. The finder and suppressor, the road linker, the output FIFO and the error log also have unit
+testbenches.
 
 Running the tests
 -----------------
