@@ -382,7 +382,7 @@ def test_register_reset_values_and_access():
     expected = {RG.ID: 0x46535954, RG.BUILD: 0x01100100,
                 RG.SIZES: 0x04002000, RG.CTRL: 0, RG.STATUS: RG.INIT_DONE,
                 RG.SL_MIN: 0x24924, RG.REGION_MIN: 0x888, RG.DEAD_CREDIT: 2,
-                RG.FILTER: 0x22, RG.SLOPE_TOL: 1, RG.LANE_TIMEOUT: 32,
+                RG.FILTER: 0x22, RG.SLOPE_TOL: 7, RG.LANE_TIMEOUT: 32,
                 RG.SCRUB_CTRL: 0x101, RG.IRQ_STATUS: 0, RG.IRQ_ENABLE: 0,
                 RG.SPY_TRIGGER: 0, RG.SPY_FRAME: 0, RG.LOG_STATUS: 0,
                 RG.LOG_HEAD0: 0, RG.LOG_HEAD1: 0,
@@ -401,7 +401,7 @@ def test_register_reset_values_and_access():
                     RG.sector_counter_address(0), 0x80000):
         assert rf.write(address, 0) == RG.SLVERR
     assert rf.write(RG.SLOPE_TOL, 5, strobe=0x7) == RG.SLVERR
-    assert rf.read(RG.SLOPE_TOL)[0] == 1
+    assert rf.read(RG.SLOPE_TOL)[0] == 7
     print("reset values, read-only and unmapped addresses as specified")
 
 
@@ -770,3 +770,23 @@ def test_trailer_with_another_lane_id_is_a_crc_error():
     assert released[2][0].lane_seq == [False, False, True, False, False,
                                        False]
     assert stats["lanes"][2]["crc"] == 1
+
+
+# Region pairing on stereo images
+
+def test_stereo_images_pair_at_the_default_tolerance():
+    build = P.LARGE
+    x0, slope = 100.3, -0.12
+    xs, ms = T.stereo_image(build, x0, slope, 0.0, 0.0)
+    centre = 0.5 * (build.slope_min + build.slope_max)
+    cos = np.cos(T.STEREO_ANGLE)
+    assert np.isclose(xs, 128 + cos * (x0 + 6 * (slope - centre) - 128))
+    assert np.isclose(ms, cos * slope)
+    run = runs.pairing_run(build, frames=100, seed=3)
+    narrow = runs.pairing_run(build, frames=100, seed=3,
+                              cfg=dict(P.default_config(), slope_tol=1))
+    assert run.both_found > 1100
+    assert run.efficiency >= runs.PAIRING_TARGET
+    assert narrow.efficiency < 0.8
+    print(f"pairing {run.efficiency:.4f} at tolerance 7, "
+          f"{narrow.efficiency:.4f} at 1")

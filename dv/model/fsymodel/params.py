@@ -92,7 +92,7 @@ def default_config():
         "dead_credit": 2,
         "bleed": 2,
         "filter_min": 2,
-        "slope_tol": 1,
+        "slope_tol": 7,
         "track_on": False,
     }
 
@@ -115,7 +115,7 @@ def unpack_shift_pattern(word):
 
 
 REGISTER_DEFAULTS = {"SL_MIN": 0x24924, "REGION_MIN": 0x888, "DEAD_CREDIT": 2,
-                     "FILTER": 0x22, "SLOPE_TOL": 1, "CTRL": 0}
+                     "FILTER": 0x22, "SLOPE_TOL": 7, "CTRL": 0}
 
 
 def config_from_registers(registers, init_done=True):

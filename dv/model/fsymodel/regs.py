@@ -158,7 +158,7 @@ REGISTERS = (
     Register("DEAD_CREDIT", DEAD_CREDIT, "RW", 2, 0x7, (Field(0, 3, 0, 6),)),
     Register("FILTER", FILTER, "RW", 0x22, 0x73,
              (Field(0, 2, 1, 3), Field(4, 3, 0, 6))),
-    Register("SLOPE_TOL", SLOPE_TOL, "RW", 1, 0xF),
+    Register("SLOPE_TOL", SLOPE_TOL, "RW", 7, 0xF),
     Register("LANE_TIMEOUT", LANE_TIMEOUT, "RW", 32, 0x3F,
              (Field(0, 6, 8, 40),)),
     Register("SCRUB_CTRL", SCRUB_CTRL, "RW", 0x101, 0xFF1,

@@ -1,6 +1,6 @@
 """Efficiency and dead-wire runs on the model alone.
 
-Run as ``python -m fsymodel.runs efficiency`` or ``... dead-wire``.
+Run as ``python -m fsymodel.runs efficiency``, ``... dead-wire`` or ``... pairing``.
 """
 
 import argparse
@@ -15,6 +15,8 @@ from . import tracks as T
 
 EXPECTED_MISSES = 11.15
 CHUNK = 500
+PAIRING_TARGET = 0.99
+PAIRING_OCCUPANCY = 0.005
 
 
 def binomial_interval(trials, mean, level=0.99):
@@ -145,6 +147,76 @@ def dead_wire(build=P.LARGE, tracks=5000, seed=1, superlayer=0,
     return clean, masked
 
 
+def classify_pairing(axial_wire, stereo_wire, axial_valid, stereo_valid,
+                     segments):
+    """Tally one region of one frame against its tracks' layer-0 wires.
+
+    Return (both found, kept, fakes): per track, whether superlayer segments
+    lie within one cell of both images and whether a region segment pairs
+    them, and the count of region segments that pair no track.
+    """
+    both = np.zeros(len(axial_wire), dtype=bool)
+    kept = np.zeros_like(both)
+    for index, (wire_a, wire_s) in enumerate(zip(axial_wire, stereo_wire)):
+        both[index] = (axial_valid[max(wire_a - 1, 0): wire_a + 2].any()
+                       and stereo_valid[max(wire_s - 1, 0): wire_s + 2].any())
+    fakes = 0
+    for wire, phi in segments:
+        stereo = wire + phi - P.PHI_CENTER
+        paired = ((np.abs(axial_wire - wire) <= 1)
+                  & (np.abs(stereo_wire - stereo) <= 1))
+        kept |= paired
+        fakes += not paired.any()
+    return both, kept & both, fakes
+
+
+@dataclass
+class PairingRun:
+    """Tallies of a pairing run over all regions."""
+
+    tracks: int
+    both_found: int
+    kept: int
+    fakes: int
+    frames: int
+    overflows: int
+
+    @property
+    def efficiency(self):
+        return self.kept / max(self.both_found, 1)
+
+
+def pairing_run(build=P.LARGE, frames=400, per_region=4, seed=1,
+                inefficiency=0.05, occupancy=0.005, cfg=None):
+    """Spaced region tracks with real stereo images through the pairer."""
+    cfg = cfg or P.default_config()
+    rng = np.random.default_rng(seed)
+    tables = F.Tables(build)
+    run = PairingRun(frames * P.REGIONS * per_region, 0, 0, 0, frames, 0)
+    for start in range(0, frames, CHUNK):
+        count = min(CHUNK, frames - start)
+        hits, images = T.spaced_region_frames(rng, build, count, per_region,
+                                              inefficiency, occupancy)
+        axial_wire, stereo_wire = images.layer0()
+        segments = F.segment_stage(hits, tables, cfg)
+        cells = F.region_stage(segments, cfg)
+        for frame, region in np.ndindex(count, P.REGIONS):
+            region_cells = F.RegionCells(*(
+                getattr(cells, name)[frame, region]
+                for name in F.RegionCells.__dataclass_fields__))
+            kept, _, overflow = F.compact(region_cells)
+            both, paired, fakes = classify_pairing(
+                axial_wire[frame, region], stereo_wire[frame, region],
+                segments.valid[frame, 2 * region],
+                segments.valid[frame, 2 * region + 1],
+                [(s.wire, s.phi) for s in kept])
+            run.both_found += int(both.sum())
+            run.kept += int(paired.sum())
+            run.fakes += fakes
+            run.overflows += overflow
+    return run
+
+
 def print_efficiency(args):
     build = P.BUILDS[args.build]
     print(f"efficiency run: {build.name} build, {args.tracks} tracks per "
@@ -192,18 +264,47 @@ def print_dead_wire(args):
     return 0 if within else 1
 
 
+def print_pairing(args):
+    build = P.BUILDS[args.build]
+    cfg = P.default_config()
+    if args.tolerance is not None:
+        cfg["slope_tol"] = args.tolerance
+    print(f"pairing run: {build.name} build, {args.frames} frames of "
+          f"{args.per_region} tracks per region, slope tolerance "
+          f"{cfg['slope_tol']}, inefficiency {args.inefficiency}, occupancy "
+          f"{args.occupancy}, seed {args.seed}")
+    run = pairing_run(build, args.frames, args.per_region, args.seed,
+                      args.inefficiency, args.occupancy, cfg)
+    met = run.efficiency >= PAIRING_TARGET
+    print(f"tracks {run.tracks}, both superlayer segments found "
+          f"{run.both_found}, paired {run.kept}, lost "
+          f"{run.both_found - run.kept}")
+    print(f"region segment efficiency {run.efficiency:.4f}, "
+          f"{'meets' if met else 'BELOW'} {PAIRING_TARGET}")
+    print(f"fake region segments per frame {run.fakes / run.frames:.4f}, "
+          f"regions over the cap {run.overflows}")
+    return 0 if met else 1
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python -m fsymodel.runs")
-    parser.add_argument("run", choices=("efficiency", "dead-wire"))
+    parser.add_argument("run", choices=("efficiency", "dead-wire", "pairing"))
     parser.add_argument("--build", choices=sorted(P.BUILDS), default="large")
     parser.add_argument("--tracks", type=int, default=5000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--inefficiency", type=float, default=0.05)
-    parser.add_argument("--occupancy", type=float, default=0.0)
+    parser.add_argument("--occupancy", type=float)
     parser.add_argument("--superlayer", type=int, default=0)
+    parser.add_argument("--frames", type=int, default=400)
+    parser.add_argument("--per-region", type=int, default=4)
+    parser.add_argument("--tolerance", type=int)
     args = parser.parse_args(argv)
+    if args.occupancy is None:
+        args.occupancy = PAIRING_OCCUPANCY if args.run == "pairing" else 0.0
     if args.run == "efficiency":
         return print_efficiency(args)
+    if args.run == "pairing":
+        return print_pairing(args)
     return print_dead_wire(args)
 
 
