@@ -27,7 +27,7 @@ def reset_values(build, regs):
         regs.BUILD: build.wires | build.slopes << 16 | 1 << 24,
         regs.SIZES: build.roads_per_bank | 1024 << 16,
         regs.CTRL: 0, regs.SL_MIN: 0x24924, regs.REGION_MIN: 0x888, regs.DEAD_CREDIT: 2,
-        regs.FILTER: 0x22, regs.SLOPE_TOL: 1, regs.LANE_TIMEOUT: 32, regs.SCRUB_CTRL: 0x101,
+        regs.FILTER: 0x22, regs.SLOPE_TOL: 7, regs.LANE_TIMEOUT: 32, regs.SCRUB_CTRL: 0x101,
         regs.IRQ_STATUS: 0, regs.IRQ_ENABLE: 0, regs.SPY_TRIGGER: 0, regs.SPY_FRAME: 0,
         regs.LOG_STATUS: 0, regs.LOG_HEAD0: 0, regs.LOG_HEAD1: 0,
     }
