@@ -33,8 +33,10 @@ You run the rows with ``make mutants``, or a few units with ``make mutants
 UNITS=lane_rx,aligner``. For each row the script copies the committed
 ``rtl/`` folder to ``build/mutants/<ID>/``, finds the row's original text on
 its line or on the nearest line of the same file that holds it, applies the
-change, checks that the copy still builds and runs the named test on it. A test
-written ``module::name`` runs only that test function of the module. Four rows
+change and runs the named test on it. A copy on which the simulator starts no
+test does not build. A test written ``module::name`` runs only that test
+function of the module, and ``module::first,second`` runs those two. Every run
+stops at its first failing test, since one failure kills the row. Four rows
 run at a time, and ``MUTANT_JOBS`` changes that.
 
 Before the rows, the script runs each named test on the unchanged copy. The

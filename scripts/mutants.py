@@ -8,10 +8,11 @@ and writes the rows into the table of the mutants document.
 
 run: for each row, copies the committed rtl/ to build/mutants/<id>/, finds
 the row's original text at or nearest its line, applies the one-line change,
-checks that the copy builds, runs the row's test on it and records killed,
-survived, no-build or line gone in the table. A build error or a wall-clock
-time-out is no kill; a failed test, the cycle watchdog included, is. A test
-written module::name runs only that test function of the module.
+runs the row's test on it and records killed, survived, no-build or line gone
+in the table. A copy on which the simulator starts no test does not build. A
+build error or a wall-clock time-out is no kill; a failed test, the cycle
+watchdog included, is. A test written module::name[,name] runs only those
+test functions of the module, and every run stops at its first failure.
 
 equiv: tries to prove one row's mutant equal to its original module with eqy
 and marks the row equivalent when it succeeds. A run keeps that mark while
@@ -319,50 +320,46 @@ def find_line(lines, original, number):
     return min(places, key=lambda i: abs(i - number)) if places else None
 
 
-def builds(root, log):
-    """Check with Verilator that the copy still parses and elaborates."""
-    sources = root / "check.f"
-    options, files = filelist.read_list(root, "rtl/sim/fsy_sim_models.f")
-    more_options, more_files = filelist.read_list(root, "rtl/fsy_large.f")
-    filelist.write_list(options + more_options, files + more_files, sources)
-    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP",
-               "-f", str(sources)]
-    with open(log, "w") as handle:
-        return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode == 0
-
-
 def run_test(command, test, root, timeout, log):
-    """Run one test module, or one test of it, on an RTL copy.
+    """Run one test module, or some tests of it, on an RTL copy.
 
-    Returns passed, failed, timeout or no-start. A run that writes no results
-    after its first test started was stopped by the simulator, which counts
-    as a failure.
+    Returns passed, failed, timeout or no-start, and the CPU seconds of the
+    run. A run that writes no results after its first test started was
+    stopped by the simulator, which counts as a failure.
     """
-    module, _, name = test.partition("::")
+    module, _, names = test.partition("::")
     env = dict(os.environ)
     env.pop("COCOTB_TEST_FILTER", None)
-    if name:
-        env["COCOTB_TEST_FILTER"] = rf"\.{re.escape(name)}$"
+    if names:
+        choice = "|".join(re.escape(name.strip()) for name in names.split(","))
+        env["COCOTB_TEST_FILTER"] = rf"\.({choice})$"
+
+    # Stop at the first failure, since one failure kills the row
+    env["COCOTB_MAX_FAILURES"] = "1"
     full = command + [f"TESTS={module}", f"RTL_ROOT={root}", f"BUILD_DIR={root / 'build'}",
                       "BUILD=large", "JOBS=1", f"TIMEOUT={timeout}"]
     with open(log, "w") as handle:
-        code = subprocess.run(full, stdout=handle, stderr=subprocess.STDOUT, cwd=REPO,
-                              stdin=subprocess.DEVNULL, env=env).returncode
+        process = subprocess.Popen(full, stdout=handle, stderr=subprocess.STDOUT, cwd=REPO,
+                                   stdin=subprocess.DEVNULL, env=env)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = code = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
     text = Path(log).read_text(errors="replace")
     if "time-out after" in text:
-        return "timeout"
+        return "timeout", cpu
     if code == 0:
-        return "passed"
+        return "passed", cpu
     started = list((root / "build").glob("test/*/large/*/run.log"))
     if not any("cocotb.regression" in p.read_text(errors="replace") and " running " in
                p.read_text(errors="replace") for p in started):
-        return "no-start"
-    return "failed"
+        return "no-start", cpu
+    return "failed", cpu
 
 
 def run_row(row, args, baseline, out):
     """Apply one row to its own copy and run its test; return the result."""
     started = time.monotonic()
+    cpu = 0.0
     root = out / row["ID"]
     copy_rtl(root, args.commit)
     target = root / row["File"]
@@ -378,15 +375,12 @@ def run_row(row, args, baseline, out):
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["Mutant"] + "\n"
         target.write_text("".join(lines))
-        if not builds(root, root / "build.log"):
-            result = "no-build"
-        else:
-            outcome = run_test(args.command, row["Test"], root, args.timeout, root / "test.log")
-            result = {"failed": "killed", "passed": "survived", "no-start": "no-build"}.get(outcome, outcome)
+        outcome, cpu = run_test(args.command, row["Test"], root, args.timeout, root / "test.log")
+        result = {"failed": "killed", "passed": "survived", "no-start": "no-build"}.get(outcome, outcome)
     moved = "" if index is None or index == int(row["Line"]) - 1 else f" (now line {index + 1})"
     say(f"run   {row['ID']} {row['Unit']} {row['File']}:{row['Line']}{moved} {result}, "
-        f"{time.monotonic() - started:.0f} s")
-    return result
+        f"{time.monotonic() - started:.0f} s, cpu {cpu:.0f} s")
+    return result, cpu
 
 
 def run(args):
@@ -413,17 +407,21 @@ def run(args):
     def check(test):
         root = out / ("baseline_" + re.sub(r"\W", "_", test))
         copy_rtl(root, args.commit)
-        result = run_test(args.command, test, root, args.timeout, root / "test.log")
-        say(f"base  {test}: {result}")
-        return test, result
+        result, cpu = run_test(args.command, test, root, args.timeout, root / "test.log")
+        say(f"base  {test}: {result}, cpu {cpu:.0f} s")
+        return test, result, cpu
 
     tests = sorted({r["Test"] for r in chosen if r["Result"] != "equivalent"})
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = dict(pool.map(check, tests))
+        checked = list(pool.map(check, tests))
+    baseline = {test: result for test, result, _ in checked}
+    cpu = sum(seconds for _, _, seconds in checked)
 
     # Run the rows
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, args, baseline, out), chosen))
+        ran = list(pool.map(lambda row: run_row(row, args, baseline, out), chosen))
+    results = [result for result, _ in ran]
+    cpu += sum(seconds for _, seconds in ran)
     # Write the results into the table as it stands now
     found = dict(zip((r["ID"] for r in chosen), results))
     rows = read_table(table)
@@ -437,7 +435,7 @@ def run(args):
         if count:
             print(f"mutants: {count} {name}")
     print(f"mutants: {killed} of {len(chosen)} killed and {settled} proved equivalent in "
-          f"{time.monotonic() - started:.0f} s")
+          f"{time.monotonic() - started:.0f} s, cpu {cpu:.0f} s")
     return 0 if killed + settled == len(chosen) else 1
 
 
