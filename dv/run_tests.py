@@ -7,6 +7,8 @@ modules are dv/unit/<unit>/test_*.py; the file dv/unit/<unit>/toplevel names
 their toplevel, and SystemVerilog files in that folder join the sources. A
 module runs on the large build; a module-level ``BUILDS = ["large", "small"]``
 adds the small build, and ``TOPLEVEL = "name"`` overrides the toplevel.
+A module that sets ``GATE_LEVEL = True`` runs only with ``--netlist``, on that
+netlist with the cells' simulation models in place of the build's RTL.
 
 Each run reads the cocotb results file. A run fails when a test failed, when
 the simulator exited with an error or a failed assertion, and when it wrote
@@ -60,6 +62,7 @@ class Module:
     toplevel: str
     builds: list
     extra_sources: list = field(default_factory=list)
+    gate_level: bool = False
 
     @property
     def label(self):
@@ -80,13 +83,13 @@ class Outcome:
 
 
 def module_constants(path):
-    """Return the module-level constants TOPLEVEL and BUILDS of a test file."""
+    """Return the module-level constants TOPLEVEL, BUILDS and GATE_LEVEL of a test file."""
     constants = {}
     tree = ast.parse(path.read_text(), filename=str(path))
     for node in tree.body:
         if isinstance(node, ast.Assign) and len(node.targets) == 1:
             target = node.targets[0]
-            if isinstance(target, ast.Name) and target.id in ("TOPLEVEL", "BUILDS"):
+            if isinstance(target, ast.Name) and target.id in ("TOPLEVEL", "BUILDS", "GATE_LEVEL"):
                 constants[target.id] = ast.literal_eval(node.value)
     return constants
 
@@ -102,6 +105,7 @@ def discover():
                 folder=path.parent,
                 toplevel=constants.get("TOPLEVEL", "fsy_top"),
                 builds=list(constants.get("BUILDS", ["large"])),
+                gate_level=bool(constants.get("GATE_LEVEL", False)),
             )
         )
     for folder in sorted(p for p in UNIT_TESTS.glob("*") if p.is_dir()):
@@ -128,8 +132,12 @@ def discover():
     return modules
 
 
-def select(modules, wanted, build):
-    """Return the (module, build) runs that the options ask for."""
+def select(modules, wanted, build, netlist=None):
+    """Return the (module, build) runs that the options ask for.
+
+    Gate-level modules run only on a netlist, and only they do.
+    """
+    modules = [m for m in modules if m.gate_level == bool(netlist)]
     if wanted:
         names = set(wanted)
         chosen = [
@@ -173,9 +181,14 @@ def cocotb_env(module, build, results, seed, rtl_root):
     return env
 
 
-def write_sources(module, build, folder, rtl_root):
+def write_sources(module, build, folder, rtl_root, netlist=None, cell_models=()):
     """Write the expanded source list of one run and return its path."""
     options, sources = filelist.read_list(rtl_root, MODEL_LIST)
+    if netlist:
+        path = folder / "sources.f"
+        cells = [Path(c).resolve() for c in cell_models]
+        filelist.write_list(options, cells + sources + [Path(netlist).resolve()], path)
+        return path
     build_options, build_sources = filelist.read_list(rtl_root, BUILD_LISTS[build])
     checks = sorted(CHECKS.glob("*/*_checks.sv"))
     path = folder / "sources.f"
@@ -284,7 +297,8 @@ class Runner:
         started = time.monotonic()
         say(f"run   {module.label} [{build}] toplevel {module.toplevel}")
         try:
-            sources = write_sources(module, build, folder, self.rtl_root)
+            sources = write_sources(module, build, folder, self.rtl_root, self.args.netlist,
+                                    self.args.cell_models.split())
         except filelist.ListError as error:
             outcome.failed += 1
             outcome.notes.append(str(error))
@@ -391,13 +405,17 @@ def main():
     parser.add_argument("--rtl-root", default=str(REPO), help="root of the rtl/ folder to simulate")
     parser.add_argument("--out", default=str(REPO / "build" / "test"))
     parser.add_argument("--list", action="store_true", help="print the runs and stop")
+    parser.add_argument("--netlist", help="gate-level netlist to run the gate-level modules on")
+    parser.add_argument("--cell-models", default="", help="simulation models of the netlist's cells")
     args = parser.parse_args()
 
     if args.sim != "verilator" and not args.sim_run:
         parser.error(f"no command known for the simulator {args.sim!r}")
 
     wanted = [name for name in re.split(r"[,\s]+", args.tests) if name]
-    runs = select(discover(), wanted, args.build)
+    if args.netlist and not Path(args.netlist).is_file():
+        parser.error(f"netlist {args.netlist} is missing")
+    runs = select(discover(), wanted, args.build, args.netlist)
     if args.list:
         for module, build in runs:
             print(f"{module.label} [{build}] toplevel {module.toplevel}")
