@@ -480,7 +480,7 @@ package fsy_pkg;
   localparam logic [COUNT_W-1:0] DEAD_CREDIT_DEFAULT = 3'd2;
   localparam logic [1:0] BLEED_DEFAULT = 2'd2;
   localparam logic [COUNT_W-1:0] FILTER_MIN_DEFAULT = 3'd2;
-  localparam logic [SLOPE_W-1:0] SLOPE_TOL_DEFAULT = 4'd1;
+  localparam logic [SLOPE_W-1:0] SLOPE_TOL_DEFAULT = 4'd7;
 
   function automatic cfg_t default_cfg();
     cfg_t cfg;
