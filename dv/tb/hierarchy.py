@@ -2,8 +2,8 @@
 
 Every store sits behind the RAM wrapper, which keeps either a flop array named
 ``mem`` (g_flops) or a grid of macro models (g_macros.g_row[r].g_column[c]),
-each with its own ``mem``. ``flip_bits`` finds the array that holds a bit of
-a stored word and inverts it, whatever the tiling.
+each holding its ``mem`` in ``u_model``. ``flip_bits`` finds the array that
+holds a bit of a stored word and inverts it, whatever the tiling.
 """
 
 # Store name -> (path of RAM number {ram} below fsy_top, number of RAMs)
@@ -67,10 +67,11 @@ def word_cells(dut, store, ram, row):
     if hasattr(wrapper, "g_flops"):
         return [(wrapper.g_flops.mem[row], 0)]
     grid_rows = _children(wrapper.g_macros, "g_row")
-    first = grid_rows[0].g_column[0].g_macro.u_ram.mem
+    first = grid_rows[0].g_column[0].g_macro.u_ram.u_model.mem
     depth, width = len(first), len(first[0].value)
     columns = _children(grid_rows[0], "g_column")
-    return [(grid_rows[row // depth].g_column[column].g_macro.u_ram.mem[row % depth], column * width)
+    tile = grid_rows[row // depth]
+    return [(tile.g_column[column].g_macro.u_ram.u_model.mem[row % depth], column * width)
             for column in range(len(columns))]
 
 

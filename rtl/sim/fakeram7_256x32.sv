@@ -1,7 +1,5 @@
 // Model of fakeram7_256x32
 
-`include "fsy_assert.svh"
-
 module fakeram7_256x32 #(
     localparam int unsigned DEPTH  = 256,
     localparam int unsigned WIDTH  = 32,
@@ -15,18 +13,16 @@ module fakeram7_256x32 #(
     output logic [ WIDTH-1:0] rd_out
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
-
-  // Read the stored word, then write over it
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end
-      rd_out <= mem[addr_in];
-    end
-  end
-
-  `FSY_ASSERT_KNOWN(AccessKnown, ce_in ? {we_in, addr_in} : '0, clk, 1'b1)
+  fsy_macro_model #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_model (
+      .clk_i (clk),
+      .ce_i  (ce_in),
+      .we_i  (we_in),
+      .addr_i(addr_in),
+      .wd_i  (wd_in),
+      .rd_o  (rd_out)
+  );
 
 endmodule

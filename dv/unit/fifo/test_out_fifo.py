@@ -411,7 +411,7 @@ def ram_word(dut, address):
     row = address >> 1
     tile = row // RAM_MACRO_ROWS
     store = dut.u_dut.u_store
-    ram = store.g_bank[bank].u_ram.g_macros.g_row[tile].g_column[0].g_macro.u_ram
+    ram = store.g_bank[bank].u_ram.g_macros.g_row[tile].g_column[0].g_macro.u_ram.u_model
     return ram.mem[row % RAM_MACRO_ROWS]
 
 

@@ -87,7 +87,7 @@ class RoadTables:
 
     def ram(self, entry):
         wrapper = self.dut.u_linker.u_store.u_store.g_ram[entry].u_ram
-        return wrapper.g_macros.g_row[0].g_column[0].g_macro.u_ram.mem
+        return wrapper.g_macros.g_row[0].g_column[0].g_macro.u_ram.u_model.mem
 
     def poke(self, bank, position, slope_bin, entry, codeword):
         self.ram(entry)[row_index(bank, position, slope_bin)].value = codeword
