@@ -25,3 +25,8 @@ ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # Versions
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# Layout
+# The stock flow runs the team's place and route tool in place of openroad.
+PNR_EXE = $(shell command -v laypnr)
+PNR_FLOW_TOOL = OPENROAD_EXE=$(PNR_EXE)
