@@ -1,0 +1,71 @@
+"""Background scrub of the road and coefficient stores."""
+
+from . import params as P
+from . import regs as RG
+from . import secded as SD
+
+PERIOD_UNIT = 16
+DATA_BITS = 32
+STORES = ("road", "coef")
+
+# Stored words of one store row, one per RAM
+RAMS = {"road": P.ROAD_ENTRIES, "coef": P.COEF_WORDS}
+
+
+def row_period(interval):
+    """Cycles between two scrub reads of one store."""
+    if not 1 <= interval <= 255:
+        raise ValueError(f"scrub interval {interval} is outside 1 to 255")
+    return interval * PERIOD_UNIT
+
+
+def store_rows(build, store):
+    """Rows of one store over both banks."""
+    if store == "road":
+        return 2 * build.positions * build.slope_bins
+    return 2 * P.CLASSES
+
+
+def road_row(build, bank, position, slope_bin):
+    """Row of a road key, {bank, position, slope bin}; the entry is the RAM index."""
+    return (bank * build.positions + position) * build.slope_bins + slope_bin
+
+
+def coef_row(bank, class_id):
+    """Row of a coefficient class, {bank, class}; the word is the RAM index."""
+    return bank * P.CLASSES + class_id
+
+
+def pass_cycles(build, interval, store=None):
+    """Cycles of one pass over both banks: one row of each store per period.
+
+    Both stores are walked at the same time, so a pass over both takes as long as
+    the larger store.
+    """
+    stores = STORES if store is None else (store,)
+    return max(store_rows(build, name) for name in stores) * row_period(interval)
+
+
+def scrub_word(stored):
+    """Scrub one stored word; return (word left in the store, error level).
+
+    A single-bit error is written back corrected, a double-bit error is left as read.
+    """
+    decoded = SD.decode_word(stored, DATA_BITS)
+    if decoded.double:
+        return stored, SD.DOUBLE
+    if decoded.single:
+        return SD.codeword(decoded.data, DATA_BITS), SD.SINGLE
+    return stored, SD.NONE
+
+
+def after_bus_write(bus_data):
+    """Word left when a bus write meets a scrub of the same row, in any order."""
+    return SD.codeword(bus_data, DATA_BITS)
+
+
+def log_entry(store, ram, row, level):
+    """Error log entry of a scrub error, None for a clean word."""
+    if level == SD.NONE:
+        return None
+    return RG.scrub_entry(store, ram, row, level == SD.DOUBLE)
