@@ -16,7 +16,7 @@ from . import tracks as T
 EXPECTED_MISSES = 11.15
 CHUNK = 500
 PAIRING_TARGET = 0.99
-PAIRING_OCCUPANCY = 0.005
+PAIRING_OCCUPANCY = 0.01
 
 
 def binomial_interval(trials, mean, level=0.99):
@@ -187,7 +187,7 @@ class PairingRun:
 
 
 def pairing_run(build=P.LARGE, frames=400, per_region=4, seed=1,
-                inefficiency=0.05, occupancy=0.005, cfg=None):
+                inefficiency=0.05, occupancy=PAIRING_OCCUPANCY, cfg=None):
     """Spaced region tracks with real stereo images through the pairer."""
     cfg = cfg or P.default_config()
     rng = np.random.default_rng(seed)
