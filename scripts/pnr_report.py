@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Layout results per unit"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+SIGNOFF_FIELDS = ("cells", "macros", "area_um2", "utilization_pct", "unrouted_nets")
+
+SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
+POINT_LINE = re.compile(r"^(Startpoint|Endpoint): (\S+)")
+VIOLATIONS_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text(errors="replace")
+
+
+def read_signoff(path):
+    figures = {}
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        if not line.strip():
+            continue
+        words = line.split()
+        if len(words) != 2 or words[0] not in SIGNOFF_FIELDS:
+            raise ReportError(f"{path}:{number}: unparsed line: {line!r}")
+        try:
+            figures[words[0]] = float(words[1])
+        except ValueError:
+            raise ReportError(f"{path}:{number}: unparsed value: {line!r}") from None
+    missing = [field for field in SIGNOFF_FIELDS if field not in figures]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return figures
+
+
+def read_worst_path(path):
+    worst = None
+    start = end = None
+    for line in read_text(path).splitlines():
+        point = POINT_LINE.match(line)
+        if point:
+            if point.group(1) == "Startpoint":
+                start = point.group(2)
+            else:
+                end = point.group(2)
+            continue
+        if "slack" in line:
+            match = SLACK_LINE.match(line)
+            if not match:
+                raise ReportError(f"{path}: unparsed slack line: {line!r}")
+            slack = float(match.group(1))
+            if worst is None or slack < worst[0]:
+                worst = (slack, start, end)
+    if worst is None:
+        raise ReportError(f"{path}: no path")
+    return worst
+
+
+def read_drc_count(log):
+    counts = VIOLATIONS_LINE.findall(read_text(log))
+    if not counts:
+        raise ReportError(f"{log}: no violation count from the router")
+    return int(counts[-1])
+
+
+def read_run_time(folder):
+    path = folder / "flow.seconds"
+    text = read_text(path).strip()
+    if not text.isdigit():
+        raise ReportError(f"{path}: unparsed run time {text!r}")
+    return int(text)
+
+
+def read_equivalence(folder):
+    status = folder / "equiv.rc"
+    text = read_text(status).strip()
+    if not text.isdigit():
+        raise ReportError(f"{status}: unparsed exit code {text!r}")
+    return int(text)
+
+
+def unit_result(folder, unit, flow_variant):
+    reports = folder / "reports" / "asap7" / unit / flow_variant
+    logs = folder / "logs" / "asap7" / unit / flow_variant
+    figures = read_signoff(reports / "6_signoff.rpt")
+    paths = {}
+    for corner in CORNERS:
+        for check in CHECKS:
+            paths[(check, corner)] = read_worst_path(reports / f"6_signoff_{check}_{corner}.rpt")
+    drc = read_drc_count(logs / "5_2_route.log")
+    run_time = read_run_time(folder)
+    equivalence = read_equivalence(folder)
+
+    faults = []
+    for (check, corner), (slack, start, end) in paths.items():
+        if slack < 0:
+            faults.append(f"{check} slack {slack:.1f} ps at {corner} from {start} to {end}")
+    if drc:
+        faults.append(f"{drc} router DRC violations")
+    if figures["unrouted_nets"]:
+        faults.append(f"{int(figures['unrouted_nets'])} unrouted nets")
+    if equivalence:
+        faults.append(f"routed netlist not proved equal to the RTL (exit {equivalence})")
+    return figures, paths, drc, run_time, equivalence, faults
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--pnr-dir", required=True, type=Path, help="folder of the unit folders")
+    parser.add_argument("--flow-variant", default="base")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    header = (
+        f"{'unit':<20} {'cells':>7} {'macros':>6} {'area um2':>10} {'util %':>6} "
+        f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
+        f"{'DRC':>4} {'unrouted':>8} {'equiv':>6} {'time s':>7}"
+    )
+    print(header)
+    failed = []
+    for unit in args.units:
+        try:
+            figures, paths, drc, run_time, equivalence, faults = unit_result(
+                args.pnr_dir / unit, unit, args.flow_variant
+            )
+        except ReportError as error:
+            print(f"{unit:<20} error: {error}")
+            failed.append(unit)
+            continue
+        print(
+            f"{unit:<20} {int(figures['cells']):>7} {int(figures['macros']):>6} "
+            f"{figures['area_um2']:>10.1f} {figures['utilization_pct']:>6.1f} "
+            f"{paths[('setup', 'WC')][0]:>9.1f} {paths[('hold', 'WC')][0]:>8.1f} "
+            f"{paths[('setup', 'BC')][0]:>9.1f} {paths[('hold', 'BC')][0]:>8.1f} "
+            f"{drc:>4} {int(figures['unrouted_nets']):>8} "
+            f"{'pass' if equivalence == 0 else 'fail':>6} {run_time:>7.0f}"
+        )
+        for fault in faults:
+            print(f"  {unit}: {fault}")
+        if faults:
+            failed.append(unit)
+
+    if failed:
+        print(f"pnr: {len(failed)} of {len(args.units)} units fail: {' '.join(failed)}")
+        return 1
+    print(f"pnr: all {len(args.units)} units pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

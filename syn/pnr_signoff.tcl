@@ -1,0 +1,49 @@
+# Sign-off figures
+
+proc signoff_line {channel name value} {
+  puts $channel [format "%-20s %s" $name $value]
+}
+
+set signoff_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
+set signoff [open $signoff_file w]
+set block [ord::get_db_block]
+
+# Count cells and area, leaving out fill and tap cells
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { [$master isCore] && ![$master isFiller] && [$master getType] ne "CORE_WELLTAP" } {
+    incr cells
+  }
+}
+signoff_line $signoff cells $cells
+signoff_line $signoff macros $macros
+signoff_line $signoff area_um2 [format %.2f [expr { 1e12 * [rsz::design_area] }]]
+signoff_line $signoff utilization_pct [format %.2f [expr { 100.0 * [rsz::utilization] }]]
+
+# Count signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+signoff_line $signoff unrouted_nets $unrouted
+close $signoff
+
+# Write the worst setup and hold path of each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    report_checks -path_delay $delay -corner $corner -group_path_count 1 -digits 1 \
+      -format full > [file join $::env(REPORTS_DIR) 6_signoff_${check}_${corner}.rpt]
+  }
+}
