@@ -26,6 +26,15 @@ ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches \
 # Versions
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
+# Synthesis
+# $(call SYNTH_RUN,top,read list,macro modules,libraries,dont-use cells,sdc,result folder)
+# Standard output carries the reports, standard error the messages.
+SYNTH_THREADS ?= 4
+SYNTH_RUN = gatesyn tools/synth.tcl top=$(1) sources=$(2) "macros=$(3)" "libs=$(4)" \
+	"dont_use=$(5)" sdc=$(6) out=$(7) threads=$(SYNTH_THREADS) \
+	> $(7)/reports.txt 2> $(7)/synth.log
+SYNTH_REPORT = $(PYTHON) tools/synth_report.py
+
 # Layout
 # The stock flow runs the team's place and route tool in place of openroad.
 PNR_EXE = $(shell command -v laypnr)

@@ -1,0 +1,98 @@
+# Synthesis script for gatesyn
+#
+# Run as: gatesyn tools/synth.tcl NAME=VALUE ...
+# Words: top, sources (an expanded file list with the macro models), macros,
+# libs (standard cells first, macros last), dont_use, sdc, out (the result
+# folder) and threads.
+
+foreach word $argv {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
+    error "synth.tcl: word '$word' is not NAME=VALUE"
+  }
+  set option($name) $value
+}
+foreach name {top sources macros libs dont_use sdc out threads} {
+  if {![info exists option($name)]} {
+    error "synth.tcl: $name= is missing"
+  }
+}
+set out $option(out)
+file mkdir $out
+puts "synth: top $option(top), results in $out"
+
+# Read the libraries
+set_thread_count $option(threads)
+read_liberty -dont_use $option(dont_use) {*}$option(libs)
+
+# Read the sources from the expanded list
+set includes {}
+set defines {}
+set files {}
+set list_file [open $option(sources) r]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq ""} {
+    continue
+  } elseif {[string match "+incdir+*" $line]} {
+    foreach folder [split [string range $line 8 end] "+"] {
+      if {$folder ne ""} {
+        lappend includes -include $folder
+      }
+    }
+  } elseif {[string match "+define+*" $line]} {
+    foreach define [split [string range $line 8 end] "+"] {
+      if {$define ne ""} {
+        lappend defines -define $define
+      }
+    }
+  } else {
+    lappend files $line
+  }
+}
+close $list_file
+
+set boxes {}
+foreach macro $option(macros) {
+  lappend boxes -blackbox $macro
+}
+read_rtl -top $option(top) {*}$includes {*}$defines {*}$boxes {*}$files
+
+# Keep each register in its own polarity, so the netlist can be proved
+set_design_rules -same_polarity
+
+# Keep the modules for area by unit, optimising across their borders
+set_keep_hierarchy -all -across
+
+# Buffer data pins of registers and macros where four or more share a signal,
+# so that the reports time those nets as built. Aim at 88% of the period,
+# because the layout estimate counts on repair that the netlist does not hold
+# yet, and a netlist built to the full period misses it in report_checks.
+set_layout_estimate -figures {pin_trees 4 aim 0.88}
+
+# Constrain and build
+read_sdc $option(sdc)
+puts "synth: building"
+synthesize -stages $out/stages
+
+# Write the netlist
+write_netlist $out/netlist.v
+
+# Report the results
+# Each report goes to standard output under a marker line that the report
+# parser splits on.
+foreach {name command} {
+  results   {report_results}
+  wns       {report_wns -digits 1}
+  tns       {report_tns -digits 1}
+  paths     {report_checks -path_count 10 -digits 1}
+  ends      {report_checks -path_count 200 -format end -digits 1}
+  estimate  {report_estimate -path_count 4}
+  memories  {report_memories}
+  self      {report_self_check}
+} {
+  puts "=== section $name"
+  eval $command
+}
+puts "=== section end"
+
+puts "synth: done"
