@@ -151,8 +151,40 @@ formal:
 	@$(PYTHON) scripts/formal.py --out $(BUILD_DIR)/formal --jobs $(JOBS) --timeout $(TIMEOUT)
 
 # Synthesis
+# Synthesize one build at the slow corner (ASAP7 RVT, SS) with the RAM macros
+# as black boxes timed by their own Liberty views. The cell libraries come
+# first, since the first library sets the time unit.
+SYNTH_TOP ?= fsy_top
+SYNTH_BUILD = $(if $(filter all,$(BUILD)),large,$(BUILD))
+SYNTH_DIR = $(BUILD_DIR)/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
+SYNTH_SDC ?= syn/fsy.sdc
+SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS ?= $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib)
+SYNTH_MACRO_LIBS = $(foreach macro,$(MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
+SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+# The platform's barred cells, so that layout finds none in the netlist
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
 synth:
-	@echo "synth: not yet built"; exit 1
+	@test -n "$(filter $(SYNTH_BUILD),$(BUILDS))" || \
+		{ echo "synth: BUILD must be large or small, not $(BUILD)"; exit 1; }
+	@for lib in $(SYNTH_LIBS); do \
+		test -f $$lib || { echo "synth: library $$lib is missing (is FLOW_HOME set?)"; exit 1; }; \
+	done
+	@$(FILELIST) has-module $(LIST_$(SYNTH_BUILD)) $(SYNTH_TOP) || \
+		{ echo "synth: $(SYNTH_TOP) is not in $(LIST_$(SYNTH_BUILD))"; exit 1; }
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@$(FILELIST) expand $(LIST_$(SYNTH_BUILD)) $(MODEL_LIST) -o $(SYNTH_DIR)/read.f
+	@grep -v '^+' $(SYNTH_DIR)/read.f | xargs sha256sum > $(SYNTH_DIR)/read.sha256
+	@echo "synth: $(SYNTH_BUILD) build, top $(SYNTH_TOP), results in $(SYNTH_DIR)"
+	@start=$$(date +%s); \
+	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_DIR)/read.f,$(MACROS),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(SYNTH_SDC),$(SYNTH_DIR)); \
+	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	echo "synth: synthesis ended with exit $$rc after $$seconds s"; \
+	$(SYNTH_REPORT) --dir $(SYNTH_DIR) --exit-code $$rc --seconds $$seconds \
+		--build $(SYNTH_BUILD) --top $(SYNTH_TOP) --macros "$(MACROS)" $(SYNTH_LIBS)
 
 # Layout
 pnr:
