@@ -186,6 +186,11 @@ Region pairer (``fsy_region_pairer``, three instances, parameter ``REGION``) and
      - 1, ``frame_ctl_t``, 3 x ``rseg_list_t``, ``region_flags_t``
      - Kept segments in ascending wire order, counts and overflow
 
+The pairer compares the axial and stereo slope ranges widened by the frame's slope tolerance. The
+tolerance resets to 7, because a stereo image lies a fraction of a wire off its axial image and the two
+superlayers often pick patterns several indexes apart. In the small build this value accepts every pair of
+slopes, so only a lower ``SLOPE_TOL`` makes the comparison reject a pair there.
+
 Road linker (``fsy_road_linker``) and track fitter (``fsy_track_fitter``)
 
 .. list-table::

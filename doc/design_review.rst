@@ -117,3 +117,11 @@ is a failing case they showed, the fix now in the design, and the test that cove
      - Medium
      - Direction is the signed 32-bit difference from the expected number, and gap ranges may wrap.
      - ``test_lanes::test_number_wrap``
+   * - S7
+     - A straight track's stereo image lies a fraction of a wire off its axial image, so the two superlayers
+       often reach their best count with patterns several indexes apart. At slope tolerance 1 about 40% of
+       real pairs are lost.
+     - High
+     - The slope tolerance resets to 7, and the specification requires 99% of tracks with both segments
+       found to be kept at the default settings.
+     - ``test_pairing::test_pairing_efficiency``

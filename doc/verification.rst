@@ -26,12 +26,12 @@ runs the same modules under Verilator, which also measures line and branch cover
 Top-level tests
 ---------------
 
-Every module runs on the large build. ``test_frames``, ``test_spy`` and four tests of ``test_lanes``
-(``test_early_lane``, ``test_cadence_violation`` and the two overrun tests) also run on the small build, where
-the unit benches run as well. The other lane, output, register, segment and track tests are skipped on the
-small build, because their logic does not depend on the wire count and the large build covers it within the
-regression's time. ``test_cadence_violation`` is skipped on the large build, where a lane frame is 26 beats
-long, so two trailers 25 cycles apart cannot be sent.
+Every module runs on the large build. ``test_frames``, ``test_spy``, ``test_pairing`` and four tests of
+``test_lanes`` (``test_early_lane``, ``test_cadence_violation`` and the two overrun tests) also run on the
+small build, where the unit benches run as well. The other lane, output, register, segment and track tests are
+skipped on the small build, because their logic does not depend on the wire count and the large build covers
+it within the regression's time. ``test_cadence_violation`` is skipped on the large build, where a lane frame
+is 26 beats long, so two trailers 25 cycles apart cannot be sent.
 
 .. list-table::
    :header-rows: 1
@@ -130,6 +130,12 @@ long, so two trailers 25 cycles apart cannot be sent.
    * -
      - ``test_steep_track_filter``, ``test_tied_patterns_pair``
      - Review findings R12 and R13
+   * - ``test_pairing``
+     - ``test_pairing_efficiency``
+     - 1,200 tracks with stereo images skewed by 6 degrees, four per region and frame, 5% inefficiency and
+       noise at occupancy 0.01, in both builds. At least 99% of the tracks with both superlayer segments
+       found are kept by a region segment, fake region segments per frame are printed, and captures and
+       records are bit-exact
    * - ``test_tracks``
      - ``test_tracks_bit_exact``
      - Tracks from the model's generated roads and coefficients
