@@ -187,8 +187,49 @@ synth:
 		--build $(SYNTH_BUILD) --top $(SYNTH_TOP) --macros "$(MACROS)" $(SYNTH_LIBS)
 
 # Layout
+# Lay out each unit of the small build from its synthesized netlist with the
+# stock flow, then prove the routed netlist equal to the RTL. PNR_UNIT picks
+# one unit. Units past 40,000 cells are laid out whole, since none of them has
+# sub-units or size parameters that would take it below that.
+PNR_UNITS ?= fsy_lane_rx fsy_out_fifo fsy_track_fitter fsy_axil_slave fsy_scrubber \
+	fsy_shift_table fsy_spy fsy_seg_finder fsy_suppressor fsy_road_linker fsy_regs \
+	fsy_record_fmt fsy_compactor fsy_aligner fsy_noise_filter fsy_region_pairer fsy_wire_mask
+PNR_UNIT ?=
+PNR_CORES ?= 4
+PNR_DIR = $(abspath $(BUILD_DIR))/pnr
+PNR_WORK = $(PNR_DIR)/$(PNR_UNIT)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base
+
+.PHONY: pnr-unit
+
 pnr:
-	@echo "pnr: not yet built"; exit 1
+	@for unit in $(or $(PNR_UNIT),$(PNR_UNITS)); do \
+		$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || echo "pnr: $$unit: stopped"; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py --pnr-dir $(PNR_DIR) $(or $(PNR_UNIT),$(PNR_UNITS))
+
+pnr-unit:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the layout flow"; exit 1; }
+	@test -n "$(PNR_EXE)" || { echo "pnr: the place and route tool is not on PATH"; exit 1; }
+	@echo "pnr: $(PNR_UNIT): synthesis"
+	@rm -rf $(PNR_WORK)
+	@$(MAKE) --no-print-directory synth BUILD=small SYNTH_TOP=$(PNR_UNIT)
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(BUILD_DIR)/synth/small/$(PNR_UNIT)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
+	@cp syn/fsy.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr: $(PNR_UNIT): layout in $(PNR_WORK)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) PNR_UNIT=$(PNR_UNIT) \
+		PNR_NETLIST=$(PNR_RESULTS)/1_2_yosys.v NUM_CORES=$(PNR_CORES) $(PNR_FLOW_TOOL) \
+		-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
+		> $(PNR_WORK)/flow.log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); echo $$seconds > $(PNR_WORK)/flow.seconds; \
+	echo "pnr: $(PNR_UNIT): layout flow ended with exit $$rc after $$seconds s"; \
+	test $$rc -eq 0 || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }
+	@echo "pnr: $(PNR_UNIT): equivalence of the routed netlist"
+	@$(MAKE) --no-print-directory equiv BUILD=small SYNTH_TOP=$(PNR_UNIT) \
+		EQUIV_NETLIST=$(PNR_RESULTS)/6_final.v; echo $$? > $(PNR_WORK)/equiv.rc
 
 clean:
 	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/elab $(BUILD_DIR)/test $(BUILD_DIR)/mutants \
