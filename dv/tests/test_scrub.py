@@ -31,6 +31,7 @@ SCRUB_ENABLE = 1
 IRQ_CORRECTED = 1 << 4
 IRQ_UNCORRECTABLE = 1 << 5
 IRQ_LOG_LOST = 1 << 6
+OKAY = 0
 
 # Bus writes reach the window within this many cycles after initialization
 TABLE_ACCESS_LIMIT = 64
@@ -59,11 +60,15 @@ class WordWatch:
             self.changes[location] = []
         self.last[location] = self.read(location)
 
+    def pause(self, location):
+        """Stop sampling a word, to keep the cycle loop short; add() resumes it."""
+        self.last.pop(location, None)
+
     def read(self, location):
         return sum(int(cell.value) << offset for cell, offset in self.cells[location])
 
     def sample(self, cycle):
-        for location in self.cells:
+        for location in list(self.last):
             value = self.read(location)
             if value != self.last[location]:
                 self.changes[location].append((cycle, value))
@@ -422,10 +427,19 @@ class LogTest(RunTest):
                 if mask:
                     cell.value = int(cell.value) ^ mask
 
-    async def ded_burst(self, count):
-        """Hold `count` frames in the FIFO, upset two bits of every beat, then send them."""
+    async def ded_burst(self, count, logged_frame=False):
+        """Hold `count` frames in the FIFO, upset two bits of every beat, then send them.
+
+        With `logged_frame`, a frame after an input-loss gap enters the FIFO while the burst
+        leaves, so that its log entry is formed among the FIFO entries.
+        """
         numbers, last = self.run.send([TS.empty_plane(self.build)] * count)
         hold_end = last + S.LATENCY + 60
+        if logged_frame:
+            self.run.number += 1
+            entry = hold_end + 8
+            self.run.send([TS.empty_plane(self.build)],
+                          start=entry - S.LATENCY + 4 - (self.build.hit_beats + 1))
         self.bench.set_ready("windows", [(self.bench.cycle, hold_end)])
         await self.bench.wait_until(hold_end - 10)
         self.flip_fifo([0, 1])
@@ -464,7 +478,8 @@ class LogTest(RunTest):
         """Counters, IRQ_STATUS and log against the register model with one event per flagged beat.
 
         The FIFO beat address is internal, so a kind 3 entry is checked for its kind, summary,
-        range and that no address repeats.
+        range and that no address repeats. When a FIFO entry is formed against its beat's
+        transfer is not specified, so FIFO entries may sit anywhere between the frame entries.
         """
         events = [RP.fifo_error(beat.cycle, None, True) for beat in flagged]
         state = RP.expected_registers(expected.frames, expected.stats, events=events,
@@ -485,19 +500,23 @@ class LogTest(RunTest):
         if status != want_status:
             problems.append(f"LOG_STATUS {status:#x}: {status & 0x3F} held, {status >> 16} lost; "
                             f"the model says {want_status & 0x3F} held, {want_status >> 16} lost")
-        addresses = []
-        for index, entry in enumerate(list(model.log)):
-            head0 = await self.bus.read_ok(regs.LOG_HEAD0)
-            head1 = await self.bus.read_ok(regs.LOG_HEAD1)
+        # Pop the entries; frame entries keep their order, FIFO entries may fall between them
+        got = []
+        for _ in model.log:
+            got.append((await self.bus.read_ok(regs.LOG_HEAD0), await self.bus.read_ok(regs.LOG_HEAD1)))
             await self.bus.write_ok(regs.LOG_POP, 0)
-            if entry.kind == MR.LOG_FIFO:
-                addresses.append(head0)
-                if head1 != LOG_FIFO_HEAD1 or head0 >= FIFO_BEATS:
-                    problems.append(f"entry {index}: LOG_HEAD0 {head0:#x} LOG_HEAD1 {head1:#x}, "
-                                    f"want a FIFO entry {LOG_FIFO_HEAD1:#x}")
-            elif (head0, head1) != (entry.head0, entry.head1):
-                problems.append(f"entry {index}: LOG_HEAD0 {head0:#x} LOG_HEAD1 {head1:#x}, the "
-                                f"model says {entry.head0:#x} {entry.head1:#x}")
+        fifo = [head for head in got if head[1] >> 28 & 7 == MR.LOG_FIFO]
+        others = [head for head in got if head[1] >> 28 & 7 != MR.LOG_FIFO]
+        want_fifo = sum(1 for entry in model.log if entry.kind == MR.LOG_FIFO)
+        want_others = [(entry.head0, entry.head1) for entry in model.log if entry.kind != MR.LOG_FIFO]
+        if len(fifo) != want_fifo or others != want_others:
+            problems.append(f"log holds {len(fifo)} FIFO entries and {[(hex(a), hex(b)) for a, b in others]}, "
+                            f"the model {want_fifo} and {[(hex(a), hex(b)) for a, b in want_others]}")
+        addresses = [head0 for head0, _ in fifo]
+        for head0, head1 in fifo:
+            if head1 != LOG_FIFO_HEAD1 or head0 >= FIFO_BEATS:
+                problems.append(f"FIFO entry LOG_HEAD0 {head0:#x} LOG_HEAD1 {head1:#x}, want "
+                                f"LOG_HEAD1 {LOG_FIFO_HEAD1:#x} and a beat address")
         if len(set(addresses)) != len(addresses):
             problems.append(f"FIFO entries repeat a beat address: {[hex(a) for a in addresses]}")
         head1 = await self.bus.read_ok(regs.LOG_HEAD1)
@@ -512,15 +531,16 @@ class LogTest(RunTest):
 class test_log_fifo_burst_with_room(LogTest):
     """Eight frames held in the FIFO leave with two bits upset in every stored beat, log empty.
 
-    Each beat read from the store goes out with ecc_error and counts FIFO_DED. With 32 places
-    free, every such beat must add its own kind 3 entry and none may be lost.
+    Each beat read from the store goes out with ecc_error and counts FIFO_DED, and a frame after
+    an input-loss gap enters the FIFO while they leave. With 32 places free, every flagged beat
+    must add its own kind 3 entry, the frame its kind 0 entry, and none may be lost.
     """
 
     SEED = 34
 
     async def body(self):
         self.start_run()
-        await self.ded_burst(8)
+        await self.ded_burst(8, logged_frame=True)
         expected, flagged = self.check_beats()
         await self.compare_log(expected, flagged)
 
@@ -546,3 +566,163 @@ class test_log_fifo_burst_full(LogTest):
         await self.ded_burst(8)
         expected, flagged = self.check_beats()
         await self.compare_log(expected, flagged)
+
+
+@pyuvm.test()
+class test_scrub_bus_race(ScrubTest):
+    """Bus writes and reads of road words in the cycles around their scrub read and write-back.
+
+    Bank 0 is the shadow bank. Road words ahead of the walk are written and upset in one bit.
+    Two locator words give the walk's position and pace, and each further word then gets a bus
+    access started at a cycle swept from 24 cycles before to 3 after the cycle predicted for
+    its scrub, in random order: a write of new data to the word, a write to another word of the
+    same row, or a read. In every order a written word must end as the bus write's codeword and the upset word
+    beside it as its corrected codeword, and a read must return the corrected data with OKAY.
+    SCRUB_SEC and the log must count exactly the words whose write-back the RAM model showed.
+    """
+
+    SEED = 36
+    SPACING = 5
+    ACCESSES = ([("same", offset) for offset in range(-24, 4)]
+                + [("neighbour", offset) for offset in (-12, -10, -8)]
+                + [("read", offset) for offset in (-12, -10, -8, -4)])
+
+    async def body(self):
+        self.start_scrub_run()
+        build = self.build
+        dut = self.bench.dut
+        await self.wait_init()
+        await self.scrub_control(False)
+        await self.swap(P.default_config(), F.Tables(build), 1)
+
+        # Words in walk order from row 2: two locators, then one trial word every SPACING words
+        def location(word):
+            row, ram = divmod(word, P.ROAD_ENTRIES)
+            return "road", ram, row
+
+        def address(word):
+            _, ram, row = location(word)
+            position, slope_bin = divmod(row, build.slope_bins)
+            return self.loader.road_address(0, position, slope_bin, ram)
+
+        locators = [2 * P.ROAD_ENTRIES, 3 * P.ROAD_ENTRIES]
+        first = 5 * P.ROAD_ENTRIES
+        trials = []
+        accesses = [self.ACCESSES[i] for i in self.rng.permutation(len(self.ACCESSES))]
+        for index, (kind, offset) in enumerate(accesses):
+            word = first + index * self.SPACING
+            neighbour = word - 1 if word % P.ROAD_ENTRIES else word + 1
+            trials.append({"word": word, "offset": offset, "kind": kind, "neighbour": neighbour,
+                           "old": road_word(self.rng, build, 100 + index),
+                           "new": road_word(self.rng, build, 300 + index)})
+
+        # Write the old words, upset every target word and watch them all
+        old = {word: road_word(self.rng, build, 7) for word in locators}
+        for trial in trials:
+            old[trial["word"]] = trial["old"]
+            if trial["kind"] == "neighbour":
+                old[trial["neighbour"]] = road_word(self.rng, build, 500)
+        for word, data in old.items():
+            await self.loader.write(address(word), data)
+        upset = locators + [trial["word"] for trial in trials]
+        for word in upset:
+            self.flip(location(word), [int(self.rng.integers(0, 39))])
+        await Timer(1, unit="ps")
+        for word in old:
+            self.watch.add(location(word))
+
+        # Find the walk's position and pace from the locators
+        await self.scrub_control(True)
+        found = await self.wait_words([location(word) for word in locators],
+                                      self.word_bound("road", 4), "locators")
+        pace = (found[1] - found[0]) / (locators[1] - locators[0])
+        self.logger.info(f"locator words scrubbed in cycles {found}, {pace:g} cycles per word")
+        assert pace > 0, f"locators scrubbed in cycles {found}"
+
+        # Start each access at its offset from the predicted scrub cycle, sampling only the
+        # words of this access and the one before
+        for word in old:
+            self.watch.pause(location(word))
+        previous = []
+        for trial in trials:
+            predicted = found[0] + round(pace * (trial["word"] - locators[0]))
+            trial["predicted"] = predicted
+            await self.bench.wait_until(predicted - 2 * SC.row_period(1) - 30)
+            current = [location(trial["word"]), location(trial["neighbour"])]
+            for word_location in current:
+                if word_location in self.watch.cells:
+                    self.watch.add(word_location)
+            await self.bench.wait_until(predicted + trial["offset"])
+            trial["started"] = self.bench.cycle
+            if trial["kind"] == "read":
+                value, response = await self.bus.read(address(trial["word"]))
+                trial["result"] = (value, response)
+            else:
+                target = trial["word"] if trial["kind"] == "same" else trial["neighbour"]
+                response = await self.bus.write(address(target), trial["new"])
+                trial["result"] = response
+            trial["done"] = self.bench.cycle
+            for word_location in previous:
+                self.watch.pause(word_location)
+            previous = current
+        last = trials[-1]["predicted"] + 4 * SC.row_period(1)
+        await self.bench.wait_until(last)
+        await self.scrub_control(False)
+        self.watch.stop()
+
+        # Check the words left in the RAM models and the scrub write-backs seen
+        problems = []
+        seen = [(found[0], locators[0]), (found[1], locators[1])]
+        orders = {"bus first": 0, "scrub first": 0}
+        closest = None
+        for trial in trials:
+            word = trial["word"]
+            history = self.watch.changes[location(word)]
+            corrected = SD.codeword(trial["old"])
+            fixes = [cycle for cycle, value in history if value == corrected]
+            if fixes:
+                seen.append((fixes[0], word))
+            stored = HY.stored_word(dut, *location(word))
+            line = (f"word {word} {trial['kind']}: offset {trial['offset']:+d}, access cycles "
+                    f"{trial['started']} to {trial['done']}, scrub write-back {fixes[:1]}, "
+                    f"changes {[(c, hex(v)) for c, v in history]}")
+            self.logger.info(line)
+            if trial["kind"] == "read":
+                value, response = trial["result"]
+                if (value, response) != (trial["old"], OKAY):
+                    problems.append(f"{line}: read {value:#x} response {response}, want {trial['old']:#x}")
+                if stored != corrected:
+                    problems.append(f"{line}: holds {stored:#x}, want {corrected:#x}")
+                continue
+            if trial["result"] != OKAY:
+                problems.append(f"{line}: write response {trial['result']}")
+            if trial["kind"] == "same":
+                want = SC.after_bus_write(trial["new"])
+                writes = [cycle for cycle, value in history if value == want]
+                if fixes and writes:
+                    orders["scrub first"] += 1
+                    gap = writes[0] - fixes[0]
+                    closest = gap if closest is None else min(closest, gap)
+                elif writes:
+                    orders["bus first"] += 1
+                if stored != want:
+                    problems.append(f"{line}: holds {stored:#x}, the bus wrote {want:#x}")
+            else:
+                beside = HY.stored_word(dut, *location(trial["neighbour"]))
+                if stored != corrected or beside != SC.after_bus_write(trial["new"]):
+                    problems.append(f"{line}: holds {stored:#x} and {beside:#x} beside it, want "
+                                    f"{corrected:#x} and {SC.after_bus_write(trial['new']):#x}")
+        self.logger.info(f"write orders {orders}, closest bus write after a scrub write-back "
+                         f"{closest} cycles")
+        for text in problems:
+            self.logger.error(text)
+        assert not problems, f"{len(problems)} races went wrong, first: {problems[0]}"
+        assert orders["bus first"] and orders["scrub first"], f"the sweep missed an order: {orders}"
+
+        # Check the counters and log against the scrub write-backs seen
+        for cycle, word in sorted(seen):
+            self.events.append(RP.scrub_error(cycle, *location(word), False))
+        await self.drain()
+        expected, _ = self.check_stream(bank_schedule(self.changes))
+        counters = await self.compare_registers(expected)
+        self.logger.info(f"SCRUB_SEC {counters['SCRUB_SEC']} for {len(seen)} write-backs seen")
