@@ -35,6 +35,14 @@ SYNTH_RUN = gatesyn tools/synth.tcl top=$(1) sources=$(2) "macros=$(3)" "libs=$(
 	> $(7)/reports.txt 2> $(7)/synth.log
 SYNTH_REPORT = $(PYTHON) tools/synth_report.py
 
+# Equivalence
+# $(call EQUIV_RUN,top,read list,netlist,stages folder,libraries,black boxes,work folder)
+# The script writes the reference with gatesyn and proves the netlist with eqcheck.
+EQUIV_THREADS ?= 4
+EQUIV_BUDGET ?= 3600
+EQUIV_RUN = $(PYTHON) tools/equiv.py --top $(1) --sources $(2) --netlist $(3) --stages $(4) \
+	--libs "$(5)" --macros "$(6)" --work $(7) --threads $(EQUIV_THREADS) --budget $(EQUIV_BUDGET)
+
 # Layout
 # The stock flow runs the team's place and route tool in place of openroad.
 PNR_EXE = $(shell command -v laypnr)
