@@ -186,6 +186,54 @@ synth:
 	$(SYNTH_REPORT) --dir $(SYNTH_DIR) --exit-code $$rc --seconds $$seconds \
 		--build $(SYNTH_BUILD) --top $(SYNTH_TOP) --macros "$(MACROS)" $(SYNTH_LIBS)
 
+# Equivalence
+# Prove a netlist equal to the RTL of its build, led by the stages of the
+# synthesis that made it. EQUIV_NETLIST can name a routed netlist of that
+# synthesis in place of the synthesized one.
+EQUIV_NETLIST ?= $(SYNTH_DIR)/netlist.v
+EQUIV_STAGES ?= $(SYNTH_DIR)/stages
+EQUIV_DIR ?= $(BUILD_DIR)/equiv/$(SYNTH_BUILD)/$(SYNTH_TOP)
+EQUIV_BOXES ?=
+
+# The large build is too big for one proof, so equiv-units synthesizes and
+# proves every module that fsy_top instantiates on its own, then proves fsy_top
+# with those modules as black boxes. The pieces meet only at ports, so together
+# they cover the whole design.
+EQUIV_UNITS ?= fsy_reset_sync fsy_lane_rx fsy_aligner fsy_wire_mask fsy_noise_filter \
+	fsy_shift_table fsy_seg_finder fsy_suppressor fsy_region_pairer fsy_compactor \
+	fsy_road_linker fsy_track_fitter fsy_record_fmt fsy_out_fifo fsy_scrubber fsy_spy \
+	fsy_axil_slave fsy_regs
+EQUIV_APART_DIR = $(BUILD_DIR)/synth/$(SYNTH_BUILD)/fsy_top_apart
+
+.PHONY: equiv equiv-units
+
+equiv:
+	@test -n "$(filter $(SYNTH_BUILD),$(BUILDS))" || \
+		{ echo "equiv: BUILD must be large or small, not $(BUILD)"; exit 1; }
+	@test -f "$(EQUIV_NETLIST)" || { echo "equiv: netlist $(EQUIV_NETLIST) is missing (run make synth)"; exit 1; }
+	@test -d "$(EQUIV_STAGES)" || { echo "equiv: synthesis stages $(EQUIV_STAGES) are missing"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)
+	@$(FILELIST) expand $(LIST_$(SYNTH_BUILD)) $(MODEL_LIST) -o $(EQUIV_DIR)/read.f
+	@echo "equiv: $(SYNTH_BUILD) build, top $(SYNTH_TOP), work in $(EQUIV_DIR)"
+	@$(call EQUIV_RUN,$(SYNTH_TOP),$(EQUIV_DIR)/read.f,$(EQUIV_NETLIST),$(EQUIV_STAGES),$(SYNTH_LIBS),$(MACROS) $(EQUIV_BOXES),$(EQUIV_DIR))
+
+equiv-units:
+	@failed=""; \
+	for unit in $(EQUIV_UNITS); do \
+		echo "equiv-units: $$unit"; \
+		{ $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit && \
+		  $(MAKE) --no-print-directory equiv SYNTH_TOP=$$unit; } || failed="$$failed $$unit"; \
+	done; \
+	echo "equiv-units: fsy_top with the units as black boxes"; \
+	rm -rf $(EQUIV_APART_DIR) && mkdir -p $(EQUIV_APART_DIR) && \
+	$(FILELIST) expand $(LIST_$(SYNTH_BUILD)) $(MODEL_LIST) -o $(EQUIV_APART_DIR)/read.f && \
+	{ $(call SYNTH_RUN,fsy_top,$(EQUIV_APART_DIR)/read.f,$(MACROS) $(EQUIV_UNITS),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(SYNTH_SDC),$(EQUIV_APART_DIR)); } && \
+	$(MAKE) --no-print-directory equiv SYNTH_TOP=fsy_top EQUIV_BOXES="$(EQUIV_UNITS)" \
+		EQUIV_NETLIST=$(EQUIV_APART_DIR)/netlist.v EQUIV_STAGES=$(EQUIV_APART_DIR)/stages \
+		EQUIV_DIR=$(BUILD_DIR)/equiv/$(SYNTH_BUILD)/fsy_top_apart || failed="$$failed fsy_top"; \
+	if [ -n "$$failed" ]; then echo "equiv-units: $(SYNTH_BUILD) build: not proved:$$failed"; exit 1; fi; \
+	echo "equiv-units: $(SYNTH_BUILD) build: every unit and the top proved"
+
 # Layout
 # Lay out each unit of the small build from its synthesized netlist with the
 # stock flow, then prove the routed netlist equal to the RTL. PNR_UNIT picks
