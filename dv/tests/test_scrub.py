@@ -726,3 +726,93 @@ class test_scrub_bus_race(ScrubTest):
         expected, _ = self.check_stream(bank_schedule(self.changes))
         counters = await self.compare_registers(expected)
         self.logger.info(f"SCRUB_SEC {counters['SCRUB_SEC']} for {len(seen)} write-backs seen")
+
+
+@pyuvm.test()
+class test_scrub_frame_race(ScrubTest):
+    """Frame reads of road rows in the cycles in which the scrubber corrects them.
+
+    Bank 0 is active with tracking on and holds 36 rows in walk order, each read by one frame
+    with one track and each with a single-bit upset in all eight entries. Two locator words
+    give the walk's position and pace. Frame j is sent so that its anchor lies 128 - 8j cycles
+    after the predicted scrub of its row's first word, so that the frames' row reads sweep
+    across the whole scrub of their rows for any pipeline delay up to the latency. Every record
+    must stay bit-exact at the latency, every upset word must be corrected and counted once in
+    SCRUB_SEC, and ROAD_SEC must fall strictly between none and all of the words read. Because
+    the log overflows here, its entries are not compared.
+    """
+
+    SEED = 37
+    FRAMES = 36
+    FIRST_ROW = 8
+    CLASS = 5
+    DRIFT = 8
+
+    async def body(self):
+        self.start_scrub_run()
+        build = self.build
+        dut = self.bench.dut
+        cfg = tracking_config()
+        await self.wait_init()
+        await self.scrub_control(False)
+
+        # One frame per row, the inner segment's key giving the row
+        roads = np.zeros((build.positions, build.slope_bins, P.ROAD_ENTRIES), dtype=np.uint32)
+        frames, rows = [], []
+        for index in range(self.FRAMES):
+            position, slope_bin = divmod(self.FIRST_ROW + index, build.slope_bins)
+            hits = TS.directed_track(TS.empty_plane(build), build, (2 * position, 60, 90),
+                                     (2 * slope_bin, 6, 6), (8, 8, 8))
+            inner, middle, outer = F.run_frame(hits, F.Tables(build), cfg, tracking=False).region_lists
+            key = (inner[0].position, inner[0].lo_axial >> 1)
+            assert key == (position, slope_bin), f"frame {index} reads row {key}, not {(position, slope_bin)}"
+            roads[key][0] = F.encode_road(middle[0].position, 1, outer[0].position, 1, self.CLASS)
+            for entry in range(1, P.ROAD_ENTRIES):
+                roads[key][entry] = F.encode_road((middle[0].position + 9) % build.positions, 1,
+                                                  outer[0].position, 1, self.CLASS)
+            frames.append(hits)
+            rows.append(SC.road_row(build, 0, *key))
+        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(self.rng, [self.CLASS]))
+        await self.swap(cfg, F.Tables(build), 1, RG.TRACK_EN)
+        await self.loader.load_tables(0, tables)
+        await self.swap(cfg, tables, 0, RG.TRACK_EN)
+
+        # Upset every entry of the frames' rows and two locator words
+        locators = [("road", 0, 2), ("road", 0, 3)]
+        words = [("road", entry, row) for row in rows for entry in range(P.ROAD_ENTRIES)]
+        for location in locators + words:
+            self.flip(location, [int(self.rng.integers(0, 39))])
+        await Timer(1, unit="ps")
+        for location in locators:
+            self.watch.add(location)
+        await self.scrub_control(True)
+        found = await self.wait_words(locators, self.word_bound("road", 4), "locators")
+        self.watch.stop()
+        pace = (found[1] - found[0]) / P.ROAD_ENTRIES
+        self.logger.info(f"locator words scrubbed in cycles {found}, {pace:g} cycles per word")
+
+        # Send frame j with its anchor 128 - 8j cycles after its row's predicted scrub
+        anchors = []
+        for index, (hits, row) in enumerate(zip(frames, rows)):
+            scrub = found[0] + round(pace * (row - locators[0][2]) * P.ROAD_ENTRIES)
+            anchor = scrub + SC.RAMS["road"] * SC.row_period(1) - self.DRIFT * index
+            self.run.send([hits], start=anchor - build.hit_beats - 1)
+            anchors.append(anchor)
+        await self.bench.wait_until(max(anchors) + 4 * SC.RAMS["road"] * SC.row_period(1))
+        await self.scrub_control(False)
+        await self.drain()
+
+        # Check records, corrected words and counters
+        expected, _ = self.check_stream(bank_schedule(self.changes), frames=2 + self.FRAMES)
+        tracks = sum(status.track_count for _, status, _ in expected.frames)
+        left = [location for location in locators + words
+                if SC.scrub_word(HY.stored_word(dut, *location))[1] != SD.NONE]
+        counters = await self.bus.sector_counters()
+        self.logger.info(f"{self.FRAMES} frames with {tracks} tracks, SCRUB_SEC {counters['SCRUB_SEC']} "
+                         f"for {len(locators) + len(words)} upset words, ROAD_SEC {counters['ROAD_SEC']} "
+                         f"of {len(words)} words read, {len(left)} words left upset")
+        assert tracks == self.FRAMES, f"{tracks} tracks in {self.FRAMES} frames"
+        assert not left, f"{len(left)} words left upset, first {left[:4]}"
+        assert counters["SCRUB_SEC"] == len(locators) + len(words), counters
+        assert 0 < counters["ROAD_SEC"] < len(words), \
+            f"ROAD_SEC {counters['ROAD_SEC']}: the frame reads did not meet the scrub of their rows"
