@@ -158,6 +158,35 @@ is 26 beats long, so two trailers 25 cycles apart cannot be sent.
    * - ``test_spy``
      - ``test_spy_request``, ``test_spy_trigger``
      - Spy capture on request and on a selected error
+   * - ``test_scrub``
+     - ``test_scrub_single_bit``
+     - A single-bit upset in a road word and in a coefficient word, first in the inactive and then in the
+       active bank, is written back corrected by the scrubber, counted in SCRUB_SEC, logged with its RAM
+       index and row, and raises interrupt cause 4 and ``irq_o``, in both builds
+   * -
+     - ``test_scrub_double_bit``
+     - A double-bit upset in a road entry and in a coefficient word is counted in SCRUB_DED, logged and left
+       in place, and the frames that read it afterwards carry ``road_ded`` and ``coef_ded``, in both builds
+   * -
+     - ``test_scrub_bus_race``
+     - Bus writes to an upset road word, writes to another word of its row and bus reads, started from 24
+       cycles before to 3 cycles after the word's scrub, leave the bus data and the corrected word and
+       return corrected data, in both builds
+   * -
+     - ``test_scrub_frame_race``
+     - Frames whose road rows carry single-bit upsets in every entry are sent so that their row reads sweep
+       across the scrub of those rows. Records stay bit-exact at the latency, every word is corrected and
+       counted once, and ROAD_SEC shows reads on both sides of the write-backs, in both builds
+   * -
+     - ``test_scrub_full_pass``
+     - Single-bit upsets in every RAM of the first and last row of each bank of both stores, and of two
+       random rows, are all corrected within one pass at interval 1, which the scrub rule makes the larger
+       store's rows times 16 cycles. It fails and is listed in the known issues
+   * -
+     - ``test_log_fifo_burst_with_room``, ``test_log_fifo_burst_full``
+     - A burst of uncorrectable output FIFO beats adds one kind 3 entry per beat and loses none while the
+       log has room, with a frame entry formed during the burst, and with three places left loses exactly
+       the entries that do not fit
 
 Cover points
 ------------
