@@ -1,0 +1,562 @@
+"""Long random stress run at the ports, every record and register against the model."""
+
+import bisect
+import os
+
+import numpy as np
+import pyuvm
+from cocotb.triggers import Timer
+from cocotb_coverage.coverage import CoverPoint, coverage_db
+
+from fsymodel import banks as B
+from fsymodel import frame as F
+from fsymodel import output as O
+from fsymodel import params as P
+from fsymodel import records as R
+from fsymodel import regs as MR
+from fsymodel import replay as RP
+from fsymodel import stream as S
+from fsymodel import tables as TB
+
+import coverage_points as CV
+import fsy_regs as RG
+import hierarchy as HY
+import register_timeline as TL
+import spy_access as SA
+import stress_plan as SP
+import track_stimulus as TS
+from fsy_env import OKAY, FsyTest
+from scoreboard import Scoreboard, split_packets
+from table_loader import TableLoader, Upsets
+
+BUILDS = ["large", "small"]
+BUILD = os.environ.get("FSY_BUILD", "large")
+
+FRAMES = 480
+HOLD_FRAMES = 72
+SHAPES = 8
+SERVICE_EVERY = 5
+ROAD_UPSETS = 12
+COEF_UPSETS = 10
+IRQ_ALL = (1 << MR.IRQ_CAUSES) - 1
+# Cycles after a close in which a frame-visible write is not made, since the release follows
+# the close by up to 6 cycles
+CLEAR_AFTER = 10
+# The specification gives no cycle for counting a single-bit FIFO or spy upset, nor says
+# whether the beat on the port is held outside the store, so these two are checked in bounds
+BOUNDED = ("FIFO_SEC", "SPY_SEC")
+# Beats that may already have been read out of the store towards the port under backpressure,
+# and the cycles after its entry by which beat i of a packet is certainly stored
+FIFO_PREFETCH = 4
+FIFO_WRITE_LAG = 8
+
+
+@CoverPoint("top.stress.upset", bins=["road", "coefficient", "FIFO", "spy"])
+def upset_seen(store):
+    pass
+
+
+@CoverPoint("top.stress.caps", bins=["region list full", "16 tracks", "FIFO full"])
+def cap_reached(cap):
+    pass
+
+
+def report_reached(logger):
+    """One line per cover point: the bins reached and those missed."""
+    for name in sorted(coverage_db):
+        item = coverage_db[name]
+        bins = getattr(item, "detailed_coverage", None)
+        if not isinstance(bins, dict) or "." not in name or name.count(".") < 2:
+            continue
+        missed = [str(key) for key, hits in bins.items() if not hits]
+        logger.info(f"cover {name}: {item.coverage} of {item.size} bins reached"
+                    + (f", missed {missed}" if missed else ""))
+
+
+def store_rows(dut, store, ram):
+    """Rows of one RAM of a store, found by probing the model's cells."""
+    def exists(row):
+        try:
+            HY.word_cells(dut, store, ram, row)
+            return True
+        except (IndexError, KeyError, AttributeError):
+            return False
+    high = 1
+    while exists(high):
+        high *= 2
+    low = high // 2
+    while high - low > 1:
+        middle = (low + high) // 2
+        low, high = (middle, high) if exists(middle) else (low, middle)
+    return high
+
+
+class StressTest(FsyTest):
+    """Busy random frames with lane faults, backpressure, swaps, upsets and register traffic."""
+
+    SEED = 301
+    WATCHDOG = 150_000
+
+    # Bus access with the model's view
+    async def write(self, address, data, frames=False, replay=True):
+        """Write and check the response against the model; return the response cycle.
+
+        `frames` passes the write to the bank and register schedule that the frames see.
+        """
+        start = self.bench.cycle
+        response = await self.bus.write(address, data)
+        cycle = self.bench.cycle
+        if not MR.is_table_window(address):
+            self.write_span = max(self.write_span, cycle - start)
+        if frames:
+            want = self.schedule.write(cycle, address, data)
+            if response != want:
+                self.problems.append(f"write of {data:#x} to {address:#x} in cycle {cycle} got "
+                                     f"response {response}, the model says {want}")
+        elif response != OKAY:
+            self.problems.append(f"write of {data:#x} to {address:#x} got response {response}")
+        if replay:
+            self.events.append(RP.write(cycle, address, data))
+        return cycle
+
+    async def read(self, address):
+        start = self.bench.cycle
+        value, response = await self.bus.read(address)
+        if response != OKAY:
+            self.problems.append(f"read of {address:#x} got response {response}")
+        return value, start, self.bench.cycle
+
+    async def safe_write(self, address, data):
+        """A frame-visible write answered clear of every close and release.
+
+        The response must not fall in the 8 cycles before a close, nor between a close and
+        the release that follows it, where a spy request is taken by the frame just closed.
+        """
+        while True:
+            now = self.bench.cycle
+            index = bisect.bisect_left(self.closes, now - CLEAR_AFTER)
+            if index == len(self.closes) or self.closes[index] > now + self.write_span + 10:
+                break
+            await self.bench.wait_cycles(1)
+        cycle = await self.write(address, data, frames=True)
+        index = bisect.bisect_left(self.closes, cycle - CLEAR_AFTER)
+        assert index == len(self.closes) or self.closes[index] >= cycle + B.APPLY_LEAD, \
+            f"the write answered in cycle {cycle} lies near the close {self.closes[index]}"
+        return cycle
+
+    # Setup
+    async def load_bank(self, bank, tables):
+        words = 0
+        for position, slope_bin, entry in zip(*np.nonzero(tables.roads)):
+            await self.write(self.loader.road_address(bank, position, slope_bin, entry),
+                             int(tables.roads[position, slope_bin, entry]), frames=True, replay=False)
+            words += 1
+        coef_words = TB.coef_words(tables.coefs)
+        for class_id, word in zip(*np.nonzero(coef_words)):
+            await self.write(self.loader.coef_address(bank, class_id, word),
+                             int(coef_words[class_id, word]), frames=True, replay=False)
+            words += 1
+        return words
+
+    async def upset_tables(self, bank, rows, classes):
+        """Flip one bit of some road and coefficient words that the frames read."""
+        rows = sorted(rows)
+        for _ in range(ROAD_UPSETS):
+            position, slope_bin = rows[int(self.rng.integers(0, len(rows)))]
+            entry = int(self.rng.integers(0, P.ROAD_ENTRIES))
+            if self.road_errors[bank][position, slope_bin, entry]:
+                continue
+            self.upsets.flip(self.upsets.road(bank, position, slope_bin, entry), [int(self.rng.integers(0, 39))])
+            self.road_errors[bank][position, slope_bin, entry] = 1
+        for _ in range(COEF_UPSETS):
+            class_id = classes[int(self.rng.integers(0, len(classes)))]
+            word = int(self.rng.integers(0, P.COEF_WORDS))
+            if self.coef_errors[bank][class_id, word]:
+                continue
+            self.upsets.flip(self.upsets.coef(bank, class_id, word), [int(self.rng.integers(0, 39))])
+            self.coef_errors[bank][class_id, word] = 1
+        await Timer(1, unit="ps")
+        self.logger.info(f"cycle {self.bench.cycle}: single-bit upsets in {int(self.road_errors[bank].sum())} "
+                         f"road words and {int(self.coef_errors[bank].sum())} coefficient words of "
+                         f"table bank {bank}")
+
+    def frame_cfg(self, close):
+        cfg, tables, table_bank, mask_bank = self.schedule(close)
+        tables.road_errors = self.road_errors[table_bank].copy()
+        tables.coef_errors = self.coef_errors[table_bank].copy()
+        return cfg, tables, table_bank, mask_bank
+
+    # Traffic tasks
+    async def service(self, pop=True):
+        """Read counters, STATUS, IRQ_STATUS and the log, and pop the log while it holds several."""
+        regs = self.regs
+        for index in self.rng.choice(len(RG.SECTOR_COUNTERS), 4, replace=False):
+            name = RG.SECTOR_COUNTERS[int(index)]
+            value, first, last = await self.read(regs.sector_counter(RG.SECTOR[name]))
+            self.reads.append(("sector", name, first, last, value))
+        lane, index = int(self.rng.integers(0, P.LANES)), int(self.rng.integers(0, len(RG.LANE_INDEX)))
+        value, first, last = await self.read(regs.lane_counter(lane, RG.LANE_INDEX[index]))
+        self.reads.append(("lane", (lane, index), first, last, value))
+        value, first, last = await self.read(regs.IRQ_STATUS)
+        self.reads.append(("irq", None, first, last, value))
+
+        # Note completed swaps
+        status, _, _ = await self.read(regs.STATUS)
+        for pair, bit in (("table", RG.TABLE_SWAP_PENDING), ("mask", RG.MASK_SWAP_PENDING)):
+            if self.pending[pair] and not status & bit:
+                self.schedule.swap_done(pair)
+                self.pending[pair] = False
+                self.logger.info(f"cycle {self.bench.cycle}: {pair} swap complete, STATUS {status:#x}")
+
+        # Pop the log down to three entries, at most eight at a time
+        value, first, last = await self.read(regs.LOG_STATUS)
+        self.reads.append(("log_lost", None, first, last, value >> 16))
+        held = value & RG.LOG_COUNT_MASK
+        if not pop or not 4 <= held <= 28:
+            return
+        for _ in range(min(held - 3, 8)):
+            head0, first, _ = await self.read(regs.LOG_HEAD0)
+            head1, _, last = await self.read(regs.LOG_HEAD1)
+            self.reads.append(("head", None, first, last, (head0, head1)))
+            self.popped.append((head0, head1))
+            await self.write(regs.LOG_POP, 0)
+
+    async def wait_swap(self, pair, limit=3000):
+        start = self.bench.cycle
+        while self.pending[pair]:
+            assert self.bench.cycle - start < limit, f"the {pair} swap stayed pending"
+            await self.service(pop=False)
+
+    async def mask_swap(self):
+        """Load dead and hot wires into mask bank 1 and swap it in."""
+        build = self.build
+        shape = (P.SUPERLAYERS, P.LAYERS, build.wires)
+        dead = np.zeros(shape, dtype=bool)
+        hot = np.zeros(shape, dtype=bool)
+        for superlayer in (1, 4):
+            dead[superlayer] = self.rng.random(shape[1:]) < 0.02
+        hot[2] = self.rng.random(shape[1:]) < 0.01
+        words = build.wires // 32
+        for kind, plane in ((0, dead), (1, hot)):
+            for superlayer in range(P.SUPERLAYERS):
+                for layer in range(P.LAYERS):
+                    for word, value in enumerate(TS.mask_words(plane, superlayer, layer, words)):
+                        if value:
+                            await self.write(self.loader.mask_address(1, kind, superlayer, layer, word),
+                                             value, frames=True, replay=False)
+        cycle = await self.safe_write(self.regs.CTRL, RG.TRACK_EN | RG.MASK_SWAP)
+        self.pending["mask"] = True
+        self.logger.info(f"cycle {cycle}: mask swap to bank 1 with {int(dead.sum())} dead and "
+                         f"{int(hot.sum())} hot wires")
+
+    async def table_swap_second(self):
+        """Load the second coefficient set into table bank 0, upset it and swap it in."""
+        await self.wait_swap("table")
+        words = await self.load_bank(0, self.second)
+        await self.upset_tables(0, self.rows, self.classes)
+        cycle = await self.safe_write(self.regs.CTRL, RG.TRACK_EN | RG.TABLE_SWAP)
+        self.pending["table"] = True
+        self.logger.info(f"cycle {cycle}: table swap to bank 0 after {words} table writes")
+
+    async def table_swap_back(self):
+        await self.wait_swap("table")
+        cycle = await self.safe_write(self.regs.CTRL, RG.TRACK_EN | RG.TABLE_SWAP)
+        self.pending["table"] = True
+        self.logger.info(f"cycle {cycle}: table swap back to bank 1")
+
+    async def spy_request(self):
+        cycle = await self.safe_write(self.regs.CTRL, RG.TRACK_EN | RG.SPY_REQUEST)
+        self.logger.info(f"cycle {cycle}: spy request")
+
+    async def spy_read(self):
+        """Upset every spy row once, then read part of the frozen capture."""
+        start = self.bench.cycle
+        while not (await self.read(self.regs.STATUS))[0] & RG.SPY_FROZEN:
+            assert self.bench.cycle - start < 3000, "the spy buffer did not freeze"
+            await self.bench.wait_cycles(16)
+        flipped = 0
+        for store in ("spy_hits", "spy_segments"):
+            for row in range(store_rows(self.bench.dut, store, 0)):
+                HY.flip_bits(self.bench.dut, store, 0, row, [0])
+                flipped += 1
+        await Timer(1, unit="ps")
+        macro = SA.macros()
+        ram_words = [macro("FSY_SPY_SEGMENT_WORD", s, j) for s in (0, 3) for j in range(self.build.wires // 32)]
+        ram_words += [macro("FSY_SPY_HIT_WORD", row, lane, half) for row in (0, self.build.hit_beats - 1)
+                      for lane in (1, 4) for half in (0, 1)]
+        other = [macro("FSY_SPY_STATUS_WORD", k) for k in range(4)]
+        other += [macro("FSY_SPY_LIST_WORD", r, e, h) for r in range(P.REGIONS) for e in range(P.SEG_CAP)
+                  for h in (0, 1)]
+        frame, _, _ = await self.read(self.regs.SPY_FRAME)
+        self.spy_words = {"frame": frame}
+        for address in ram_words + other:
+            self.spy_words[address] = (await self.read(address))[0]
+        self.spy_ram_reads = len(ram_words)
+        self.logger.info(f"cycle {self.bench.cycle}: spy frozen on frame {frame:#x}, one bit flipped in "
+                         f"each of {flipped} spy rows, {len(ram_words) + len(other)} words read")
+
+    async def fifo_upset(self):
+        """Flip one bit of every stored beat while TREADY is held low."""
+        dut = self.bench.dut
+        rows = [store_rows(dut, "fifo", bank) for bank in (0, 1)]
+        for bank in (0, 1):
+            for row in range(rows[bank]):
+                HY.flip_bits(dut, "fifo", bank, row, [0])
+        await Timer(1, unit="ps")
+        self.fifo_flip = self.bench.cycle
+        status, _, _ = await self.read(self.regs.STATUS)
+        self.logger.info(f"cycle {self.fifo_flip}: bit 0 flipped in all {sum(rows)} output FIFO rows, "
+                         f"STATUS {status:#x} ({status >> RG.FIFO_FRAMES_SHIFT & 0x7F} frame packets held)")
+
+    # The run
+    async def body(self):
+        self.rng = np.random.default_rng(self.SEED)
+        build = self.build
+        self.regs = self.bus.load_regs()
+        self.loader = TableLoader(self)
+        self.upsets = Upsets(self)
+        self.schedule = B.Schedule(build)
+        self.events, self.reads, self.popped, self.problems = [], [], [], []
+        self.pending = {"table": False, "mask": False}
+        self.write_span = 8
+        self.closes = []
+        self.spy_words, self.fifo_flip = {}, None
+        road_shape = (build.positions, build.slope_bins, P.ROAD_ENTRIES)
+        self.road_errors = [np.zeros(road_shape, dtype=np.int8) for _ in range(2)]
+        self.coef_errors = [np.zeros((P.CLASSES, P.COEF_WORDS), dtype=np.int8) for _ in range(2)]
+
+        # Wait for the initializer, stop the scrubber and enable every interrupt
+        await self.wait_init()
+        await self.write(self.regs.SCRUB_CTRL, 1 << 4)
+        await self.write(self.regs.IRQ_ENABLE, IRQ_ALL)
+
+        # Load the first tables into bank 1, upset them and swap them in
+        shapes = SP.shape_frames(self.rng, build, SHAPES)
+        first, self.second, self.classes = SP.stress_tables(self.rng, build, shapes)
+        cfg = dict(P.default_config(), track_on=True)
+        self.rows = set()
+        for hits in shapes:
+            for segment in F.run_frame(hits, first, cfg, tracking=False).region_lists[0]:
+                self.rows.add((segment.position, segment.lo_axial >> 1))
+        words = await self.load_bank(1, first)
+        await self.upset_tables(1, self.rows, self.classes)
+        await self.write(self.regs.CTRL, RG.TRACK_EN | RG.TABLE_SWAP, frames=True)
+        self.pending["table"] = True
+        self.logger.info(f"loaded {words} table words into bank 1 for {len(self.rows)} road rows, "
+                         f"swap written, writes answered within {self.write_span} cycles")
+
+        # Plan the frames and TREADY
+        start = self.bench.cycle + 40
+        plan = SP.build_plan(self.rng, build, shapes, FRAMES, start, int(self.rng.integers(0, 1 << 32)))
+        hold_at = int(FRAMES * 0.68)
+        length = start + FRAMES * SP.PERIOD + 2000
+        ready = SP.ready_table(self.rng, plan, FRAMES, hold_at, HOLD_FRAMES, length)
+        lanes = plan.schedule.lanes()
+        self.closes = sorted(released.close for released, _, _ in
+                             S.run_lanes(lanes, build, F.Tables(build), P.default_config())[0])
+        self.logger.info(f"{FRAMES} frames from cycle {start}, {sum(plan.busy)} busy, "
+                         f"{len(plan.faults)} lane and numbering faults, TREADY low from "
+                         f"{plan.hold[0]} to {plan.hold[1]}")
+        for index, lane, what in plan.faults:
+            self.logger.info(f"fault: frame {index} ({plan.numbers[index]:#x}) lane {lane}: {what}")
+        self.bench.set_ready("table", ready)
+        self.bench.drive_lanes(lanes)
+
+        # Run the bus tasks in cycle order while the frames stream
+        tasks = [(plan.trailer(index) + 6, 0, self.service) for index in range(2, FRAMES - 8, SERVICE_EVERY)]
+        tasks += [(plan.trailer(int(FRAMES * 0.08)), 1, self.mask_swap),
+                  (plan.trailer(int(FRAMES * 0.25)), 1, self.table_swap_second),
+                  (plan.trailer(int(FRAMES * 0.45)), 1, self.spy_request),
+                  (plan.trailer(int(FRAMES * 0.49)), 1, self.spy_read),
+                  (plan.trailer(int(FRAMES * 0.60)), 1, self.table_swap_back),
+                  ((plan.hold[0] + plan.hold[1]) // 2, 1, self.fifo_upset)]
+        for cycle, _, task in sorted(tasks, key=lambda t: t[:2]):
+            await self.bench.wait_until(cycle)
+            await task()
+        await self.bench.wait_until(plan.schedule.last_cycle() + 250)
+        await self.drain()
+        self.logger.info(f"stream drained in cycle {self.bench.cycle}, {len(self.bench.beats)} beats")
+        await self.final_reads()
+        self.check_run(lanes, ready, plan)
+
+    async def final_reads(self):
+        regs = self.regs
+        self.final = {"sector": {name: (await self.read(regs.sector_counter(RG.SECTOR[name])))[0]
+                                 for name in RG.SECTOR_COUNTERS},
+                      "lanes": [[(await self.read(regs.lane_counter(lane, k)))[0] for k in RG.LANE_INDEX]
+                                for lane in range(P.LANES)],
+                      "irq": (await self.read(regs.IRQ_STATUS))[0],
+                      "irq_o": int(self.bench.dut.irq_o.value),
+                      "status": (await self.read(regs.STATUS))[0],
+                      "log_status": (await self.read(regs.LOG_STATUS))[0]}
+        entries = []
+        for _ in range(min(self.final["log_status"] & RG.LOG_COUNT_MASK, RG.LOG_ENTRIES)):
+            entries.append(((await self.read(regs.LOG_HEAD0))[0], (await self.read(regs.LOG_HEAD1))[0]))
+            await self.write(regs.LOG_POP, 0, replay=False)
+        self.final["log"] = entries
+        self.final["log_after"] = (await self.read(regs.LOG_STATUS))[0]
+        self.logger.info(f"final: STATUS {self.final['status']:#x}, IRQ_STATUS {self.final['irq']:#05x}, "
+                         f"LOG_STATUS {self.final['log_status']:#x}, {len(entries)} entries popped")
+
+    # Checks
+    def check_run(self, lanes, ready, plan):
+        build = self.build
+        ready_function = self.bench.ready_function()
+        board = Scoreboard(build, self.logger)
+        expected = board.expect(lanes, None, self.frame_cfg, 32, ready_function)
+        packets, partial = split_packets(self.bench.beats)
+        if partial:
+            board.fail(f"{len(partial)} beats left without TLAST")
+        CV.sample_packets(packets)
+        board.check_packets_formed(packets)
+        board.check_invariants(packets, expected, drops_allowed=True)
+        on_time = board.check_exact(packets, expected)
+        self.problems += board.failures
+        self.summarize(expected, packets, on_time)
+
+        # Replay the registers with a snapshot at every event
+        timeline = TL.Timeline()
+        fifo = O.play_output(expected.frames, ready_function)
+        state = RP.expected_registers(expected.frames, expected.stats, fifo, self.events, build,
+                                      observer=timeline.observe)
+        self.problems += TL.check_reads(timeline, self.reads, exclude=BOUNDED)
+        self.logger.info(f"{len(self.reads)} register reads during traffic compared with the model, "
+                         f"{len(self.popped)} log entries popped during traffic")
+        self.check_registers(expected, state, fifo)
+        self.check_spy(state)
+        CV.sample_irq(self.final["irq"])
+        report_reached(self.logger)
+        for text in self.problems[:200]:
+            self.logger.error(text)
+        assert not self.problems, f"{len(self.problems)} problems, first: {self.problems[0]}"
+
+    def summarize(self, expected, packets, on_time):
+        frames = expected.frames
+        statuses = [status for _, status, _ in frames]
+        full = sum(any(len(kept) == P.SEG_CAP for kept in result.region_lists) for _, _, result in frames)
+        overflow = sum(any(status.region_overflow) for status in statuses)
+        capped = sum(status.track_count == P.TRACK_CAP for status in statuses)
+        track_overflow = sum(status.track_overflow for status in statuses)
+        codes = {}
+        for released, _, _ in frames:
+            for code in released.lane_code:
+                codes[code] = codes.get(code, 0) + 1
+        kinds = {}
+        for packet in packets:
+            kind = R.split_tuser(packet[0].user)[0]
+            kinds[kind] = kinds.get(kind, 0) + 1
+        self.logger.info(f"model: {len(frames)} frames released, {expected.stats['sector']['discarded']} "
+                         f"discarded, {expected.counters['fifo_dropped']} dropped, "
+                         f"{expected.counters['gap_merges']} gap merges, {on_time} frame packets at latency "
+                         f"{S.LATENCY}")
+        self.logger.info(f"caps: {full} frames with a full region list ({overflow} overflowing), {capped} with "
+                         f"16 tracks ({track_overflow} overflowing), "
+                         f"{sum(s.track_count for s in statuses)} tracks in all")
+        self.logger.info(f"lane codes {dict(sorted(codes.items()))}, packets by kind {dict(sorted(kinds.items()))}")
+        late = [released.frame for released, _, _ in frames if released.late]
+        if late:
+            self.logger.info(f"frames released more than 40 cycles after their anchor: {[hex(n) for n in late]}")
+        if full:
+            cap_reached("region list full")
+        if capped:
+            cap_reached("16 tracks")
+        if expected.counters["fifo_dropped"]:
+            cap_reached("FIFO full")
+
+    def fifo_bounds(self, fifo):
+        """FIFO_SEC bounds from the beats held in the store when the upset was made."""
+        flip = self.fifo_flip
+        certain = uncertain = 0
+        for packet in fifo.sent:
+            for index, cycle in enumerate(packet.cycles):
+                if cycle <= flip or packet.offered > flip + FIFO_WRITE_LAG:
+                    continue
+                written = packet.offered + index + FIFO_WRITE_LAG < flip
+                if packet.kind == R.KIND_STATUS and written:
+                    certain += 1
+                else:
+                    uncertain += 1
+        return max(certain - FIFO_PREFETCH, 1), certain + uncertain
+
+    def check_registers(self, expected, state, fifo):
+        model = state.registers
+        final = self.final
+        sector = final["sector"]
+        for name in RG.SECTOR_COUNTERS:
+            want = model.sector_counters[RG.SECTOR[name]]
+            if name not in BOUNDED and sector[name] != want:
+                self.problems.append(f"{name} is {sector[name]}, the model says {want}")
+        lanes = [[model.lane_counters[lane][index] for index in range(len(RG.LANE_INDEX))]
+                 for lane in range(P.LANES)]
+        for lane in range(P.LANES):
+            if final["lanes"][lane] != lanes[lane]:
+                self.problems.append(f"lane {lane} counters {final['lanes'][lane]}, the model {lanes[lane]}")
+
+        # Bound the single-bit FIFO and spy counts
+        low, high = self.fifo_bounds(fifo)
+        self.logger.info(f"FIFO_SEC {sector['FIFO_SEC']}, bounds {low} to {high}; SPY_SEC {sector['SPY_SEC']} "
+                         f"for {self.spy_ram_reads} spy RAM words read; ROAD_SEC {sector['ROAD_SEC']}, "
+                         f"COEF_SEC {sector['COEF_SEC']}")
+        if not low <= sector["FIFO_SEC"] <= high:
+            self.problems.append(f"FIFO_SEC {sector['FIFO_SEC']} outside {low} to {high}")
+        if not 1 <= sector["SPY_SEC"] <= self.spy_ram_reads:
+            self.problems.append(f"SPY_SEC {sector['SPY_SEC']} outside 1 to {self.spy_ram_reads}")
+        for name in ("ROAD_DED", "COEF_DED", "FIFO_DED", "SPY_DED"):
+            if sector[name]:
+                self.problems.append(f"{name} is {sector[name]} after single-bit upsets only")
+        for store, name in (("road", "ROAD_SEC"), ("coefficient", "COEF_SEC"), ("FIFO", "FIFO_SEC"),
+                            ("spy", "SPY_SEC")):
+            if sector[name]:
+                upset_seen(store)
+        if sector["FIFO_SEC"]:
+            CV.ecc_event("FIFO", "single")
+
+        # Interrupt causes, the interrupt line and the error log
+        irq = model.irq_status | (1 << MR.IRQ_CORRECTED if sector["FIFO_SEC"] or sector["SPY_SEC"] else 0)
+        if final["irq"] != irq:
+            self.problems.append(f"IRQ_STATUS {final['irq']:#05x}, the model says {irq:#05x}")
+        if final["irq_o"] != int(bool(final["irq"] & IRQ_ALL)):
+            self.problems.append(f"irq_o {final['irq_o']} with IRQ_STATUS {final['irq']:#05x}")
+        want_status = len(model.log) | model.log_lost << 16
+        if final["log_status"] != want_status:
+            self.problems.append(f"LOG_STATUS {final['log_status']:#x}, the model says {want_status:#x}")
+        want_log = [(entry.head0, entry.head1) for entry in model.log]
+        for index, (got, want) in enumerate(zip(final["log"], want_log)):
+            if got != want:
+                self.problems.append(f"log entry {index}: {got[0]:#x} {got[1]:#x}, the model {want[0]:#x} "
+                                     f"{want[1]:#x}")
+        if len(final["log"]) != len(want_log) or final["log_after"] & RG.LOG_COUNT_MASK:
+            self.problems.append(f"{len(final['log'])} log entries read, the model holds {len(want_log)}, "
+                                 f"LOG_STATUS {final['log_after']:#x} after the pops")
+        status = final["status"]
+        banks = (status >> 3 & 1, status >> 4 & 1)
+        if banks != (1, 1) or status & (RG.TABLE_SWAP_PENDING | RG.MASK_SWAP_PENDING):
+            self.problems.append(f"STATUS {status:#x}: want table bank 1, mask bank 1, no swap pending")
+        self.logger.info(f"final registers compared: {len(want_log)} log entries, {model.log_lost} lost, "
+                         f"IRQ_STATUS {final['irq']:#05x}")
+
+    def check_spy(self, state):
+        spy = state.registers.spy
+        if state.frozen is None:
+            self.problems.append("the model froze no frame for the spy request")
+            return
+        words = dict(self.spy_words)
+        frame = words.pop("frame")
+        if frame != spy.frame:
+            self.problems.append(f"SPY_FRAME {frame:#x}, the model froze {spy.frame:#x}")
+        wrong = [(address, value, spy.read(address)) for address, value in words.items()
+                 if value != spy.read(address)]
+        for address, value, want in wrong[:8]:
+            self.problems.append(f"spy word {address:#x} reads {value:#x}, the model {want:#x}")
+        self.logger.info(f"spy: frame {frame:#x}, {len(words)} words compared, {len(wrong)} differ")
+
+
+@pyuvm.test(skip=BUILD != "large")
+class test_stress(StressTest):
+    pass
+
+
+@pyuvm.test(skip=BUILD != "small")
+class test_small_build_stress(StressTest):
+    SEED = 302
+
