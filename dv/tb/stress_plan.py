@@ -18,7 +18,7 @@ SKEW = 6
 CADENCE_MIN = 26
 EARLY_STEPS = (0, 3, 6, 9, 12, 15, 18, 21, 24, 27, 30, 31, 31, 31, 31, 31, 25, 19, 13, 9, 9, 9)
 # Stop the stress drift at 24 cycles early, because a lane about 30 cycles early while the others
-# are skewed is reported LATE or MISALIGNED
+# are skewed is reported LATE or MISALIGNED (test_stress::test_early_drift_with_skew)
 STRESS_EARLY = (0, 3, 6, 9, 12, 15, 18, 21, 24, 24, 24, 21, 18, 15, 12, 9, 9)
 
 

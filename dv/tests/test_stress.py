@@ -25,7 +25,9 @@ import register_timeline as TL
 import spy_access as SA
 import stress_plan as SP
 import track_stimulus as TS
+from flows import plan_frames
 from fsy_env import OKAY, FsyTest
+from lane_stim import Schedule
 from scoreboard import Scoreboard, split_packets
 from table_loader import TableLoader, Upsets
 
@@ -560,3 +562,91 @@ class test_stress(StressTest):
 class test_small_build_stress(StressTest):
     SEED = 302
 
+
+# The register-write rule of Sector frame assembly keeps a write answered after a frame's close
+# from that frame, but the block freezes the frame just closed
+@pyuvm.test(skip=BUILD != "large", expect_fail=True)
+class test_spy_request_after_close(FsyTest):
+    """A spy request answered 1 to 6 cycles after frame k's close freezes frame k+1.
+
+    Frames run at one per 32 cycles with all lanes in step, so frame k closes in the cycle of
+    its trailers. The request is written so that its response comes after that close but
+    before frame k's release has been seen at the port. The model applies the write to the
+    first frame whose close comes 8 or more cycles after the response.
+    """
+
+    FRAMES = 10
+    REQUEST_AFTER = 5
+
+    async def body(self):
+        regs = self.bus.load_regs()
+        await self.wait_init()
+        rng = np.random.default_rng(303)
+        schedule = Schedule(self.build)
+        start = self.bench.cycle + 20
+        for index in range(self.FRAMES):
+            hits = SP.frame_hits(rng, self.build, [], False, 0.0)
+            schedule.add_frame(700 + index, hits, start + index * SP.PERIOD)
+        lanes = schedule.lanes()
+        self.bench.drive_lanes(lanes)
+
+        # Request from two cycles before frame k's trailers
+        trailer = max(lf.trailer_cycle for lf in schedule.frames[self.REQUEST_AFTER])
+        await self.bench.wait_until(trailer - 2)
+        await self.bus.write_ok(regs.CTRL, RG.SPY_REQUEST)
+        response = self.bench.cycle
+        assert trailer < response <= trailer + 6, f"response in cycle {response}, trailer {trailer}"
+        await self.bench.wait_until(schedule.last_cycle() + 250)
+        await self.drain()
+        frozen = await self.bus.read_ok(regs.SPY_FRAME)
+
+        # Ask the model which frame the request reaches
+        frames, stats = S.run_lanes(lanes, self.build, F.Tables(self.build), P.default_config())
+        closes = {released.frame: released.close for released, _, _ in frames}
+        state = RP.expected_registers(frames, stats, events=[RP.write(response, regs.CTRL, RG.SPY_REQUEST)],
+                                      build=self.build)
+        want = state.registers.spy.frame
+        self.logger.info(f"spy request answered in cycle {response}, frame {700 + self.REQUEST_AFTER} "
+                         f"closed in cycle {closes[700 + self.REQUEST_AFTER]}: SPY_FRAME {frozen}, "
+                         f"the model freezes {want}")
+        assert frozen == want, f"SPY_FRAME {frozen}, the model freezes frame {want}"
+
+
+# The window rules give a lane that completes more than 8 cycles before the reference SKEWED, but
+# with the other lanes skewed within the window the block reports the early lane LATE or MISALIGNED
+@pyuvm.test(skip=BUILD != "large", expect_fail=True)
+class test_early_drift_with_skew(FsyTest):
+    """Lane 0 drifts up to 31 cycles early and back while lanes 1 to 5 keep a skew of 0 to 6.
+
+    Lane 0 keeps its 26-cycle cadence, as in test_lanes::test_early_lane, and every other lane
+    sends within the window. The records, lane codes and lane counters are checked against
+    the model, which reports lane 0 SKEWED whenever it is more than 8 cycles early.
+    """
+
+    async def body(self):
+        plan = plan_frames(self, len(SP.EARLY_STEPS), first_number=300, seed=16, jitter=SP.SKEW)
+        start = min(lf.cycles[0] for lf in plan.frames[0])
+        for index, (lane_frames, early) in enumerate(zip(plan.frames, SP.EARLY_STEPS)):
+            lane_frames[0].shift(start + index * SP.PERIOD - early - lane_frames[0].cycles[0])
+        lanes = plan.lanes()
+        self.bench.drive_lanes(lanes)
+        await self.bench.wait_until(plan.last_cycle() + 250)
+        await self.drain()
+        board = Scoreboard(self.build, self.logger)
+        expected = board.expect(lanes)
+        packets, _ = split_packets(self.bench.beats)
+        got = [R.Status.unpack(p[0].data, p[1].data).lane_code[0] for p in packets
+               if R.split_tuser(p[0].user)[0] == R.KIND_STATUS]
+        want = [status.lane_code[0] for _, status, _ in expected.frames]
+        self.logger.info(f"lane 0 early by {list(SP.EARLY_STEPS)}")
+        self.logger.info(f"lane 0 codes {got}, the model {want}")
+        for index, (code, model) in enumerate(zip(got, want)):
+            if code != model:
+                trailers = [lf.trailer_cycle - plan.frames[index][1].cycles[0] for lf in plan.frames[index]]
+                self.logger.info(f"first difference at frame {plan.frames[index][0].number:#x} (lane 0 "
+                                 f"{SP.EARLY_STEPS[index]} cycles early): trailers of lanes 0 to 5 at "
+                                 f"{trailers} from lane 1's header")
+                break
+        board.check_invariants(packets, expected)
+        board.check_exact(packets, expected)
+        board.assert_clean()
