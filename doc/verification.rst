@@ -158,6 +158,25 @@ is 26 beats long, so two trailers 25 cycles apart cannot be sent.
    * - ``test_spy``
      - ``test_spy_request``, ``test_spy_trigger``
      - Spy capture on request and on a selected error
+   * - ``test_stress``
+     - ``test_stress``, ``test_small_build_stress``
+     - 480 random frames at one per 32 cycles, 70% of them busy enough that about two thirds of all frames
+       fill a region list and one in six reaches 16 tracks. The run mixes lane skew within the window,
+       random CRC errors, a lane one frame late, a lane lost and back, a lane drifting 24 cycles early,
+       numbering jumps and a restart, random TREADY and a 72-frame hold that drops frames, a mask swap and
+       two table swaps in traffic, single-bit upsets in both table banks, in every stored output FIFO beat
+       and in every spy row, and register reads of counters, interrupt causes and the log in traffic.
+       Every record is checked bit-exact with the invariants and the latency, reads in traffic within
+       160 cycles of the model, and every counter, IRQ_STATUS and log entry at the end, with FIFO_SEC and
+       SPY_SEC in bounds, in both builds
+   * -
+     - ``test_spy_request_after_close``
+     - A spy request answered 1 to 6 cycles after a frame's close freezes the next frame. It fails and is
+       listed in the known issues
+   * -
+     - ``test_early_drift_with_skew``
+     - A lane that drifts up to 31 cycles early, while the other lanes are skewed by up to 6 cycles, is
+       SKEWED. It fails and is listed in the known issues
    * - ``test_scrub``
      - ``test_scrub_single_bit``
      - A single-bit upset in a road word and in a coefficient word, first in the inactive and then in the
