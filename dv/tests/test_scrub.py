@@ -346,8 +346,7 @@ class test_scrub_double_bit(ScrubTest):
         await self.compare_registers(expected)
 
 
-# The scrubber reads one word per period, not one row, so a pass takes 8 (roads) and 11
-# (coefficients) times the time that the scrub rule gives
+# One word, not one row, is scrubbed per period, so a pass takes 8 and 11 times the rule's time
 @pyuvm.test(skip=SMALL, expect_fail=True)
 class test_scrub_full_pass(ScrubTest):
     """Every row of both banks of both stores is scrubbed within one pass.
@@ -510,8 +509,10 @@ class LogTest(RunTest):
         want_fifo = sum(1 for entry in model.log if entry.kind == MR.LOG_FIFO)
         want_others = [(entry.head0, entry.head1) for entry in model.log if entry.kind != MR.LOG_FIFO]
         if len(fifo) != want_fifo or others != want_others:
-            problems.append(f"log holds {len(fifo)} FIFO entries and {[(hex(a), hex(b)) for a, b in others]}, "
-                            f"the model {want_fifo} and {[(hex(a), hex(b)) for a, b in want_others]}")
+            shown = [(hex(a), hex(b)) for a, b in others]
+            model_shown = [(hex(a), hex(b)) for a, b in want_others]
+            problems.append(f"log holds {len(fifo)} FIFO entries and {shown}, the model "
+                            f"{want_fifo} and {model_shown}")
         addresses = [head0 for head0, _ in fifo]
         for head0, head1 in fifo:
             if head1 != LOG_FIFO_HEAD1 or head0 >= FIFO_BEATS:
