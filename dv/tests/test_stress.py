@@ -563,8 +563,7 @@ class test_small_build_stress(StressTest):
     SEED = 302
 
 
-# The register-write rule of Sector frame assembly keeps a write answered after a frame's close
-# from that frame, but the block freezes the frame just closed
+# Fails: the block freezes the frame whose close came before the request's response
 @pyuvm.test(skip=BUILD != "large", expect_fail=True)
 class test_spy_request_after_close(FsyTest):
     """A spy request answered 1 to 6 cycles after frame k's close freezes frame k+1.
@@ -612,8 +611,7 @@ class test_spy_request_after_close(FsyTest):
         assert frozen == want, f"SPY_FRAME {frozen}, the model freezes frame {want}"
 
 
-# The window rules give a lane that completes more than 8 cycles before the reference SKEWED, but
-# with the other lanes skewed within the window the block reports the early lane LATE or MISALIGNED
+# Fails: the block reports a lane 30 cycles early among skewed lanes MISALIGNED, then LATE, not SKEWED
 @pyuvm.test(skip=BUILD != "large", expect_fail=True)
 class test_early_drift_with_skew(FsyTest):
     """Lane 0 drifts up to 31 cycles early and back while lanes 1 to 5 keep a skew of 0 to 6.
