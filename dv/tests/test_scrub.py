@@ -560,6 +560,9 @@ class test_log_fifo_burst_full(LogTest):
 
     async def body(self):
         self.start_run()
+
+        # Fill the log; the first frame after reset has no expected number, so it brings no gap
+        await self.run.send_and_wait([TS.empty_plane(self.build)], tail=2)
         for _ in range(MR.LOG_DEPTH - self.ROOM):
             self.run.number += 1
             await self.run.send_and_wait([TS.empty_plane(self.build)], tail=2)
