@@ -78,6 +78,7 @@ logs go to `build/`, which git ignores.
 | `make test SEED=n` | Another seed for the random initial state and for cocotb |
 | `make format-check` | The Verible format of the RTL |
 | `make mutants` | Every row of the mutation table in `doc/mutants.rst`, each a deliberate bug applied to a copy of the RTL (`UNITS=` picks units, `make mutants-draw` adds rows) |
+| `make synth` | Synthesis of the large build at the slow corner (`BUILD=small` for the small build, `SYNTH_TOP=` for one unit), into `build/synth/<build>/<top>/` with the netlist and `report.txt`. It fails on negative setup slack, a latch, an unmapped cell, a black box other than the RAM macros and a report it cannot read (see `tools/README.rst`) |
 | `make formal` | Every proof in `formal/`, with each task's outcome and depth; an undecided proof fails (see the guide "Proofs and coverage") |
 | `make coverage` | The test modules under Verilator with line coverage (all but `test_segments`, whose 5,000-track runs take over half an hour there), then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt` |
 | `.ci/run` | What CI runs, after installing the Python packages |
