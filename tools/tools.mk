@@ -14,6 +14,9 @@ EQUIV ?= eqcheck
 COCOTB_VPI_ICARUS = $(shell cocotb-config --lib-name-path vpi icarus)
 SIM_RUN_poppy = poppy sim --timescale 1ns/1ps -vpi $(COCOTB_VPI_ICARUS) --seed {seed} -f {files} --top {top}
 SIM_RANDOM_START_poppy = --two-state=random:{seed} --two-state-module {top}
+# Gate-level runs: timing checks and specify paths off, and one time precision,
+# because the cell models' own 10 ps cannot hold the testbench's 1 ps steps
+SIM_NETLIST_poppy = -nospecify --timescale-override 1ns/1ps
 
 # Elaboration check
 # $(call ELAB_CHECK,top,sources.f,model files,macro modules)
