@@ -55,18 +55,31 @@ def irq_value(state):
     return 0 if state is None else state[2]
 
 
-def check_reads(timeline, reads, exclude=()):
+def check_reads(timeline, reads, exclude=(), transfers=None):
     """Compare bus reads made during traffic with the model; return the problems.
 
     Each read is (what, key, first cycle, last cycle, value). Counters and sticky interrupt
     bits must lie between the model's values BEHIND cycles before the read and AHEAD cycles
     after it. A log head read must equal the model's head at some cycle of the read, since
     the test pops only while the log holds several entries.
+
+    `transfers` maps a counter of transferred beats (FRAMES_SENT, TRACKS_SENT) to two sorted
+    lists of cycles seen at the port: the cycle of each counted beat and the cycle of the last
+    beat of its packet. Those counters are checked against the port, because the cycle of a
+    beat held back by TREADY is not specified, and may count a packet's beats at its end.
     """
+    transfers = transfers or {}
     problems = []
     for what, key, first, last, value in reads:
         low, high = timeline.at(first - BEHIND), timeline.at(last + AHEAD)
         where = f"cycles {first} to {last}"
+        if what == "sector" and key in transfers:
+            beats, ends = transfers[key]
+            bounds = bisect.bisect_right(ends, first - AHEAD), bisect.bisect_right(beats, last)
+            if not bounds[0] <= value <= bounds[1]:
+                problems.append(f"{key} read {value} in {where}, the port saw {bounds[0]} to "
+                                f"{bounds[1]} transferred")
+            continue
         if what == "sector":
             if key in exclude:
                 continue

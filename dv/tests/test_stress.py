@@ -312,7 +312,10 @@ class StressTest(FsyTest):
 
     # The run
     async def body(self):
-        self.rng = np.random.default_rng(self.SEED)
+        # Move the stimulus with the regression seed, which is 1 unless make gets SEED
+        seed = self.SEED + 1000 * (int(os.environ.get("COCOTB_RANDOM_SEED", "1")) - 1)
+        self.logger.info(f"stimulus seed {seed}")
+        self.rng = np.random.default_rng(seed)
         build = self.build
         self.regs = self.bus.load_regs()
         self.loader = TableLoader(self)
@@ -421,7 +424,14 @@ class StressTest(FsyTest):
         fifo = O.play_output(expected.frames, ready_function)
         state = RP.expected_registers(expected.frames, expected.stats, fifo, self.events, build,
                                       observer=timeline.observe)
-        self.problems += TL.check_reads(timeline, self.reads, exclude=BOUNDED)
+        transfers = {"FRAMES_SENT": ([], []), "TRACKS_SENT": ([], [])}
+        for packet in packets:
+            if R.split_tuser(packet[0].user)[0] == R.KIND_STATUS and len(packet) > 1:
+                for name, beats in (("FRAMES_SENT", packet[1:2]), ("TRACKS_SENT", packet[2:])):
+                    transfers[name][0].extend(beat.cycle for beat in beats)
+                    transfers[name][1].extend(packet[-1].cycle for _ in beats)
+        transfers = {name: (sorted(beats), sorted(ends)) for name, (beats, ends) in transfers.items()}
+        self.problems += TL.check_reads(timeline, self.reads, exclude=BOUNDED, transfers=transfers)
         self.logger.info(f"{len(self.reads)} register reads during traffic compared with the model, "
                          f"{len(self.popped)} log entries popped during traffic")
         self.check_registers(expected, state, fifo)
