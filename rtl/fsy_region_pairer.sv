@@ -24,16 +24,19 @@ module fsy_region_pairer
 
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
 
-  // Candidate of one phi offset
+  localparam int unsigned PHASE_LANE_W = $clog2(LANES_PER_PHASE);
+
+  // Best stereo cell of one phase
   typedef struct packed {
     logic ok;
-    logic [SUM_W-1:0] sum;
+    logic [COUNT_W-1:0] count;
+    logic [PHASE_LANE_W-1:0] lane;
   } candidate_t;
 
-  // Best candidate so far
+  // Best stereo cell so far
   typedef struct packed {
     logic ok;
-    logic [SUM_W-1:0] sum;
+    logic [COUNT_W-1:0] count;
     logic [PHI_W-1:0] phi;
   } best_t;
 
@@ -47,8 +50,9 @@ module fsy_region_pairer
 
   logic [WIRES-1:0][WIDE_W-1:0] wide_hi_axial;
   logic [WIRES-1:0][WIDE_W-1:0] wide_hi_stereo;
-  candidate_t [WIRES-1:0][LANES_PER_PHASE-1:0] candidate_d;
-  candidate_t [WIRES-1:0][LANES_PER_PHASE-1:0] candidate_q;
+  candidate_t [WIRES-1:0][LANES_PER_PHASE-1:0] lane_best;
+  candidate_t [WIRES-1:0] candidate_d;
+  candidate_t [WIRES-1:0] candidate_q;
   best_t [WIRES-1:0] best_d;
   best_t [WIRES-1:0] best_q;
   rseg_cell_t [WIRES-1:0] rseg_d;
@@ -59,7 +63,9 @@ module fsy_region_pairer
 
   logic [SLOPE_W-1:0] tolerance;
   logic [SUM_W-1:0] minimum;
+  logic [WIRES-1:0][SUM_W-1:0] best_sum;
   logic [WIRES-1:0] paired;
+  logic [WIRES-1:0] stereo_found;
   logic [WIRES-1:0] axial_valid;
   logic [WIRES-1:0] paired_out;
   logic [WIRES-1:0] above_minimum;
@@ -101,13 +107,19 @@ module fsy_region_pairer
     end
   end
 
-  // Test the four offsets of this phase for every axial cell
+  // Prefer the higher offset only on a higher count
+  function automatic candidate_t pick(candidate_t lower, candidate_t higher);
+    return higher.ok && (!lower.ok || higher.count > lower.count) ? higher : lower;
+  endfunction
+
+  // Keep the best of this phase's four offsets for every axial cell. The axial
+  // count is common to all offsets, so the stereo count ranks the sums, and the
+  // region minimum is checked once on the winner, since no other sum exceeds it.
   always_comb begin
     logic stereo_valid;
     logic [COUNT_W-1:0] stereo_count;
     logic [SLOPE_W-1:0] stereo_lo;
     logic [WIDE_W-1:0] stereo_wide_hi;
-    logic [SUM_W-1:0] sum;
     int stereo_wire;
     for (int w = 0; w < WIRES; w++) begin
       for (int j = 0; j < LANES_PER_PHASE; j++) begin
@@ -124,12 +136,19 @@ module fsy_region_pairer
             stereo_wide_hi = wide_hi_stereo[stereo_wire];
           end
         end
-        sum = SUM_W'(axial_i[w].count) + SUM_W'(stereo_count);
-        candidate_d[w][j].sum = sum;
-        candidate_d[w][j].ok = axial_i[w].valid && stereo_valid &&
-            WIDE_W'(axial_i[w].lo) <= stereo_wide_hi &&
-            WIDE_W'(stereo_lo) <= wide_hi_axial[w] && sum >= minimum;
+        lane_best[w][j].ok = stereo_valid && WIDE_W'(axial_i[w].lo) <= stereo_wide_hi &&
+            WIDE_W'(stereo_lo) <= wide_hi_axial[w];
+        lane_best[w][j].count = stereo_count;
+        lane_best[w][j].lane = PHASE_LANE_W'(j);
       end
+
+      // Reduce the offsets as a tree
+      for (int step = 1; step < LANES_PER_PHASE; step *= 2) begin
+        for (int j = 0; j + step < LANES_PER_PHASE; j += 2 * step) begin
+          lane_best[w][j] = pick(lane_best[w][j], lane_best[w][j+step]);
+        end
+      end
+      candidate_d[w] = lane_best[w][0];
     end
   end
 
@@ -143,12 +162,10 @@ module fsy_region_pairer
   always_comb begin
     for (int w = 0; w < WIRES; w++) begin
       best_d[w] = merge_phase_q == '0 ? '0 : best_q[w];
-      for (int j = 0; j < LANES_PER_PHASE; j++) begin
-        if (candidate_q[w][j].ok && (!best_d[w].ok || candidate_q[w][j].sum > best_d[w].sum)) begin
-          best_d[w].ok  = 1'b1;
-          best_d[w].sum = candidate_q[w][j].sum;
-          best_d[w].phi = PHI_W'(LANES_PER_PHASE * merge_phase_q + PHASE_W'(j));
-        end
+      if (candidate_q[w].ok && (!best_d[w].ok || candidate_q[w].count > best_d[w].count)) begin
+        best_d[w].ok = 1'b1;
+        best_d[w].count = candidate_q[w].count;
+        best_d[w].phi = {merge_phase_q, candidate_q[w].lane};
       end
     end
   end
@@ -159,24 +176,35 @@ module fsy_region_pairer
     end
   end
 
-  // Gather the winning stereo cell of every axial cell
+  // Pair each axial cell whose best sum reaches the minimum
   always_comb begin
-    int stereo_wire;
+    for (int w = 0; w < WIRES; w++) begin
+      best_sum[w] = SUM_W'(axial_i[w].count) + SUM_W'(best_q[w].count);
+      paired[w]   = axial_i[w].valid && best_q[w].ok && best_sum[w] >= minimum;
+    end
+  end
+
+  // Gather the winning stereo cell of every paired axial cell
+  always_comb begin
+    int   stereo_wire;
+    logic chosen;
     for (int w = 0; w < WIRES; w++) begin
       rseg_d[w] = '0;
-      rseg_d[w].valid = best_q[w].ok;
+      rseg_d[w].valid = paired[w];
       rseg_d[w].lo_axial = axial_i[w].lo;
       rseg_d[w].hits_axial = axial_i[w].hits;
-      if (best_q[w].ok) begin
+      if (paired[w]) begin
         rseg_d[w].phi = best_q[w].phi;
-        rseg_d[w].sum = best_q[w].sum;
+        rseg_d[w].sum = best_sum[w];
       end
+      stereo_found[w] = 1'b0;
       for (int phi = 0; phi < PHI_OFFSETS; phi++) begin
         stereo_wire = w + phi - PHI_CENTER;
-        if (best_q[w].ok && best_q[w].phi == PHI_W'(phi) && stereo_wire >= 0 &&
-            stereo_wire < WIRES) begin
+        chosen = paired[w] && best_q[w].phi == PHI_W'(phi);
+        if (chosen && stereo_wire >= 0 && stereo_wire < WIRES) begin
           rseg_d[w].lo_stereo   = stereo_i[stereo_wire].lo;
           rseg_d[w].hits_stereo = stereo_i[stereo_wire].hits;
+          stereo_found[w]       = stereo_i[stereo_wire].valid;
         end
       end
     end
@@ -207,7 +235,6 @@ module fsy_region_pairer
   // Collect the valid bits for the checks
   always_comb begin
     for (int w = 0; w < WIRES; w++) begin
-      paired[w] = best_q[w].ok;
       axial_valid[w] = axial_i[w].valid;
       paired_out[w] = rseg_q[w].valid;
       above_minimum[w] = rseg_q[w].sum >= ctl_q.cfg.region_min[REGION];
@@ -217,6 +244,7 @@ module fsy_region_pairer
   `FSY_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(StartWhileBusy, start_i && (busy_q || merge_q || gather_q), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(PairWithoutAxial, gather_q && |(paired & ~axial_valid), clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(PairWithoutStereo, gather_q && |(paired & ~stereo_found), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(PairBelowMinimum, done_q && |(paired_out & ~above_minimum), clk_i, rst_ni)
   `FSY_COVER(RegionSegmentFound, done_q && |paired_out, clk_i, rst_ni)
 
