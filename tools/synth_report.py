@@ -139,7 +139,7 @@ def summarise(modules, top, library):
         if cell in modules:
             counts, area = walk(cell)
             key = unit_key(name)
-            module = re.sub(r"\$\d+$", "", cell)
+            module = re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", cell)
             units[key][0] += sum(counts.values())
             units[key][1] += area
             units[key][2] = module
@@ -269,7 +269,7 @@ def main():
 
         worst_value = None if worst == "none" else number(worst, "results")
         if wns < 0 or (worst_value is not None and worst_value < 0):
-            failures.append(f"negative setup slack: WNS {wns:.1f} ps, TNS {tns:.1f} ps")
+            failures.append(f"negative setup slack: worst {worst} ps, WNS {wns:.1f} ps, TNS {tns:.1f} ps")
         if latches:
             failures.append("latches: " + ", ".join(f"{cell} x{n}" for cell, n in sorted(latches.items())))
         if unknown:
