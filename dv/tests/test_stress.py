@@ -44,8 +44,8 @@ IRQ_ALL = (1 << MR.IRQ_CAUSES) - 1
 # Cycles after a close in which a frame-visible write is not made, since the release follows
 # the close by up to 6 cycles
 CLEAR_AFTER = 10
-# The specification gives no cycle for counting a single-bit FIFO or spy upset, nor says
-# whether the beat on the port is held outside the store, so these two are checked in bounds
+# The specification does not say whether the beats next to the port are held outside the output
+# FIFO store, nor how the spy words share stored codewords, so these two are checked in bounds
 BOUNDED = ("FIFO_SEC", "SPY_SEC")
 # Beats that may already have been read out of the store towards the port under backpressure,
 # and the cycles after its entry by which beat i of a packet is certainly stored
@@ -283,19 +283,19 @@ class StressTest(FsyTest):
                 flipped += 1
         await Timer(1, unit="ps")
         macro = SA.macros()
-        ram_words = [macro("FSY_SPY_SEGMENT_WORD", s, j) for s in (0, 3) for j in range(self.build.wires // 32)]
-        ram_words += [macro("FSY_SPY_HIT_WORD", row, lane, half) for row in (0, self.build.hit_beats - 1)
-                      for lane in (1, 4) for half in (0, 1)]
-        other = [macro("FSY_SPY_STATUS_WORD", k) for k in range(4)]
-        other += [macro("FSY_SPY_LIST_WORD", r, e, h) for r in range(P.REGIONS) for e in range(P.SEG_CAP)
+        words = [macro("FSY_SPY_SEGMENT_WORD", s, j) for s in (0, 3) for j in range(self.build.wires // 32)]
+        words += [macro("FSY_SPY_HIT_WORD", row, lane, half) for row in (0, self.build.hit_beats - 1)
+                  for lane in (1, 4) for half in (0, 1)]
+        words += [macro("FSY_SPY_STATUS_WORD", k) for k in range(4)]
+        words += [macro("FSY_SPY_LIST_WORD", r, e, h) for r in range(P.REGIONS) for e in range(P.SEG_CAP)
                   for h in (0, 1)]
         frame, _, _ = await self.read(self.regs.SPY_FRAME)
         self.spy_words = {"frame": frame}
-        for address in ram_words + other:
+        for address in words:
             self.spy_words[address] = (await self.read(address))[0]
-        self.spy_ram_reads = len(ram_words)
+        self.spy_reads = len(words)
         self.logger.info(f"cycle {self.bench.cycle}: spy frozen on frame {frame:#x}, one bit flipped in "
-                         f"each of {flipped} spy rows, {len(ram_words) + len(other)} words read")
+                         f"each of {flipped} spy rows, {len(words)} words read")
 
     async def fifo_upset(self):
         """Flip one bit of every stored beat while TREADY is held low."""
@@ -507,12 +507,12 @@ class StressTest(FsyTest):
         # Bound the single-bit FIFO and spy counts
         low, high = self.fifo_bounds(fifo)
         self.logger.info(f"FIFO_SEC {sector['FIFO_SEC']}, bounds {low} to {high}; SPY_SEC {sector['SPY_SEC']} "
-                         f"for {self.spy_ram_reads} spy RAM words read; ROAD_SEC {sector['ROAD_SEC']}, "
+                         f"for {self.spy_reads} spy words read; ROAD_SEC {sector['ROAD_SEC']}, "
                          f"COEF_SEC {sector['COEF_SEC']}")
         if not low <= sector["FIFO_SEC"] <= high:
             self.problems.append(f"FIFO_SEC {sector['FIFO_SEC']} outside {low} to {high}")
-        if not 1 <= sector["SPY_SEC"] <= self.spy_ram_reads:
-            self.problems.append(f"SPY_SEC {sector['SPY_SEC']} outside 1 to {self.spy_ram_reads}")
+        if not 1 <= sector["SPY_SEC"] <= self.spy_reads:
+            self.problems.append(f"SPY_SEC {sector['SPY_SEC']} outside 1 to {self.spy_reads}")
         for name in ("ROAD_DED", "COEF_DED", "FIFO_DED", "SPY_DED"):
             if sector[name]:
                 self.problems.append(f"{name} is {sector[name]} after single-bit upsets only")
