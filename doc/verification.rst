@@ -167,8 +167,8 @@ is 26 beats long, so two trailers 25 cycles apart cannot be sent.
        two table swaps in traffic, single-bit upsets in both table banks, in every stored output FIFO beat
        and in every spy row, and register reads of counters, interrupt causes and the log in traffic.
        Every record is checked bit-exact with the invariants and the latency, reads in traffic within
-       160 cycles of the model, and every counter, IRQ_STATUS and log entry at the end, with FIFO_SEC and
-       SPY_SEC in bounds, in both builds
+       160 cycles of the model (the sent counters against the beats seen at the port), and every counter,
+       IRQ_STATUS and log entry at the end, with FIFO_SEC and SPY_SEC in bounds, in both builds
    * -
      - ``test_spy_request_after_close``
      - A spy request answered 1 to 6 cycles after a frame's close freezes the next frame. It fails and is
