@@ -138,13 +138,16 @@ COVERAGE_DIR = $(BUILD_DIR)/coverage
 # with coverage, and the segment path's lines are reached by the seg unit bench.
 COVERAGE_TESTS ?= test_frames test_lanes test_output test_regs test_spy test_tracks seg linker fifo
 
+# A test that fails under Verilator fails the check, since it passes on the
+# in the design, the testbench or one of the two simulators.
 coverage:
 	@rm -rf $(COVERAGE_DIR)
 	@$(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
-		TESTS="$(COVERAGE_TESTS)" BUILD_DIR=$(COVERAGE_DIR) \
-		|| echo "coverage: some tests failed, their coverage still counts"
-	@$(PYTHON) scripts/coverage.py --data $(COVERAGE_DIR)/test --out $(COVERAGE_DIR) \
-		--exclusions dv/coverage_exclusions.txt --target $(COVERAGE_TARGET)
+		TESTS="$(COVERAGE_TESTS)" BUILD_DIR=$(COVERAGE_DIR); tests=$$?; \
+	$(PYTHON) scripts/coverage.py --data $(COVERAGE_DIR)/test --out $(COVERAGE_DIR) \
+		--exclusions dv/coverage_exclusions.txt --target $(COVERAGE_TARGET); report=$$?; \
+	test $$tests -eq 0 || echo "coverage: a test failed under Verilator, so the check fails"; \
+	test $$tests -eq 0 -a $$report -eq 0
 
 # Proofs
 formal:
