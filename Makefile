@@ -138,7 +138,7 @@ COVERAGE_DIR = $(BUILD_DIR)/coverage
 # with coverage, and the segment path's lines are reached by the seg unit bench.
 COVERAGE_TESTS ?= test_frames test_lanes test_output test_regs test_spy test_tracks seg linker fifo
 
-# A test that fails under Verilator fails the check, since it passes on the
+# Fail the check on a test that fails under Verilator, which points at a fault
 # in the design, the testbench or one of the two simulators.
 coverage:
 	@rm -rf $(COVERAGE_DIR)
