@@ -897,9 +897,14 @@ The log holds 32 entries, oldest first. A frame whose summary is not zero adds a
 frame number, summary as above) when its packet enters the FIFO, also when the FIFO then drops it. Entries
 formed in the same cycle are logged in the order frame, scrub, FIFO, spy. A scrub error adds an entry (kind 1 roads,
 kind 2 coefficients, LOG_HEAD0 holds the RAM index in bits 19:16 and the row in bits 11:0, summary bit 0
-single, bit 1 double). An uncorrectable FIFO beat adds kind 3 and an uncorrectable spy word kind 4, both with
-summary bit 1 set. LOG_HEAD0 holds the FIFO beat address or the spy word's bus byte address. When the log is full a new entry is lost and counted in LOG_STATUS. LOG_HEAD1
-bit 31 is clear when the log is empty.
+single, bit 1 double). The RAM index is the road entry or the coefficient word, and the row is
+``{bank, position, slope bin}`` for roads and ``{bank, class}`` for coefficients. An uncorrectable FIFO beat adds
+kind 3 and an uncorrectable spy word kind 4, both with summary bit 1 set. LOG_HEAD0 holds the FIFO beat address
+or the spy word's bus byte address. A kind-3 entry is formed when its beat is read from the FIFO store, which can be
+some cycles before the beat is transferred, so its place among the frame entries of later frames is not
+specified.
+When the log is full a new entry is lost and counted in LOG_STATUS. LOG_HEAD1 bit 31 is clear when the log is
+empty.
 
 Interrupt
 ~~~~~~~~~
@@ -1008,12 +1013,32 @@ in any stored word changes no output. A double-bit upset is seen only by the fra
 in its status record and, for a coefficient, in its track) or by the scrubber, which logs it and flags no
 frame.
 
-The scrubber reads one row of each store every ``SCRUB_CTRL.interval x 16`` cycles while enabled, walking
-both banks. A single-bit error is written back corrected and counted. A double-bit error is counted and logged
+The scrubber reads one stored word of each store every ``SCRUB_CTRL.interval x 16`` cycles while enabled. It
+walks the RAMs of a row, then the rows of both banks, and after a disable it resumes where it stopped. Both
+stores are walked at the same time, so a full pass takes the larger store's word count times the period:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Words, both banks
+     - Full pass at the reset interval of 16
+   * - Roads, large build
+     - 16,384
+     - 4,194,304 cycles (8.7 ms)
+   * - Roads, small build
+     - 4,096
+     - 1,048,576 cycles (2.2 ms)
+   * - Coefficients, both builds
+     - 22,528
+     - 5,767,168 cycles (12.0 ms)
+
+A single-bit error is written back corrected and counted. A double-bit error is counted and logged
 and left in place. A scrub read-modify-write never has a bus access to the same store between its read and its
 write-back, so a bus write to a row that the scrubber is correcting always leaves the bus write's data. Pipeline
-reads of a store take priority over scrub and bus accesses. Bus reads of table words return corrected data
-without error responses.
+reads of a store take priority over scrub and bus accesses. A frame that reads a word in the cycles of its
+scrub may read it before or after the write-back, so whether that frame counts the single-bit error is not
+specified. Bus reads of table words return corrected data without error responses.
 
 Spy buffer
 ~~~~~~~~~~

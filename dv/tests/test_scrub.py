@@ -346,19 +346,19 @@ class test_scrub_double_bit(ScrubTest):
         await self.compare_registers(expected)
 
 
-# One word, not one row, is scrubbed per period, so a pass takes 8 and 11 times the rule's time
-@pyuvm.test(skip=SMALL, expect_fail=True)
+@pyuvm.test(skip=SMALL)
 class test_scrub_full_pass(ScrubTest):
-    """Every row of both banks of both stores is scrubbed within one pass.
+    """Every word of both banks of both stores is scrubbed within one full pass.
 
-    The specification gives no pass time, so it is taken from the scrub rule: one row of each
-    store every interval x 16 cycles, walking both banks, which at interval 1 is the larger
-    store's rows x 16 cycles. Single-bit upsets are placed in every RAM of the first and last
-    row of each bank and of two random rows, in both stores. After one pass time, with a
-    margin of two periods, every word must be corrected and counted in SCRUB_SEC.
+    The pass time is the specification's: one stored word of each store every interval x 16
+    cycles, walking both banks, which at interval 1 is the larger store's word count x 16
+    cycles. Single-bit upsets are placed in every RAM of the first and last row of each bank
+    and of two random rows, in both stores. After one pass time, with a margin of two periods,
+    every word must be corrected and counted in SCRUB_SEC.
     """
 
     SEED = 33
+    WATCHDOG = 500_000
 
     async def body(self):
         self.start_scrub_run()

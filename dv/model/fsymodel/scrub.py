@@ -13,7 +13,7 @@ RAMS = {"road": P.ROAD_ENTRIES, "coef": P.COEF_WORDS}
 
 
 def row_period(interval):
-    """Cycles between two scrub reads of one store."""
+    """Cycles between two scrub reads of one store, one word each."""
     if not 1 <= interval <= 255:
         raise ValueError(f"scrub interval {interval} is outside 1 to 255")
     return interval * PERIOD_UNIT
@@ -37,13 +37,13 @@ def coef_row(bank, class_id):
 
 
 def pass_cycles(build, interval, store=None):
-    """Cycles of one pass over both banks: one row of each store per period.
+    """Cycles of one pass over both banks: one stored word of each store per period.
 
     Both stores are walked at the same time, so a pass over both takes as long as
-    the larger store.
+    the store with more words.
     """
     stores = STORES if store is None else (store,)
-    return max(store_rows(build, name) for name in stores) * row_period(interval)
+    return max(store_rows(build, name) * RAMS[name] for name in stores) * row_period(interval)
 
 
 def scrub_word(stored):
