@@ -199,8 +199,8 @@ is 26 beats long, so two trailers 25 cycles apart cannot be sent.
    * -
      - ``test_scrub_full_pass``
      - Single-bit upsets in every RAM of the first and last row of each bank of both stores, and of two
-       random rows, are all corrected within one pass at interval 1, which the scrub rule makes the larger
-       store's rows times 16 cycles. It fails and is listed in the known issues
+       random rows, are all corrected within the specification's full pass time at interval 1, the
+       coefficient store's 22,528 words times 16 cycles
    * -
      - ``test_log_fifo_burst_with_room``, ``test_log_fifo_burst_full``
      - A burst of uncorrectable output FIFO beats adds one kind 3 entry per beat and loses none while the
