@@ -290,6 +290,7 @@ def main():
             f"| Setup TNS | {tns:.1f} ps |",
             f"| Worst slack by the layout estimate | {min(estimates):.1f} ps |",
             f"| Clock out of reach (FLOW-042) | {'yes' if out_of_reach else 'no'} |",
+            "| Hold | not timed in synthesis |",
             f"| Cells | {cell_count:,} |",
             f"| Flip-flops | {flops:,} (tool: {registers:,} registers) |",
             f"| Area | {netlist_area:,.1f} um2 (tool: {area:,.1f}) |",
