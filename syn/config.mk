@@ -27,10 +27,17 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+# A unit whose ports outnumber what the die edge of a 40% core can hold gets a
+# lower utilization, so that every port finds a track.
+UTILIZATION_fsy_noise_filter = 15
+UTILIZATION_fsy_compactor = 25
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Put the ports on every track of their layers, since many units have thousands
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Sign-off figures
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
