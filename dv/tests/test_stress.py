@@ -382,7 +382,7 @@ class StressTest(FsyTest):
         await self.drain()
         self.logger.info(f"stream drained in cycle {self.bench.cycle}, {len(self.bench.beats)} beats")
         await self.final_reads()
-        self.check_run(lanes, ready, plan)
+        self.check_run(lanes)
 
     async def final_reads(self):
         regs = self.regs
@@ -404,7 +404,7 @@ class StressTest(FsyTest):
                          f"LOG_STATUS {self.final['log_status']:#x}, {len(entries)} entries popped")
 
     # Checks
-    def check_run(self, lanes, ready, plan):
+    def check_run(self, lanes):
         build = self.build
         ready_function = self.bench.ready_function()
         board = Scoreboard(build, self.logger)
