@@ -51,21 +51,39 @@ def read_sources(path):
     return options, files
 
 
-def copy_netlist(source, target):
-    """Copy the netlist without the instances that have no pins, such as fill and tap cells.
+def box_names(boxes):
+    """Map each black box written with parameters to the name that the reference gives it."""
+    names = {}
+    for line in Path(boxes).read_text().splitlines():
+        match = re.match(r"^//\s*(\S+):\s*(\S+\s*#\(.*\))\s*$", line)
+        if match:
+            names[match.group(2)] = match.group(1)
+    return names
 
-    Those cells have no function and no Liberty model. The job sets no_guess, under which
-    eqcheck refuses any instance of a type that nothing defines, so they are left out here.
+
+def copy_netlist(source, target, names):
+    """Copy the netlist for the checker.
+
+    Instances without pins, such as fill and tap cells, are left out. They have no function
+    and no Liberty model, and the job sets no_guess, under which eqcheck refuses an instance
+    of a type that nothing defines. A black box with parameters is renamed to the box of the
+    reference that has those parameters, because eqcheck takes no parameters on an instance.
     """
     dropped = {}
+    renamed = 0
     with open(source) as reader, open(target, "w") as writer:
         for line in reader:
             match = INSTANCE.match(line)
             if match and match.group(1) not in ("module", "endmodule"):
                 dropped[match.group(1)] = dropped.get(match.group(1), 0) + 1
                 continue
+            for text, name in names.items():
+                if line.lstrip().startswith(text + " "):
+                    line = line.replace(text, name, 1)
+                    renamed += 1
+                    break
             writer.write(line)
-    return dropped
+    return dropped, renamed
 
 
 def count_cells(netlist):
@@ -124,12 +142,7 @@ def main():
     inputs.mkdir(parents=True)
     for name in ("report.json", "eqcheck.log", "result.txt"):
         (work / name).unlink(missing_ok=True)
-    dropped = copy_netlist(netlist, inputs / "netlist.v")
-    for cell, count in sorted(dropped.items()):
-        say(f"left out {count} instances of {cell}, which has no pins")
     shutil.copytree(stages, inputs / "stages")
-    cells = count_cells(inputs / "netlist.v")
-    say(f"top {args.top}, netlist {netlist} with {cells} cells")
 
     # Write the reference
     options, files = read_sources(args.sources)
@@ -150,6 +163,16 @@ def main():
         return 1
     for line in open_values:
         say(f"reference finding: {line}")
+
+    # Copy the netlist
+    names = box_names(inputs / "ref.v.boxes")
+    dropped, renamed = copy_netlist(netlist, inputs / "netlist.v", names)
+    for cell, count in sorted(dropped.items()):
+        say(f"left out {count} instances of {cell}, which has no pins")
+    if renamed:
+        say(f"renamed {renamed} black boxes with parameters to the reference's names")
+    cells = count_cells(inputs / "netlist.v")
+    say(f"top {args.top}, netlist {netlist} with {cells} cells")
 
     # Write the job
     clocks = [args.clock] if args.clock in top_ports(inputs / "ref.v", args.top) else []
