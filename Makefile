@@ -237,6 +237,38 @@ equiv-units:
 	if [ -n "$$failed" ]; then echo "equiv-units: $(SYNTH_BUILD) build: not proved:$$failed"; exit 1; fi; \
 	echo "equiv-units: $(SYNTH_BUILD) build: every unit and the top proved"
 
+# Gate-level simulation
+# Run the gate-level test modules on the small build's synthesized netlist with
+# the platform's cell models and the RAM models, from an unknown start. The
+# netlist is synthesized again when it is missing or its sources have changed.
+GATE_BUILD ?= small
+GATE_SYNTH_DIR = $(BUILD_DIR)/synth/$(GATE_BUILD)/fsy_top
+GATE_NETLIST ?= $(GATE_SYNTH_DIR)/netlist.v
+GATE_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS ?= $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_TIMEOUT ?= 3600
+
+.PHONY: gatelevel
+
+gatelevel:
+	@test "$(SIM)" = poppy || { echo "gatelevel: runs on the simulator only, not on $(SIM)"; exit 1; }
+	@for model in $(GATE_CELL_MODELS); do \
+		test -f $$model || { echo "gatelevel: cell model $$model is missing (is FLOW_HOME set?)"; exit 1; }; \
+	done
+	@if [ "$(GATE_NETLIST)" = "$(GATE_SYNTH_DIR)/netlist.v" ]; then \
+		if [ -f $(GATE_NETLIST) ] && sha256sum --check --status $(GATE_SYNTH_DIR)/read.sha256; then \
+			echo "gatelevel: $(GATE_NETLIST) is up to date"; \
+		else \
+			$(MAKE) --no-print-directory synth BUILD=$(GATE_BUILD) SYNTH_TOP=fsy_top || \
+				echo "gatelevel: synthesis reported a failure (see $(GATE_SYNTH_DIR)/report.txt)"; \
+			test -f $(GATE_NETLIST) || { echo "gatelevel: synthesis wrote no netlist"; exit 1; }; \
+		fi; \
+	fi
+	@$(PYTHON) dv/run_tests.py --sim $(SIM) --sim-run '$(SIM_RUN_$(SIM)) $(SIM_NETLIST_$(SIM))' \
+		--build $(GATE_BUILD) --netlist $(GATE_NETLIST) --cell-models '$(GATE_CELL_MODELS)' \
+		--tests '$(TESTS)' --seed $(SEED) --jobs 1 --timeout $(GATE_TIMEOUT) \
+		--out $(BUILD_DIR)/gatelevel
+
 # Layout
 # Lay out each unit of the small build from its synthesized netlist with the
 # stock flow, then prove the routed netlist equal to the RTL. PNR_UNIT picks
