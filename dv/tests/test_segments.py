@@ -293,13 +293,18 @@ class test_tied_patterns_pair(RunTest):
 
     SEED = 14
     CASES = 3
+    TOLERANCE = 1
 
     async def body(self):
         self.start_run()
-        cfg = P.default_config()
+
+        # Run at tolerance 1, where the cases' lowest slopes lie too far apart to pair
+        regs = self.bus.load_regs()
+        await self.bus.write_ok(regs.SLOPE_TOL, self.TOLERANCE)
+        cfg = dict(P.default_config(), slope_tol=self.TOLERANCE)
         captures = []
         for _ in range(self.CASES):
-            hits, region, segment = TS.tied_patterns_case(self.build, self.rng)
+            hits, region, segment = TS.tied_patterns_case(self.build, self.rng, self.TOLERANCE)
             self.logger.info(f"region {region}: model segment {segment}")
             capture = await self.spy_frame(hits, regions=(region,), status=True)
             captures.append((capture, region))
