@@ -121,6 +121,7 @@ def main():
     parser.add_argument("--stages", required=True, help="the --stages folder of the synthesis")
     parser.add_argument("--libs", required=True, help="Liberty files, cells first")
     parser.add_argument("--macros", default="", help="macro modules, black boxes in the reference")
+    parser.add_argument("--params", default="", help="NAME=VALUE parameters of the top")
     parser.add_argument("--clock", default="clk_i")
     parser.add_argument("--work", required=True)
     parser.add_argument("--budget", type=int, default=3600, help="wall-clock seconds of the search")
@@ -147,8 +148,9 @@ def main():
     # Write the reference
     options, files = read_sources(args.sources)
     boxes = [word for macro in args.macros.split() for word in ("--blackbox", macro)]
+    parameters = [f"-G{parameter}" for parameter in args.params.split()]
     command = ["gatesyn", "ref", "--top", args.top, *[w for lib in libs for w in ("--lib", lib)],
-               *boxes, "-o", "in/ref.v", "--findings", "in/findings.txt", *options, *files]
+               *parameters, *boxes, "-o", "in/ref.v", "--findings", "in/findings.txt", *options, *files]
     say("writing the reference")
     with open(work / "ref.log", "w") as log:
         code = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT).returncode
@@ -172,7 +174,7 @@ def main():
     if renamed:
         say(f"renamed {renamed} black boxes with parameters to the reference's names")
     cells = count_cells(inputs / "netlist.v")
-    say(f"top {args.top}, netlist {netlist} with {cells} cells")
+    say(f"top {args.top} {args.params}, netlist {netlist} with {cells} cells")
 
     # Write the job
     clocks = [args.clock] if args.clock in top_ports(inputs / "ref.v", args.top) else []

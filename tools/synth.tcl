@@ -3,7 +3,7 @@
 # Run as: gatesyn tools/synth.tcl NAME=VALUE ...
 # Words: top, sources (an expanded file list with the macro models), macros,
 # libs (standard cells first, macros last), dont_use, sdc, out (the result
-# folder) and threads.
+# folder), threads, and params (NAME=VALUE parameters of the top, may be empty).
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
@@ -55,7 +55,13 @@ set boxes {}
 foreach macro $option(macros) {
   lappend boxes -blackbox $macro
 }
-read_rtl -top $option(top) {*}$includes {*}$defines {*}$boxes {*}$files
+set parameters {}
+if {[info exists option(params)]} {
+  foreach parameter $option(params) {
+    lappend parameters -parameter $parameter
+  }
+}
+read_rtl -top $option(top) {*}$includes {*}$defines {*}$parameters {*}$boxes {*}$files
 
 # Keep each register in its own polarity, so the netlist can be proved
 set_design_rules -same_polarity

@@ -30,21 +30,22 @@ ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches \
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 
 # Synthesis
-# $(call SYNTH_RUN,top,read list,macro modules,libraries,dont-use cells,sdc,result folder)
+# $(call SYNTH_RUN,top,read list,macro modules,libraries,dont-use cells,sdc,result folder,parameters)
 # Standard output carries the reports, standard error the messages.
 SYNTH_THREADS ?= 4
 SYNTH_RUN = gatesyn tools/synth.tcl top=$(1) sources=$(2) "macros=$(3)" "libs=$(4)" \
-	"dont_use=$(5)" sdc=$(6) out=$(7) threads=$(SYNTH_THREADS) \
+	"dont_use=$(5)" sdc=$(6) out=$(7) threads=$(SYNTH_THREADS) "params=$(8)" \
 	> $(7)/reports.txt 2> $(7)/synth.log
 SYNTH_REPORT = $(PYTHON) tools/synth_report.py
 
 # Equivalence
-# $(call EQUIV_RUN,top,read list,netlist,stages folder,libraries,black boxes,work folder)
+# $(call EQUIV_RUN,top,read list,netlist,stages folder,libraries,black boxes,work folder,parameters)
 # The script writes the reference with gatesyn and proves the netlist with eqcheck.
 EQUIV_THREADS ?= 4
 EQUIV_BUDGET ?= 3600
 EQUIV_RUN = $(PYTHON) tools/equiv.py --top $(1) --sources $(2) --netlist $(3) --stages $(4) \
-	--libs "$(5)" --macros "$(6)" --work $(7) --threads $(EQUIV_THREADS) --budget $(EQUIV_BUDGET)
+	--libs "$(5)" --macros "$(6)" --work $(7) --params "$(8)" --threads $(EQUIV_THREADS) \
+	--budget $(EQUIV_BUDGET)
 
 # Layout
 # The stock flow runs the team's place and route tool in place of openroad.
