@@ -158,8 +158,10 @@ formal:
 # as black boxes timed by their own Liberty views. The cell libraries come
 # first, since the first library sets the time unit.
 SYNTH_TOP ?= fsy_top
+# Parameters of the top as NAME=VALUE words, which also name the result folder
+SYNTH_PARAMS ?=
 SYNTH_BUILD = $(if $(filter all,$(BUILD)),large,$(BUILD))
-SYNTH_DIR = $(BUILD_DIR)/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
+SYNTH_DIR = $(BUILD_DIR)/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)$(subst =,,$(addprefix _,$(SYNTH_PARAMS)))
 SYNTH_SDC ?= syn/fsy.sdc
 SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS ?= $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -183,7 +185,7 @@ synth:
 	@grep -v '^+' $(SYNTH_DIR)/read.f | xargs sha256sum > $(SYNTH_DIR)/read.sha256
 	@echo "synth: $(SYNTH_BUILD) build, top $(SYNTH_TOP), results in $(SYNTH_DIR)"
 	@start=$$(date +%s); \
-	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_DIR)/read.f,$(MACROS),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(SYNTH_SDC),$(SYNTH_DIR)); \
+	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_DIR)/read.f,$(MACROS),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS)); \
 	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
 	echo "synth: synthesis ended with exit $$rc after $$seconds s"; \
 	$(SYNTH_REPORT) --dir $(SYNTH_DIR) --exit-code $$rc --seconds $$seconds \
@@ -195,17 +197,21 @@ synth:
 # synthesis in place of the synthesized one.
 EQUIV_NETLIST ?= $(SYNTH_DIR)/netlist.v
 EQUIV_STAGES ?= $(SYNTH_DIR)/stages
-EQUIV_DIR ?= $(BUILD_DIR)/equiv/$(SYNTH_BUILD)/$(SYNTH_TOP)
+EQUIV_DIR ?= $(BUILD_DIR)/equiv/$(SYNTH_BUILD)/$(notdir $(SYNTH_DIR))
 EQUIV_BOXES ?=
 
 # The large build is too big for one proof, so equiv-units synthesizes and
-# proves every module that fsy_top instantiates on its own, then proves fsy_top
-# with those modules as black boxes. The pieces meet only at ports, so together
-# they cover the whole design.
+# proves every module that fsy_top instantiates on its own, once for each set of
+# parameters that the top gives it, then proves fsy_top with those modules as
+# black boxes. The pieces meet only at ports, so together they cover the whole
+# design.
 EQUIV_UNITS ?= fsy_reset_sync fsy_lane_rx fsy_aligner fsy_wire_mask fsy_noise_filter \
 	fsy_shift_table fsy_seg_finder fsy_suppressor fsy_region_pairer fsy_compactor \
 	fsy_road_linker fsy_track_fitter fsy_record_fmt fsy_out_fifo fsy_scrubber fsy_spy \
 	fsy_axil_slave fsy_regs
+EQUIV_VARIANTS ?= $(foreach lane,1 2 3 4 5,fsy_lane_rx:LANE=$(lane)) \
+	$(foreach superlayer,1 2 3 4 5,fsy_suppressor:SUPERLAYER=$(superlayer)) \
+	$(foreach region,1 2,fsy_region_pairer:REGION=$(region))
 EQUIV_APART_DIR = $(BUILD_DIR)/synth/$(SYNTH_BUILD)/fsy_top_apart
 
 .PHONY: equiv equiv-units
@@ -218,7 +224,7 @@ equiv:
 	@mkdir -p $(EQUIV_DIR)
 	@$(FILELIST) expand $(LIST_$(SYNTH_BUILD)) $(MODEL_LIST) -o $(EQUIV_DIR)/read.f
 	@echo "equiv: $(SYNTH_BUILD) build, top $(SYNTH_TOP), work in $(EQUIV_DIR)"
-	@$(call EQUIV_RUN,$(SYNTH_TOP),$(EQUIV_DIR)/read.f,$(EQUIV_NETLIST),$(EQUIV_STAGES),$(SYNTH_LIBS),$(MACROS) $(EQUIV_BOXES),$(EQUIV_DIR))
+	@$(call EQUIV_RUN,$(SYNTH_TOP),$(EQUIV_DIR)/read.f,$(EQUIV_NETLIST),$(EQUIV_STAGES),$(SYNTH_LIBS),$(MACROS) $(EQUIV_BOXES),$(EQUIV_DIR),$(SYNTH_PARAMS))
 
 equiv-units:
 	@failed=""; \
@@ -226,6 +232,13 @@ equiv-units:
 		echo "equiv-units: $$unit"; \
 		{ $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit && \
 		  $(MAKE) --no-print-directory equiv SYNTH_TOP=$$unit; } || failed="$$failed $$unit"; \
+	done; \
+	for variant in $(EQUIV_VARIANTS); do \
+		unit=$${variant%%:*}; params=$${variant#*:}; \
+		echo "equiv-units: $$unit $$params"; \
+		{ $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit SYNTH_PARAMS=$$params && \
+		  $(MAKE) --no-print-directory equiv SYNTH_TOP=$$unit SYNTH_PARAMS=$$params; } || \
+			failed="$$failed $$unit:$$params"; \
 	done; \
 	echo "equiv-units: fsy_top with the units as black boxes"; \
 	rm -rf $(EQUIV_APART_DIR) && mkdir -p $(EQUIV_APART_DIR) && \
