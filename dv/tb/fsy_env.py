@@ -6,7 +6,7 @@ import os
 import cocotb
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteReadBus, AxiLiteWriteBus
 from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
                                          AxiLiteWBus)
@@ -82,7 +82,8 @@ class Bench(pyuvm.uvm_component):
         self.dut.lane_valid_i.value = 0
         self.dut.lane_data_i.value = 0
         self.dut.m_axis_tready_i.value = 1
-        Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start()
+        # Start the clock low, so that its first rising edge comes after rst_ni has fallen
+        Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False)
         cocotb.start_soon(self.loop())
 
     async def assert_reset(self):
@@ -161,6 +162,9 @@ class Bench(pyuvm.uvm_component):
     async def loop(self):
         dut = self.dut
         tvalid = dut.m_axis_tvalid_o
+
+        # Count cycles from the first rising edge, which the reset meets as silicon would
+        await RisingEdge(dut.clk_i)
         while True:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
