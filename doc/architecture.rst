@@ -94,6 +94,9 @@ Aligner (``fsy_aligner``)
    * - ``table_bank_i``, ``mask_bank_i``
      - 1, 1
      - Banks that a frame released now uses
+   * - ``close_o``
+     - 1
+     - Pulse one cycle after each window close, by which the spy applies its commands
    * - ``release_o``, ``ctl_o``, ``info_o``
      - 1, ``frame_ctl_t``, ``frame_info_t``
      - Release strobe with the frame's control and information

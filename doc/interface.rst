@@ -1046,9 +1046,10 @@ Spy buffer
 Writing ``CTRL.SPY_ARM`` arms the spy buffer and unfreezes it. While armed it captures every released frame:
 the raw hit beats after zero-fill and before the masks, the superlayer segment bitmaps, the kept region lists
 and the status beats. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
-first frame released after ``CTRL.SPY_REQUEST``, is frozen. ``SPY_REQUEST`` also arms the buffer when it is
-not armed. At the freeze the buffer disarms, sets ``SPY_FROZEN`` and
-interrupt cause 7, and SPY_FRAME holds the frame number. The spy windows read the frozen capture and read zero
+first frame that ``CTRL.SPY_REQUEST`` reaches, is frozen. ``SPY_REQUEST`` also arms the buffer when it is
+not armed. Both commands reach frames by the rule for register writes (Sector frame assembly), so an arm or a
+request answered after a window has closed applies from the next frame on. At the freeze the buffer
+disarms, sets ``SPY_FROZEN`` and interrupt cause 7, and SPY_FRAME holds the frame number. The spy windows read the frozen capture and read zero
 when nothing is frozen. Until the memory initializer is done the buffer captures nothing,
 so an armed buffer ignores the frames released before then and stays armed.
 

@@ -15,6 +15,7 @@ module fsy_aligner
     input  cfg_t                          cfg_i,
     input  logic                          table_bank_i,
     input  logic                          mask_bank_i,
+    output logic                          close_o,
     output logic                          release_o,
     output frame_ctl_t                    ctl_o,
     output frame_info_t                   info_o,
@@ -132,6 +133,7 @@ module fsy_aligner
   // Outputs
   logic        [       LANES-1:0][  BUFFERS-1:0] free_d;
   logic        [       LANES-1:0][  BUFFERS-1:0] free_q;
+  logic                                          close_q;
   logic                                          release_q;
   frame_ctl_t                                    ctl_q;
   frame_info_t                                   info_q;
@@ -378,6 +380,7 @@ module fsy_aligner
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= '0;
+      close_q <= 1'b0;
       release_q <= 1'b0;
       ctl_q <= '0;
       info_q <= '0;
@@ -388,6 +391,7 @@ module fsy_aligner
       discarded_q <= 1'b0;
     end else begin
       free_q <= free_d;
+      close_q <= close;
       release_q <= release_fire;
       discarded_q <= discard_fire;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -407,6 +411,7 @@ module fsy_aligner
   end
 
   assign buffer_free_o = free_q;
+  assign close_o = close_q;
   assign release_o = release_q;
   assign ctl_o = ctl_q;
   assign info_o = info_q;

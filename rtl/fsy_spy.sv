@@ -14,6 +14,7 @@ module fsy_spy
     input logic     arm_i,
     input logic     request_i,
     input summary_t trigger_i,
+    input logic     close_i,
 
     // Raw frame at release
     input logic                         release_i,
@@ -81,6 +82,7 @@ module fsy_spy
   localparam int unsigned INIT_ROWS = HIT_ROWS > SEG_ROWS ? HIT_ROWS : SEG_ROWS;
   localparam int unsigned INIT_W = $clog2(INIT_ROWS + 1);
   localparam logic [15:0] LOG_DOUBLE = 16'h0002;
+  localparam int unsigned COMMAND_DELAY = 4;
 
   typedef enum logic [1:0] {
     BUS_IDLE,
@@ -92,7 +94,15 @@ module fsy_spy
   logic                                                           armed_q;
   logic                                                           frozen_q;
   logic                                                           freeze_q;
-  logic                                                           request_pending_q;
+  logic       [COMMAND_DELAY-1:0]                                 wake_pipe_q;
+  logic       [COMMAND_DELAY-1:0]                                 arm_pipe_q;
+  logic       [COMMAND_DELAY-1:0]                                 request_pipe_q;
+  logic                                                           wake_wait_q;
+  logic                                                           arm_wait_q;
+  logic                                                           request_wait_q;
+  logic                                                           request_due_q;
+  logic                                                           wake;
+  logic                                                           waking;
   logic       [        SLOTS-1:0]                                 captured_q;
   logic       [        SLOTS-1:0]                                 requested_q;
   logic       [       SLOT_W-1:0]                                 frozen_slot_q;
@@ -165,9 +175,46 @@ module fsy_spy
   logic                                                           read_single;
   logic                                                           read_double;
 
+  // A command takes effect from the first frame whose close it reaches. It is delayed as the
+  // aligner delays the registers, so one answered after a close never reaches that frame.
+  assign wake   = (arm_i || request_i) && !armed_q;
+  assign waking = wake_pipe_q != '0 || wake_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_pipe_q <= '0;
+      arm_pipe_q <= '0;
+      request_pipe_q <= '0;
+      wake_wait_q <= 1'b0;
+      arm_wait_q <= 1'b0;
+      request_wait_q <= 1'b0;
+      request_due_q <= 1'b0;
+    end else begin
+      wake_pipe_q <= {wake_pipe_q[COMMAND_DELAY-2:0], wake};
+      arm_pipe_q <= {arm_pipe_q[COMMAND_DELAY-2:0], arm_i};
+      request_pipe_q <= {request_pipe_q[COMMAND_DELAY-2:0], request_i};
+
+      // Wait for the next close
+      wake_wait_q <= wake_pipe_q[COMMAND_DELAY-1] || (wake_wait_q && !close_i);
+      arm_wait_q <= arm_pipe_q[COMMAND_DELAY-1] || (arm_wait_q && !close_i);
+      if (arm_pipe_q[COMMAND_DELAY-1]) begin
+        request_wait_q <= request_pipe_q[COMMAND_DELAY-1];
+      end else begin
+        request_wait_q <= request_pipe_q[COMMAND_DELAY-1] || (request_wait_q && !close_i);
+      end
+
+      // Hand a request that reached a close to the next captured frame; an arm drops older ones
+      if (close_i) begin
+        request_due_q <= request_wait_q || (request_due_q && !arm_wait_q);
+      end else if (capture) begin
+        request_due_q <= 1'b0;
+      end
+    end
+  end
+
   // Capture a released frame only once the RAMs are cleared, so an armed buffer stays armed
   // Capture only once every store is initialized
-  assign capture = release_i && armed_q && init_done_q && tables_ready_i;
+  assign capture = release_i && armed_q && !waking && init_done_q && tables_ready_i;
 
   // Freeze the capture of a triggered or requested frame
   assign freeze = summary_valid_i && armed_q && !arm_i && !request_i &&
@@ -179,7 +226,6 @@ module fsy_spy
       armed_q <= 1'b0;
       frozen_q <= 1'b0;
       freeze_q <= 1'b0;
-      request_pending_q <= 1'b0;
       captured_q <= '0;
       requested_q <= '0;
       frozen_slot_q <= '0;
@@ -190,10 +236,7 @@ module fsy_spy
       // Mark each released frame captured or not
       if (release_i) begin
         captured_q[release_ctl_i.slot]  <= capture;
-        requested_q[release_ctl_i.slot] <= capture && request_pending_q;
-        if (capture) begin
-          request_pending_q <= 1'b0;
-        end
+        requested_q[release_ctl_i.slot] <= capture && request_due_q;
       end
 
       if (freeze) begin
@@ -204,15 +247,11 @@ module fsy_spy
       end
 
       // Arm, and let a request arm an idle buffer too
-      if (arm_i || (request_i && !armed_q)) begin
+      if (arm_i || wake) begin
         armed_q <= 1'b1;
         frozen_q <= 1'b0;
         captured_q <= '0;
         requested_q <= '0;
-        request_pending_q <= 1'b0;
-      end
-      if (request_i) begin
-        request_pending_q <= 1'b1;
       end
     end
   end
@@ -547,6 +586,8 @@ module fsy_spy
   `FSY_ASSERT(RequestHeld, bus_state_q == BUS_READ |-> cfg_req_i.valid && $stable(cfg_req_i),
               clk_i, rst_ni)
   `FSY_ASSERT(FrozenNotArmed, frozen_q |-> !armed_q, clk_i, rst_ni)
+  `FSY_ASSERT(NoFreezeWaking, waking |-> captured_q == '0, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(CloseAtRelease, close_i && release_i, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {cfg_rsp_o.ready, init_done_o, armed_o, frozen_o, freeze_o},
                     clk_i, rst_ni)
 

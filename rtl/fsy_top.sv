@@ -93,6 +93,7 @@ module fsy_top
   end
 
   // Aligner
+  logic window_close;
   logic release_pulse;
   frame_ctl_t release_ctl;
   frame_info_t release_info;
@@ -113,6 +114,7 @@ module fsy_top
       .cfg_i        (cfg),
       .table_bank_i (table_bank_next),
       .mask_bank_i  (mask_bank_next),
+      .close_o      (window_close),
       .release_o    (release_pulse),
       .ctl_o        (release_ctl),
       .info_o       (release_info),
@@ -468,6 +470,7 @@ module fsy_top
       .arm_i          (spy_arm),
       .request_i      (spy_request),
       .trigger_i      (spy_trigger),
+      .close_i        (window_close),
       .release_i      (release_pulse),
       .release_ctl_i  (release_ctl),
       .raw_i          (raw_frame),

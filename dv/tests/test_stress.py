@@ -573,8 +573,7 @@ class test_small_build_stress(StressTest):
     SEED = 302
 
 
-# Fails: the block freezes the frame whose close came before the request's response
-@pyuvm.test(skip=BUILD != "large", expect_fail=True)
+@pyuvm.test(skip=BUILD != "large")
 class test_spy_request_after_close(FsyTest):
     """A spy request answered 1 to 6 cycles after frame k's close freezes frame k+1.
 
