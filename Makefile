@@ -200,7 +200,7 @@ EQUIV_STAGES ?= $(SYNTH_DIR)/stages
 EQUIV_DIR ?= $(BUILD_DIR)/equiv/$(SYNTH_BUILD)/$(notdir $(SYNTH_DIR))
 EQUIV_BOXES ?=
 
-# The large build is too big for one proof, so equiv-units synthesizes and
+# A whole build is too big for one proof, so equiv-units synthesizes and
 # proves every module that fsy_top instantiates on its own, once for each set of
 # parameters that the top gives it, then proves fsy_top with those modules as
 # black boxes. The pieces meet only at ports, so together they cover the whole
