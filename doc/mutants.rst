@@ -36,8 +36,10 @@ its line or on the nearest line of the same file that holds it, applies the
 change and runs the named test on it. A copy on which the simulator starts no
 test does not build. A test written ``module::name`` runs only that test
 function of the module, and ``module::first,second`` runs those two. Every run
-stops at its first failing test, since one failure kills the row. Four rows
-run at a time, and ``MUTANT_JOBS`` changes that.
+stops at its first failing test, since one failure kills the row. Where a
+whole module killed a row, the row names the one test of that module that
+killed it at least cost, so that the check on the unchanged copy runs that
+test alone. Four rows run at a time, and ``MUTANT_JOBS`` changes that.
 
 Before the rows, the script runs each named test on the unchanged copy. The
 result column then reads as follows.
@@ -86,7 +88,7 @@ Rows
      - 203
      - ``end else if (overrun) begin``
      - ``end else if (!(overrun)) begin``
-     - ``test_lanes``
+     - ``test_lanes::test_crc_error_trailer``
      - killed
    * - M02
      - lane_rx
@@ -94,7 +96,7 @@ Rows
      - 111
      - ``assign in_use_now = in_use_q & ~buffer_free_i;``
      - ``assign in_use_now = in_use_q | ~buffer_free_i;``
-     - ``test_lanes``
+     - ``test_lanes::test_crc_error_trailer``
      - killed
    * - M03
      - aligner
@@ -102,7 +104,7 @@ Rows
      - 285
      - ``end else if (pending_valid_q[i]) begin``
      - ``end else if (!(pending_valid_q[i])) begin``
-     - ``test_lanes``
+     - ``test_lanes::test_crc_error_trailer``
      - killed
    * - M04
      - aligner
@@ -110,7 +112,7 @@ Rows
      - 373
      - ``late_out_q[lane] <= late_total[lane] != '0;``
      - ``late_out_q[lane] <= late_total[lane] == '0;``
-     - ``test_lanes``
+     - ``test_lanes::test_crc_error_trailer``
      - killed
    * - M05
      - mask_filter
@@ -134,7 +136,7 @@ Rows
      - 144
      - ``if (select_valid_q) begin``
      - ``if (!(select_valid_q)) begin``
-     - ``seg``
+     - ``seg::test_reference_pattern``
      - killed
    * - M08
      - finder
@@ -142,7 +144,7 @@ Rows
      - 43
      - ``cfg_req_i.addr[AXIL_ADDR_W-1:WINDOW_SPAN_W] == WINDOW_BASE[AXIL_ADDR_W-1:WINDOW_SPAN_W];``
      - ``cfg_req_i.addr[AXIL_ADDR_W-1:WINDOW_SPAN_W] != WINDOW_BASE[AXIL_ADDR_W-1:WINDOW_SPAN_W];``
-     - ``seg``
+     - ``seg::test_table_window``
      - killed
    * - M09
      - suppressor
@@ -150,7 +152,7 @@ Rows
      - 156
      - ``done_q  <= 1'b0;``
      - ``done_q  <= 1'b1;``
-     - ``seg``
+     - ``seg::test_reference_pattern``
      - killed
    * - M10
      - suppressor
@@ -158,7 +160,7 @@ Rows
      - 147
      - ``partial[g] = partial[g] + partial[g+step];``
      - ``partial[g] = partial[g] - partial[g+step];``
-     - ``seg``
+     - ``seg::test_reference_pattern``
      - killed
    * - M11
      - pairer
@@ -198,7 +200,7 @@ Rows
      - 412
      - ``emit_buffer_q  <= 1'b0;``
      - ``emit_buffer_q  <= 1'b1;``
-     - ``linker``
+     - ``linker::random_frames``
      - killed
    * - M16
      - linker
@@ -206,7 +208,7 @@ Rows
      - 381
      - ``buffer_flags_q[fill_buffer_q].road_sec || slot_sec_q;``
      - ``buffer_flags_q[fill_buffer_q].road_sec && slot_sec_q;``
-     - ``linker``
+     - ``linker::random_frames``
      - killed
    * - M17
      - table_store
@@ -214,7 +216,7 @@ Rows
      - 372
      - ``scrub_active_q <= 1'b0;``
      - ``scrub_active_q <= 1'b1;``
-     - ``linker``
+     - ``linker::bus_and_scrub``
      - killed
    * - M18
      - table_store
@@ -222,7 +224,7 @@ Rows
      - 250
      - ``sec_count_o <= '0;``
      - ``sec_count_o <= 1;``
-     - ``linker``
+     - ``linker::random_frames``
      - killed
    * - M19
      - fitter
@@ -230,7 +232,7 @@ Rows
      - 213
      - ``end else if (shifted < CODE_MIN) begin``
      - ``end else if (!(shifted < CODE_MIN)) begin``
-     - ``test_tracks``
+     - ``test_tracks::test_frames_26_apart``
      - killed
    * - M20
      - fitter
@@ -238,7 +240,7 @@ Rows
      - 159
      - ``partial_q[c][1] <= acc_t'(product_q[c][2]) + acc_t'(product_q[c][3]);``
      - ``partial_q[c][1] <= acc_t'(product_q[c][2]) - acc_t'(product_q[c][3]);``
-     - ``test_tracks``
+     - ``test_tracks::test_frames_26_apart``
      - killed
    * - M21
      - record_fmt
@@ -262,7 +264,7 @@ Rows
      - 262
      - ``packet_beats_q <= beat_i.last ? '0 : packet_beats_q + PACKET_W'(1);``
      - ``packet_beats_q <= beat_i.last ? '0 : packet_beats_q - PACKET_W'(1);``
-     - ``fifo``
+     - ``fifo::test_order_random_ready``
      - killed
    * - M24
      - out_fifo
@@ -270,7 +272,7 @@ Rows
      - 64
      - ``merges = merges + 2'd1;``
      - ``merges = merges + 2'd2;``
-     - ``fifo``
+     - ``fifo::test_gap_places_and_merge``
      - killed
    * - M25
      - fifo_store
@@ -278,7 +280,7 @@ Rows
      - 345
      - ``frame_last: last_vote && !gap_vote,``
      - ``frame_last: last_vote || !gap_vote,``
-     - ``fifo``
+     - ``fifo::test_order_random_ready``
      - killed
    * - M27
      - regs
@@ -302,7 +304,7 @@ Rows
      - 393
      - ``end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&``
      - ``end else if (bus_state_q == BUS_IDLE || cfg_req_i.valid && frozen_q && !cfg_req_i.write &&``
-     - ``test_spy``
+     - ``test_spy::test_spy_request``
      - killed
    * - M30
      - scrub_spy
@@ -310,7 +312,7 @@ Rows
      - 289
      - ``seg_row_q   <= seg_row_q + 1'b1;``
      - ``seg_row_q   <= seg_row_q - 1'b1;``
-     - ``test_spy``
+     - ``test_spy::test_spy_request``
      - killed
    * - M32
      - fifo_store
@@ -318,7 +320,7 @@ Rows
      - 274
      - ``.req_i  (bank_read || bank_write[bank]),``
      - ``.req_i  (bank_read && bank_write[bank]),``
-     - ``fifo``
+     - ``fifo::test_order_random_ready``
      - killed
 
 Rows that are not killed
