@@ -53,8 +53,11 @@ Lane receiver (``fsy_lane_rx``, six instances, parameter ``LANE``)
    * - ``timeout_i``
      - 6
      - ``LANE_TIMEOUT`` register
+   * - ``buffer_taken_i``
+     - 3
+     - Pulse per frame buffer: a window has taken its completion
    * - ``buffer_free_i``
-     - 2
+     - 3
      - Pulse per frame buffer: the aligner has released or discarded it
    * - ``write_o``
      - ``lane_write_t``
@@ -67,9 +70,12 @@ Lane receiver (``fsy_lane_rx``, six instances, parameter ``LANE``)
      - ``lane_state_t``
      - ``locked`` (RECEIVE or IDLE), ``in_frame``, buffers in use
 
-The receiver owns the allocation of its two buffers. A buffer is taken at a good header and is in use until
-``buffer_free_i`` frees it. The stamp of a completion is ``now_i`` in the cycle the trailer is evaluated, so
-all stamps carry the same offset from the port cycle.
+The receiver owns the allocation of its three buffers. A buffer is taken at a good header and is in use until
+``buffer_free_i`` frees it. A good header is an overrun when two buffers hold completions that no window has
+taken, so the third buffer can keep a taken frame until its release. The receiver learns of a take two cycles
+after the close, and a header in those two cycles still finds both completions waiting. The stamp of a
+completion is ``now_i`` in the cycle the trailer is evaluated, so all stamps carry the same offset from the
+port cycle.
 
 Aligner (``fsy_aligner``)
 
@@ -85,8 +91,8 @@ Aligner (``fsy_aligner``)
    * - ``lane_write_i``, ``lane_event_i``, ``lane_state_i``
      - arrays of 6
      - From the receivers
-   * - ``buffer_free_o``
-     - 6 x 2
+   * - ``buffer_taken_o``, ``buffer_free_o``
+     - 6 x 3, 6 x 3
      - To the receivers
    * - ``cfg_i``
      - ``cfg_t``

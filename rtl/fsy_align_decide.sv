@@ -7,24 +7,24 @@ module fsy_align_decide
 #(
     localparam int unsigned RANK_W = 3
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      close_i,
-    input  logic        [  LANES-1:0] taken_i,
-    input  lane_event_t [  LANES-1:0] entry_i,
-    input  logic        [  LANES-1:0] open_held_i,
-    input  logic        [ RANK_W-1:0] rank_i,
-    input  logic        [  LANES-1:0] late_i,
-    input  logic        [  LANES-1:0] pending_valid_i,
-    input  lane_code_e  [  LANES-1:0] pending_code_i,
-    input  logic        [FRAME_W-1:0] expected_i,
-    input  logic                      expected_known_i,
-    output logic                      decided_o,
-    output logic                      discard_o,
-    output logic        [  LANES-1:0] taken_o,
-    output logic        [  LANES-1:0] buffer_o,
-    output logic        [  LANES-1:0] keep_o,
-    output frame_info_t               info_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         close_i,
+    input  logic        [  LANES-1:0]                    taken_i,
+    input  lane_event_t [  LANES-1:0]                    entry_i,
+    input  logic        [  LANES-1:0]                    open_held_i,
+    input  logic        [ RANK_W-1:0]                    rank_i,
+    input  logic        [  LANES-1:0]                    late_i,
+    input  logic        [  LANES-1:0]                    pending_valid_i,
+    input  lane_code_e  [  LANES-1:0]                    pending_code_i,
+    input  logic        [FRAME_W-1:0]                    expected_i,
+    input  logic                                         expected_known_i,
+    output logic                                         decided_o,
+    output logic                                         discard_o,
+    output logic        [  LANES-1:0]                    taken_o,
+    output logic        [  LANES-1:0][LANE_BUFFER_W-1:0] buffer_o,
+    output logic        [  LANES-1:0]                    keep_o,
+    output frame_info_t                                  info_o
 );
 
   // The close cycle compares every pair of taken completions. The next three stages rank them,
@@ -46,64 +46,64 @@ module fsy_align_decide
   endfunction
 
   // Stage 1 inputs
-  pairs_t                                 before_d;
-  pairs_t                                 far_d;
-  pairs_t                                 same_d;
-  logic        [  LANES-1:0]              match_d;
-  logic        [  LANES-1:0][FRAME_W-1:0] difference_d;
-  logic        [  LANES-1:0][FRAME_W-1:0] last_d;
+  pairs_t                                       before_d;
+  pairs_t                                       far_d;
+  pairs_t                                       same_d;
+  logic        [  LANES-1:0]                    match_d;
+  logic        [  LANES-1:0][      FRAME_W-1:0] difference_d;
+  logic        [  LANES-1:0][      FRAME_W-1:0] last_d;
 
   // Stage 1 registers
-  logic        [ STAGES-1:0]              stage_q;
-  pairs_t                                 before_q;
-  pairs_t                                 far_q;
-  pairs_t                                 same_q;
-  logic        [  LANES-1:0]              match_q;
-  logic        [  LANES-1:0][FRAME_W-1:0] difference_q;
-  logic        [  LANES-1:0][FRAME_W-1:0] last_q;
-  logic        [  LANES-1:0]              taken_q;
-  logic        [  LANES-1:0]              crc_ok_q;
-  logic        [  LANES-1:0]              seq_q;
-  logic        [  LANES-1:0]              buffer_q;
-  logic        [  LANES-1:0][FRAME_W-1:0] frame_q;
-  logic        [  LANES-1:0][ TIME_W-1:0] stamp_q;
-  logic        [  LANES-1:0]              open_held_q;
-  logic        [ RANK_W-1:0]              rank_q;
-  logic        [  LANES-1:0]              late_q;
-  logic        [  LANES-1:0]              pending_valid_q;
-  lane_code_e  [  LANES-1:0]              pending_code_q;
+  logic        [ STAGES-1:0]                    stage_q;
+  pairs_t                                       before_q;
+  pairs_t                                       far_q;
+  pairs_t                                       same_q;
+  logic        [  LANES-1:0]                    match_q;
+  logic        [  LANES-1:0][      FRAME_W-1:0] difference_q;
+  logic        [  LANES-1:0][      FRAME_W-1:0] last_q;
+  logic        [  LANES-1:0]                    taken_q;
+  logic        [  LANES-1:0]                    crc_ok_q;
+  logic        [  LANES-1:0]                    seq_q;
+  logic        [  LANES-1:0][LANE_BUFFER_W-1:0] buffer_q;
+  logic        [  LANES-1:0][      FRAME_W-1:0] frame_q;
+  logic        [  LANES-1:0][       TIME_W-1:0] stamp_q;
+  logic        [  LANES-1:0]                    open_held_q;
+  logic        [ RANK_W-1:0]                    rank_q;
+  logic        [  LANES-1:0]                    late_q;
+  logic        [  LANES-1:0]                    pending_valid_q;
+  lane_code_e  [  LANES-1:0]                    pending_code_q;
 
   // Stage 2
-  logic        [  LANES-1:0]              reference;
-  logic        [  LANES-1:0]              skewed_d;
-  logic        [  LANES-1:0]              good_d;
-  logic        [  LANES-1:0][ VOTE_W-1:0] votes_d;
-  logic        [  LANES-1:0]              skewed_q;
-  logic        [  LANES-1:0]              good_q;
-  logic        [  LANES-1:0][ VOTE_W-1:0] votes_q;
+  logic        [  LANES-1:0]                    reference;
+  logic        [  LANES-1:0]                    skewed_d;
+  logic        [  LANES-1:0]                    good_d;
+  logic        [  LANES-1:0][       VOTE_W-1:0] votes_d;
+  logic        [  LANES-1:0]                    skewed_q;
+  logic        [  LANES-1:0]                    good_q;
+  logic        [  LANES-1:0][       VOTE_W-1:0] votes_q;
 
   // Stage 3
-  logic        [  LANES-1:0]              best;
-  logic        [  LANES-1:0]              preferred;
-  logic        [  LANES-1:0]              settled;
-  logic        [  LANES-1:0]              winner_d;
-  logic        [  LANES-1:0]              latest_d;
-  logic        [  LANES-1:0]              winner_q;
-  logic        [  LANES-1:0]              latest_q;
-  logic                                   any_good_q;
+  logic        [  LANES-1:0]                    best;
+  logic        [  LANES-1:0]                    preferred;
+  logic        [  LANES-1:0]                    settled;
+  logic        [  LANES-1:0]                    winner_d;
+  logic        [  LANES-1:0]                    latest_d;
+  logic        [  LANES-1:0]                    winner_q;
+  logic        [  LANES-1:0]                    latest_q;
+  logic                                         any_good_q;
 
   // Stage 4
-  logic        [FRAME_W-1:0]              number;
-  logic        [FRAME_W-1:0]              difference;
-  logic        [FRAME_W-1:0]              last;
-  logic        [ TIME_W-1:0]              anchor;
-  logic        [  LANES-1:0]              agrees;
-  lane_code_e  [  LANES-1:0]              code;
-  frame_info_t                            info_d;
-  frame_info_t                            info_q;
-  logic                                   decided_q;
-  logic                                   discard_q;
-  logic        [  LANES-1:0]              keep_q;
+  logic        [FRAME_W-1:0]                    number;
+  logic        [FRAME_W-1:0]                    difference;
+  logic        [FRAME_W-1:0]                    last;
+  logic        [ TIME_W-1:0]                    anchor;
+  logic        [  LANES-1:0]                    agrees;
+  lane_code_e  [  LANES-1:0]                    code;
+  frame_info_t                                  info_d;
+  frame_info_t                                  info_q;
+  logic                                         decided_q;
+  logic                                         discard_q;
+  logic        [  LANES-1:0]                    keep_q;
 
   // Compare every pair of held completions
   always_comb begin

@@ -5,25 +5,26 @@
 module fsy_aligner
   import fsy_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic        [TIME_W-1:0]      now_i,
-    input  lane_write_t [ LANES-1:0]      lane_write_i,
-    input  lane_event_t [ LANES-1:0]      lane_event_i,
-    input  lane_state_t [ LANES-1:0]      lane_state_i,
-    output logic        [ LANES-1:0][1:0] buffer_free_o,
-    input  cfg_t                          cfg_i,
-    input  logic                          table_bank_i,
-    input  logic                          mask_bank_i,
-    output logic                          close_o,
-    output logic                          release_o,
-    output frame_ctl_t                    ctl_o,
-    output frame_info_t                   info_o,
-    output sl_plane_t   [ LANES-1:0]      raw_o,
-    output logic        [ LANES-1:0]      late_o,
-    output logic        [ LANES-1:0]      skewed_o,
-    output logic        [ LANES-1:0]      misaligned_o,
-    output logic                          discarded_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic        [TIME_W-1:0]                   now_i,
+    input  lane_write_t [ LANES-1:0]                   lane_write_i,
+    input  lane_event_t [ LANES-1:0]                   lane_event_i,
+    input  lane_state_t [ LANES-1:0]                   lane_state_i,
+    output logic        [ LANES-1:0][LANE_BUFFERS-1:0] buffer_taken_o,
+    output logic        [ LANES-1:0][LANE_BUFFERS-1:0] buffer_free_o,
+    input  cfg_t                                       cfg_i,
+    input  logic                                       table_bank_i,
+    input  logic                                       mask_bank_i,
+    output logic                                       close_o,
+    output logic                                       release_o,
+    output frame_ctl_t                                 ctl_o,
+    output frame_info_t                                info_o,
+    output sl_plane_t   [ LANES-1:0]                   raw_o,
+    output logic        [ LANES-1:0]                   late_o,
+    output logic        [ LANES-1:0]                   skewed_o,
+    output logic        [ LANES-1:0]                   misaligned_o,
+    output logic                                       discarded_o
 );
 
   // The aligner sees each lane event one cycle after the receiver formed it and decides on the
@@ -35,7 +36,7 @@ module fsy_aligner
   // release. A new window opens only once the previous frame is released or discarded, which the
   // input contract always allows.
 
-  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned BUFFERS = LANE_BUFFERS;
   localparam int unsigned LANE_COUNT_W = 3;
   localparam int unsigned AGE_W = 4;
   localparam int unsigned SINCE_W = 5;
@@ -61,89 +62,91 @@ module fsy_aligner
   endfunction
 
   // Held completions, oldest at the head
-  lane_event_t [       LANES-1:0]                head_d;
-  lane_event_t [       LANES-1:0]                head_q;
-  lane_event_t [       LANES-1:0]                tail_d;
-  lane_event_t [       LANES-1:0]                tail_q;
-  logic        [       LANES-1:0]                head_valid_d;
-  logic        [       LANES-1:0]                head_valid_q;
-  logic        [       LANES-1:0]                tail_valid_d;
-  logic        [       LANES-1:0]                tail_valid_q;
+  lane_event_t [       LANES-1:0]                    head_d;
+  lane_event_t [       LANES-1:0]                    head_q;
+  lane_event_t [       LANES-1:0]                    tail_d;
+  lane_event_t [       LANES-1:0]                    tail_q;
+  logic        [       LANES-1:0]                    head_valid_d;
+  logic        [       LANES-1:0]                    head_valid_q;
+  logic        [       LANES-1:0]                    tail_valid_d;
+  logic        [       LANES-1:0]                    tail_valid_q;
 
   // Lane status
-  logic        [       LANES-1:0]                locked_q;
-  logic        [       LANES-1:0]                late_d;
-  logic        [       LANES-1:0]                late_q;
-  logic        [       LANES-1:0]                pending_valid_d;
-  logic        [       LANES-1:0]                pending_valid_q;
-  lane_code_e  [       LANES-1:0]                pending_code_d;
-  lane_code_e  [       LANES-1:0]                pending_code_q;
+  logic        [       LANES-1:0]                    locked_q;
+  logic        [       LANES-1:0]                    late_d;
+  logic        [       LANES-1:0]                    late_q;
+  logic        [       LANES-1:0]                    pending_valid_d;
+  logic        [       LANES-1:0]                    pending_valid_q;
+  lane_code_e  [       LANES-1:0]                    pending_code_d;
+  lane_code_e  [       LANES-1:0]                    pending_code_q;
 
   // Window
-  window_e                                       window_d;
-  window_e                                       window_q;
-  logic        [       AGE_W-1:0]                age_d;
-  logic        [       AGE_W-1:0]                age_q;
-  logic        [       LANES-1:0]                waited_q;
-  logic        [       LANES-1:0]                open_held_q;
-  logic        [LANE_COUNT_W-1:0]                rank_q;
-  logic        [       LANES-1:0]                held;
-  logic        [       LANES-1:0]                present;
-  logic        [LANE_COUNT_W-1:0]                present_count;
-  logic        [LANE_COUNT_W-1:0]                held_count;
-  logic                                          open;
-  logic        [       LANES-1:0]                waited;
-  logic        [       LANES-1:0]                open_held;
-  logic        [LANE_COUNT_W-1:0]                rank;
-  logic                                          active;
-  logic                                          all_in;
-  logic                                          close;
-  logic        [       LANES-1:0]                late_code;
-  logic        [       LANES-1:0]                late_now;
-  logic        [       LANES-1:0]                report;
+  window_e                                           window_d;
+  window_e                                           window_q;
+  logic        [       AGE_W-1:0]                    age_d;
+  logic        [       AGE_W-1:0]                    age_q;
+  logic        [       LANES-1:0]                    waited_q;
+  logic        [       LANES-1:0]                    open_held_q;
+  logic        [LANE_COUNT_W-1:0]                    rank_q;
+  logic        [       LANES-1:0]                    held;
+  logic        [       LANES-1:0]                    present;
+  logic        [LANE_COUNT_W-1:0]                    present_count;
+  logic        [LANE_COUNT_W-1:0]                    held_count;
+  logic                                              open;
+  logic        [       LANES-1:0]                    waited;
+  logic        [       LANES-1:0]                    open_held;
+  logic        [LANE_COUNT_W-1:0]                    rank;
+  logic                                              active;
+  logic                                              all_in;
+  logic                                              close;
+  logic        [       LANES-1:0]                    late_code;
+  logic        [       LANES-1:0]                    late_now;
+  logic        [       LANES-1:0]                    report;
 
   // Lane events
-  logic        [       LANES-1:0]                done;
-  logic        [       LANES-1:0]                abort;
-  logic        [       LANES-1:0]                late_discard;
-  logic        [       LANES-1:0]                push;
-  logic        [       LANES-1:0]                pop;
+  logic        [       LANES-1:0]                    done;
+  logic        [       LANES-1:0]                    abort;
+  logic        [       LANES-1:0]                    late_discard;
+  logic        [       LANES-1:0]                    push;
+  logic        [       LANES-1:0]                    pop;
 
   // Decision and release
-  logic                                          decided;
-  logic                                          discard;
-  logic        [       LANES-1:0]                taken;
-  logic        [       LANES-1:0]                taken_buffer;
-  logic        [       LANES-1:0]                keep;
-  frame_info_t                                   decision;
-  logic                                          ready_q;
-  logic                                          release_fire;
-  logic                                          discard_fire;
-  logic        [     SINCE_W-1:0]                since_q;
-  logic        [      SLOT_W-1:0]                slot_q;
-  logic        [     FRAME_W-1:0]                expected_q;
-  logic                                          expected_known_q;
-  cfg_t        [   CFG_DELAY-1:0]                cfg_pipe_q;
-  cfg_t                                          cfg_close_q;
-  logic        [   CFG_DELAY-1:0]                table_bank_pipe_q;
-  logic        [   CFG_DELAY-1:0]                mask_bank_pipe_q;
-  logic                                          table_bank_close_q;
-  logic                                          mask_bank_close_q;
+  logic                                              decided;
+  logic                                              discard;
+  logic        [       LANES-1:0]                    taken;
+  logic        [       LANES-1:0][LANE_BUFFER_W-1:0] taken_buffer;
+  logic        [       LANES-1:0]                    keep;
+  frame_info_t                                       decision;
+  logic                                              ready_q;
+  logic                                              release_fire;
+  logic                                              discard_fire;
+  logic        [     SINCE_W-1:0]                    since_q;
+  logic        [      SLOT_W-1:0]                    slot_q;
+  logic        [     FRAME_W-1:0]                    expected_q;
+  logic                                              expected_known_q;
+  cfg_t        [   CFG_DELAY-1:0]                    cfg_pipe_q;
+  cfg_t                                              cfg_close_q;
+  logic        [   CFG_DELAY-1:0]                    table_bank_pipe_q;
+  logic        [   CFG_DELAY-1:0]                    mask_bank_pipe_q;
+  logic                                              table_bank_close_q;
+  logic                                              mask_bank_close_q;
 
   // Outputs
-  logic        [       LANES-1:0][  BUFFERS-1:0] free_d;
-  logic        [       LANES-1:0][  BUFFERS-1:0] free_q;
-  logic                                          close_q;
-  logic                                          release_q;
-  frame_ctl_t                                    ctl_q;
-  frame_info_t                                   info_q;
-  logic        [       LANES-1:0]                release_late;
-  logic        [       LANES-1:0][BACKLOG_W-1:0] late_backlog_q;
-  logic        [       LANES-1:0][  BACKLOG_W:0] late_total;
-  logic        [       LANES-1:0]                late_out_q;
-  logic        [       LANES-1:0]                skewed_q;
-  logic        [       LANES-1:0]                misaligned_q;
-  logic                                          discarded_q;
+  logic        [       LANES-1:0][      BUFFERS-1:0] take_d;
+  logic        [       LANES-1:0][      BUFFERS-1:0] take_q;
+  logic        [       LANES-1:0][      BUFFERS-1:0] free_d;
+  logic        [       LANES-1:0][      BUFFERS-1:0] free_q;
+  logic                                              close_q;
+  logic                                              release_q;
+  frame_ctl_t                                        ctl_q;
+  frame_info_t                                       info_q;
+  logic        [       LANES-1:0]                    release_late;
+  logic        [       LANES-1:0][    BACKLOG_W-1:0] late_backlog_q;
+  logic        [       LANES-1:0][      BACKLOG_W:0] late_total;
+  logic        [       LANES-1:0]                    late_out_q;
+  logic        [       LANES-1:0]                    skewed_q;
+  logic        [       LANES-1:0]                    misaligned_q;
+  logic                                              discarded_q;
 
   // Count the lanes that hold a completion and the lanes locked or holding
   assign held = head_valid_q;
@@ -355,6 +358,16 @@ module fsy_aligner
       .raw_o   (raw_o)
   );
 
+  // Tell each lane which buffer the close took, so it no longer counts as waiting
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      take_d[lane] = '0;
+      if (pop[lane]) begin
+        take_d[lane][head_q[lane].buffer] = 1'b1;
+      end
+    end
+  end
+
   // Free the taken buffers at release or discard, and a late completion's buffer at once
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -379,6 +392,7 @@ module fsy_aligner
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      take_q <= '0;
       free_q <= '0;
       close_q <= 1'b0;
       release_q <= 1'b0;
@@ -390,6 +404,7 @@ module fsy_aligner
       misaligned_q <= '0;
       discarded_q <= 1'b0;
     end else begin
+      take_q <= take_d;
       free_q <= free_d;
       close_q <= close;
       release_q <= release_fire;
@@ -410,6 +425,7 @@ module fsy_aligner
     end
   end
 
+  assign buffer_taken_o = take_q;
   assign buffer_free_o = free_q;
   assign close_o = close_q;
   assign release_o = release_q;

@@ -5,16 +5,16 @@
 module fsy_lane_buffers
   import fsy_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  lane_write_t [LANES-1:0] write_i,
-    input  logic                    load_i,
-    input  logic        [LANES-1:0] select_i,
-    input  logic        [LANES-1:0] keep_i,
-    output sl_plane_t   [LANES-1:0] raw_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  lane_write_t [LANES-1:0]                    write_i,
+    input  logic                                       load_i,
+    input  logic        [LANES-1:0][LANE_BUFFER_W-1:0] select_i,
+    input  logic        [LANES-1:0]                    keep_i,
+    output sl_plane_t   [LANES-1:0]                    raw_o
 );
 
-  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned BUFFERS = LANE_BUFFERS;
 
   typedef logic [HIT_BEATS-1:0][BEAT_BITS-1:0] beats_t;
 
@@ -32,7 +32,14 @@ module fsy_lane_buffers
     end
 
     // Copy the taken buffer, or zeros for a lane without data
-    assign raw_d[lane] = keep_i[lane] ? sl_plane_t'(buffer_q[lane][select_i[lane]]) : '0;
+    always_comb begin
+      raw_d[lane] = '0;
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (keep_i[lane] && select_i[lane] == LANE_BUFFER_W'(b)) begin
+          raw_d[lane] = sl_plane_t'(buffer_q[lane][b]);
+        end
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

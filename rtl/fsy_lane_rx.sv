@@ -7,22 +7,23 @@ module fsy_lane_rx
 #(
     parameter int unsigned LANE = 0
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        valid_i,
-    input  logic        [BEAT_BITS-1:0] data_i,
-    input  logic        [   TIME_W-1:0] now_i,
-    input  logic        [          5:0] timeout_i,
-    input  logic        [          1:0] buffer_free_i,
-    output lane_write_t                 write_o,
-    output lane_event_t                 event_o,
-    output lane_state_t                 state_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           valid_i,
+    input  logic        [   BEAT_BITS-1:0] data_i,
+    input  logic        [      TIME_W-1:0] now_i,
+    input  logic        [             5:0] timeout_i,
+    input  logic        [LANE_BUFFERS-1:0] buffer_taken_i,
+    input  logic        [LANE_BUFFERS-1:0] buffer_free_i,
+    output lane_write_t                    write_o,
+    output lane_event_t                    event_o,
+    output lane_state_t                    state_o
 );
 
   // A completion is stamped with now_i in the cycle after its trailer is at the port, when the
   // trailer sits in the input register.
 
-  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned BUFFERS = LANE_BUFFERS;
   localparam int unsigned IDLE_W = 6;
   localparam int unsigned GAP_W = 5;
   localparam int unsigned ID_W = 8;
@@ -39,52 +40,57 @@ module fsy_lane_rx
   } rx_state_e;
 
   // Input register
-  logic                         valid_q;
-  logic        [ BEAT_BITS-1:0] data_q;
+  logic                            valid_q;
+  logic        [    BEAT_BITS-1:0] data_q;
 
   // Receiver state
-  rx_state_e                    state_d;
-  rx_state_e                    state_q;
-  logic        [BEAT_IDX_W-1:0] beat_d;
-  logic        [BEAT_IDX_W-1:0] beat_q;
-  logic                         buffer_d;
-  logic                         buffer_q;
-  logic        [   BUFFERS-1:0] in_use_d;
-  logic        [   BUFFERS-1:0] in_use_q;
-  logic        [   FRAME_W-1:0] frame_q;
-  logic        [    IDLE_W-1:0] idle_d;
-  logic        [    IDLE_W-1:0] idle_q;
-  logic        [     GAP_W-1:0] gap_d;
-  logic        [     GAP_W-1:0] gap_q;
-  logic                         trailer_seen_q;
-  logic                         previous_valid_q;
-  logic        [   FRAME_W-1:0] previous_q;
+  rx_state_e                       state_d;
+  rx_state_e                       state_q;
+  logic        [   BEAT_IDX_W-1:0] beat_d;
+  logic        [   BEAT_IDX_W-1:0] beat_q;
+  logic        [LANE_BUFFER_W-1:0] buffer_d;
+  logic        [LANE_BUFFER_W-1:0] buffer_q;
+  logic        [      BUFFERS-1:0] in_use_d;
+  logic        [      BUFFERS-1:0] in_use_q;
+  logic        [      BUFFERS-1:0] taken_d;
+  logic        [      BUFFERS-1:0] taken_q;
+  logic        [      FRAME_W-1:0] frame_q;
+  logic        [       IDLE_W-1:0] idle_d;
+  logic        [       IDLE_W-1:0] idle_q;
+  logic        [        GAP_W-1:0] gap_d;
+  logic        [        GAP_W-1:0] gap_q;
+  logic                            trailer_seen_q;
+  logic                            previous_valid_q;
+  logic        [      FRAME_W-1:0] previous_q;
 
   // Beat decode
-  logic        [  MARKER_W-1:0] marker;
-  logic        [      ID_W-1:0] lane_id;
-  logic        [     CRC_W-1:0] crc;
-  logic                         good_header;
-  logic                         good_trailer;
-  logic                         locked;
-  logic                         hit_beat;
-  logic                         trailer_beat;
-  logic                         header_seen;
-  logic        [   BUFFERS-1:0] in_use_now;
-  logic                         start;
-  logic                         overrun;
-  logic                         framing_error;
-  logic                         timeout;
-  logic                         timeout_receive;
-  logic                         seq_error;
-  logic                         cadence_error;
-  logic                         free_buffer;
+  logic        [     MARKER_W-1:0] marker;
+  logic        [         ID_W-1:0] lane_id;
+  logic        [        CRC_W-1:0] crc;
+  logic                            good_header;
+  logic                            good_trailer;
+  logic                            locked;
+  logic                            hit_beat;
+  logic                            trailer_beat;
+  logic                            header_seen;
+  logic        [      BUFFERS-1:0] in_use_now;
+  logic        [      BUFFERS-1:0] waiting;
+  logic                            two_waiting;
+  logic        [LANE_BUFFER_W-1:0] free_index;
+  logic                            start;
+  logic                            overrun;
+  logic                            framing_error;
+  logic                            timeout;
+  logic                            timeout_receive;
+  logic                            seq_error;
+  logic                            cadence_error;
+  logic                            free_buffer;
 
   // Outputs
-  lane_write_t                  write_d;
-  lane_write_t                  write_q;
-  lane_event_t                  event_d;
-  lane_event_t                  event_q;
+  lane_write_t                     write_d;
+  lane_write_t                     write_q;
+  lane_event_t                     event_d;
+  lane_event_t                     event_q;
 
   // Register the lane input
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,11 +113,26 @@ module fsy_lane_rx
   assign trailer_beat = valid_q && state_q == RX_RECEIVE && beat_q == LAST_BEAT;
   assign header_seen = good_header && state_q != RX_RECEIVE;
 
-  // Allocate a free buffer at a good header
+  // Allocate a free buffer at a good header, unless two completions wait for a window. A
+  // buffer taken by a window stays in use until its frame is released.
   assign in_use_now = in_use_q & ~buffer_free_i;
-  assign overrun = header_seen && &in_use_now;
-  assign start = header_seen && !(&in_use_now);
-  assign buffer_d = start ? in_use_now[0] : buffer_q;
+  assign taken_d = (taken_q | buffer_taken_i) & in_use_now;
+  assign waiting = in_use_now & ~taken_d;
+  assign two_waiting = (waiting[0] && waiting[1]) || (waiting[0] && waiting[2]) ||
+      (waiting[1] && waiting[2]);
+  assign overrun = header_seen && two_waiting;
+  assign start = header_seen && !two_waiting;
+
+  always_comb begin
+    free_index = '0;
+    for (int b = BUFFERS - 1; b >= 0; b--) begin
+      if (!in_use_now[b]) begin
+        free_index = LANE_BUFFER_W'(b);
+      end
+    end
+  end
+
+  assign buffer_d = start ? free_index : buffer_q;
 
   // Flag a beat other than a good header after a frame
   assign framing_error = valid_q && state_q == RX_IDLE && !good_header;
@@ -214,8 +235,9 @@ module fsy_lane_rx
     if (!rst_ni) begin
       state_q <= RX_HUNT;
       beat_q <= '0;
-      buffer_q <= 1'b0;
+      buffer_q <= '0;
       in_use_q <= '0;
+      taken_q <= '0;
       frame_q <= '0;
       idle_q <= '0;
       gap_q <= GAP_MAX;
@@ -229,6 +251,7 @@ module fsy_lane_rx
       beat_q <= beat_d;
       buffer_q <= buffer_d;
       in_use_q <= in_use_d;
+      taken_q <= taken_d;
       idle_q <= idle_d;
       gap_q <= gap_d;
       write_q <= write_d;
@@ -271,6 +294,9 @@ module fsy_lane_rx
   `FSY_ASSERT(FreeOnlyInUse, (buffer_free_i & ~in_use_q) == '0, clk_i, rst_ni)
   `FSY_ASSERT(FreeNotReceiving, state_q == RX_RECEIVE |-> !buffer_free_i[buffer_q], clk_i, rst_ni)
   `FSY_ASSERT(NoReallocation, start |-> !in_use_now[buffer_d], clk_i, rst_ni)
+  `FSY_ASSERT(TakenOnlyInUse, (buffer_taken_i & ~in_use_q) == '0, clk_i, rst_ni)
+  `FSY_ASSERT(TakenNotReceiving, state_q == RX_RECEIVE |-> !taken_d[buffer_q], clk_i, rst_ni)
+  `FSY_ASSERT(OneTakenAwaitsRelease, $onehot0(taken_q), clk_i, rst_ni)
   `FSY_ASSERT(ReceiveOwnsBuffer, state_q == RX_RECEIVE |-> in_use_q[buffer_q], clk_i, rst_ni)
   `FSY_ASSERT(BeatInRange, beat_q <= LAST_BEAT, clk_i, rst_ni)
   `FSY_ASSERT(OneEventKind, $onehot0({trailer_beat, framing_error, overrun, timeout_receive}),

@@ -55,6 +55,11 @@ package fsy_pkg;
   localparam int unsigned LANE_W = 3;
   localparam int unsigned BEAT_IDX_W = 5;
 
+  // Lane frame buffers. A lane holds up to two completions that no window has taken, and a third
+  // buffer keeps a taken frame until its release.
+  localparam int unsigned LANE_BUFFERS = 3;
+  localparam int unsigned LANE_BUFFER_W = 2;
+
   // Frame context slots
   localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_W = 3;
@@ -144,7 +149,7 @@ package fsy_pkg;
   // Lane receiver to aligner
   typedef struct packed {
     logic we;
-    logic buffer;
+    logic [LANE_BUFFER_W-1:0] buffer;
     logic [BEAT_IDX_W-1:0] beat;
     logic [BEAT_BITS-1:0] data;
   } lane_write_t;
@@ -167,7 +172,7 @@ package fsy_pkg;
     abort_cause_e cause;
     logic seq_error;
     logic cadence_error;
-    logic buffer;
+    logic [LANE_BUFFER_W-1:0] buffer;
     logic [FRAME_W-1:0] frame;
     logic [TIME_W-1:0] stamp;
   } lane_event_t;
@@ -175,7 +180,7 @@ package fsy_pkg;
   typedef struct packed {
     logic locked;
     logic in_frame;
-    logic [1:0] held;
+    logic [LANE_BUFFERS-1:0] held;
   } lane_state_t;
 
   // Aligner to frame context

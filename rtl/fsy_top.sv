@@ -70,23 +70,25 @@ module fsy_top
   lane_write_t [LANES-1:0] lane_write;
   lane_event_t [LANES-1:0] lane_event;
   lane_state_t [LANES-1:0] lane_state;
-  logic [LANES-1:0][1:0] buffer_free;
+  logic [LANES-1:0][LANE_BUFFERS-1:0] buffer_taken;
+  logic [LANES-1:0][LANE_BUFFERS-1:0] buffer_free;
   logic [LANES-1:0] lane_locked;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     fsy_lane_rx #(
         .LANE(lane)
     ) u_lane_rx (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_n),
-        .valid_i      (lane_valid_i[lane]),
-        .data_i       (lane_data_i[lane]),
-        .now_i        (now_q),
-        .timeout_i    (lane_timeout),
-        .buffer_free_i(buffer_free[lane]),
-        .write_o      (lane_write[lane]),
-        .event_o      (lane_event[lane]),
-        .state_o      (lane_state[lane])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .valid_i       (lane_valid_i[lane]),
+        .data_i        (lane_data_i[lane]),
+        .now_i         (now_q),
+        .timeout_i     (lane_timeout),
+        .buffer_taken_i(buffer_taken[lane]),
+        .buffer_free_i (buffer_free[lane]),
+        .write_o       (lane_write[lane]),
+        .event_o       (lane_event[lane]),
+        .state_o       (lane_state[lane])
     );
 
     assign lane_locked[lane] = lane_state[lane].locked;
@@ -104,25 +106,26 @@ module fsy_top
   logic frame_discarded;
 
   fsy_aligner u_aligner (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .now_i        (now_q),
-      .lane_write_i (lane_write),
-      .lane_event_i (lane_event),
-      .lane_state_i (lane_state),
-      .buffer_free_o(buffer_free),
-      .cfg_i        (cfg),
-      .table_bank_i (table_bank_next),
-      .mask_bank_i  (mask_bank_next),
-      .close_o      (window_close),
-      .release_o    (release_pulse),
-      .ctl_o        (release_ctl),
-      .info_o       (release_info),
-      .raw_o        (raw_frame),
-      .late_o       (lane_late),
-      .skewed_o     (lane_skewed),
-      .misaligned_o (lane_misaligned),
-      .discarded_o  (frame_discarded)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .now_i         (now_q),
+      .lane_write_i  (lane_write),
+      .lane_event_i  (lane_event),
+      .lane_state_i  (lane_state),
+      .buffer_taken_o(buffer_taken),
+      .buffer_free_o (buffer_free),
+      .cfg_i         (cfg),
+      .table_bank_i  (table_bank_next),
+      .mask_bank_i   (mask_bank_next),
+      .close_o       (window_close),
+      .release_o     (release_pulse),
+      .ctl_o         (release_ctl),
+      .info_o        (release_info),
+      .raw_o         (raw_frame),
+      .late_o        (lane_late),
+      .skewed_o      (lane_skewed),
+      .misaligned_o  (lane_misaligned),
+      .discarded_o   (frame_discarded)
   );
 
   // Wire mask and noise filter

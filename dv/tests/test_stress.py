@@ -620,8 +620,7 @@ class test_spy_request_after_close(FsyTest):
         assert frozen == want, f"SPY_FRAME {frozen}, the model freezes frame {want}"
 
 
-# Fails: the block reports a lane 30 cycles early among skewed lanes MISALIGNED, then LATE, not SKEWED
-@pyuvm.test(skip=BUILD != "large", expect_fail=True)
+@pyuvm.test(skip=BUILD != "large")
 class test_early_drift_with_skew(FsyTest):
     """Lane 0 drifts up to 31 cycles early and back while lanes 1 to 5 keep a skew of 0 to 6.
 

@@ -5,79 +5,98 @@
 module fsy_aligner_checks
   import fsy_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input lane_event_t [ LANES-1:0]      lane_event_i,
-    input logic        [ LANES-1:0][1:0] buffer_free_i,
-    input logic                          release_i,
-    input logic        [TIME_W-1:0]      anchor_i,
-    input logic                          open_i,
-    input logic                          close_i,
-    input logic                          release_fire_i,
-    input logic                          discard_fire_i,
-    input logic                          window_closed_i,
-    input logic        [ LANES-1:0]      head_valid_i,
-    input lane_event_t [ LANES-1:0]      head_i,
-    input logic        [ LANES-1:0]      tail_valid_i,
-    input lane_event_t [ LANES-1:0]      tail_i,
-    input logic        [ LANES-1:0]      taken_i,
-    input logic        [ LANES-1:0]      taken_buffer_i
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input lane_event_t [ LANES-1:0]                    lane_event_i,
+    input logic        [ LANES-1:0][ LANE_BUFFERS-1:0] buffer_free_i,
+    input logic                                        release_i,
+    input logic        [TIME_W-1:0]                    anchor_i,
+    input logic                                        open_i,
+    input logic                                        close_i,
+    input logic                                        release_fire_i,
+    input logic                                        discard_fire_i,
+    input logic                                        window_closed_i,
+    input logic        [ LANES-1:0]                    head_valid_i,
+    input lane_event_t [ LANES-1:0]                    head_i,
+    input logic        [ LANES-1:0]                    tail_valid_i,
+    input lane_event_t [ LANES-1:0]                    tail_i,
+    input logic        [ LANES-1:0]                    taken_i,
+    input logic        [ LANES-1:0][LANE_BUFFER_W-1:0] taken_buffer_i
 );
 
   // The checks watch the receiver side of the aligner only through its ports: a completion event
   // hands a buffer to the aligner and a buffer_free pulse hands it back. The window signals tie
   // each hand-back to the window that took the completion.
 
-  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned BUFFERS = LANE_BUFFERS;
   localparam int unsigned SINCE_W = 5;
   localparam int unsigned AGE_W = 4;
   localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
 
   // Completions handed to the aligner and not yet handed back
-  logic [  LANES-1:0][BUFFERS-1:0] completed_d;
-  logic [  LANES-1:0][BUFFERS-1:0] completed_q;
-  logic [  LANES-1:0][BUFFERS-1:0] done;
-  logic [  LANES-1:0][BUFFERS-1:0] remaining;
-  logic [  LANES-1:0]              oldest_d;
-  logic [  LANES-1:0]              oldest_q;
-  logic [  LANES-1:0]              oldest_now;
+  logic [  LANES-1:0][      BUFFERS-1:0]              completed_d;
+  logic [  LANES-1:0][      BUFFERS-1:0]              completed_q;
+  logic [  LANES-1:0][      BUFFERS-1:0]              done;
+  logic [  LANES-1:0][      BUFFERS-1:0]              remaining;
+  logic [  LANES-1:0][      BUFFERS-1:0][BUFFERS-1:0] before_d;
+  logic [  LANES-1:0][      BUFFERS-1:0][BUFFERS-1:0] before_q;
+  logic [  LANES-1:0][      BUFFERS-1:0]              oldest_now;
 
   // Window in flight, from its close to its release or discard
-  logic                            in_flight_q;
-  logic                            handed_back_q;
-  logic                            handed_back_release_q;
-  logic [  LANES-1:0]              window_taken_q;
-  logic [  LANES-1:0]              window_buffer_q;
-  logic [  LANES-1:0][ TIME_W-1:0] window_stamp_q;
-  logic                            anchor_taken;
-  logic [  LANES-1:0]              window_free_ok;
+  logic                                               in_flight_q;
+  logic                                               handed_back_q;
+  logic                                               handed_back_release_q;
+  logic [  LANES-1:0]                                 window_taken_q;
+  logic [  LANES-1:0][LANE_BUFFER_W-1:0]              window_buffer_q;
+  logic [  LANES-1:0][       TIME_W-1:0]              window_stamp_q;
+  logic                                               anchor_taken;
+  logic [  LANES-1:0]                                 window_free_ok;
 
   // Release spacing and window age
-  logic [SINCE_W-1:0]              since_release_q;
-  logic                            waiting_q;
-  logic [  AGE_W-1:0]              wait_age_q;
+  logic [SINCE_W-1:0]                                 since_release_q;
+  logic                                               waiting_q;
+  logic [  AGE_W-1:0]                                 wait_age_q;
 
   // Holders of each completion
-  logic [  LANES-1:0][BUFFERS-1:0] in_head;
-  logic [  LANES-1:0][BUFFERS-1:0] in_tail;
-  logic [  LANES-1:0][BUFFERS-1:0] in_window;
-  logic [  LANES-1:0][BUFFERS-1:0] held_once;
+  logic [  LANES-1:0][      BUFFERS-1:0]              in_head;
+  logic [  LANES-1:0][      BUFFERS-1:0]              in_tail;
+  logic [  LANES-1:0][      BUFFERS-1:0]              in_window;
+  logic [  LANES-1:0][      BUFFERS-1:0]              held_once;
 
   // Track the completions by lane and buffer, and the oldest one of each lane
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int b = 0; b < BUFFERS; b++) begin
-        done[lane][b] = lane_event_i[lane].kind == LANE_EV_DONE && lane_event_i[lane].buffer == 1'(b);
-        in_head[lane][b] = head_valid_i[lane] && head_i[lane].buffer == 1'(b);
-        in_tail[lane][b] = tail_valid_i[lane] && tail_i[lane].buffer == 1'(b);
-        in_window[lane][b] = window_closed_i && taken_i[lane] && taken_buffer_i[lane] == 1'(b);
+        done[lane][b] = lane_event_i[lane].kind == LANE_EV_DONE &&
+            lane_event_i[lane].buffer == LANE_BUFFER_W'(b);
+        in_head[lane][b] = head_valid_i[lane] && head_i[lane].buffer == LANE_BUFFER_W'(b);
+        in_tail[lane][b] = tail_valid_i[lane] && tail_i[lane].buffer == LANE_BUFFER_W'(b);
+        in_window[lane][b] = window_closed_i && taken_i[lane] &&
+            taken_buffer_i[lane] == LANE_BUFFER_W'(b);
         held_once[lane][b] = 2'(in_head[lane][b]) + 2'(in_tail[lane][b]) +
             2'(in_window[lane][b]) + 2'(buffer_free_i[lane][b]) == 2'(completed_q[lane][b]);
       end
       remaining[lane] = completed_q[lane] & ~buffer_free_i[lane];
       completed_d[lane] = remaining[lane] | done[lane];
-      oldest_now[lane] = remaining[lane][oldest_q[lane]] ? oldest_q[lane] : !oldest_q[lane];
-      oldest_d[lane] = remaining[lane] != '0 ? oldest_now[lane] : lane_event_i[lane].buffer;
+
+      // Order the completions: a new one comes after every one still held
+      before_d[lane] = before_q[lane];
+      for (int b = 0; b < BUFFERS; b++) begin
+        if (done[lane][b]) begin
+          for (int a = 0; a < BUFFERS; a++) begin
+            before_d[lane][a][b] = remaining[lane][a];
+            before_d[lane][b][a] = 1'b0;
+          end
+        end
+      end
+      for (int b = 0; b < BUFFERS; b++) begin
+        oldest_now[lane][b] = remaining[lane][b];
+        for (int a = 0; a < BUFFERS; a++) begin
+          if (remaining[lane][a] && before_q[lane][a][b]) begin
+            oldest_now[lane][b] = 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -96,7 +115,7 @@ module fsy_aligner_checks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       completed_q <= '0;
-      oldest_q <= '0;
+      before_q <= '0;
       in_flight_q <= 1'b0;
       handed_back_q <= 1'b0;
       handed_back_release_q <= 1'b0;
@@ -108,7 +127,7 @@ module fsy_aligner_checks
       wait_age_q <= '0;
     end else begin
       completed_q <= completed_d;
-      oldest_q <= oldest_d;
+      before_q <= before_d;
 
       // Open a window record at the close and end it at the release or discard
       if (close_i) begin
@@ -176,7 +195,7 @@ module fsy_aligner_checks
     TakeOldest :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(close_i && head_valid_i[lane]) ||
-        (head_i[lane].buffer == oldest_now[lane] && remaining[lane][oldest_now[lane]]));
+        oldest_now[lane][head_i[lane].buffer]);
 
     for (genvar b = 0; b < BUFFERS; b++) begin : g_proof_buffer
       FreeOnlyCompleted :
@@ -207,9 +226,7 @@ module fsy_aligner_checks
 
     // Conservation: each completion handed back once, by its window or as late
     `FSY_ASSERT(WindowHandsBack, handed_back_q |-> window_free_ok[lane], clk_i, rst_ni)
-    `FSY_ASSERT(TakeOldest,
-                close_i && head_valid_i[lane] |->
-                    head_i[lane].buffer == oldest_now[lane] && remaining[lane][oldest_now[lane]],
+    `FSY_ASSERT(TakeOldest, close_i && head_valid_i[lane] |-> oldest_now[lane][head_i[lane].buffer],
                 clk_i, rst_ni)
 
     for (genvar b = 0; b < BUFFERS; b++) begin : g_sim_buffer

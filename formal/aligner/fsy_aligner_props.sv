@@ -28,7 +28,7 @@ module fsy_aligner_props
   // beatless cycle of a locked lane. Frames may therefore be any length from one beat on. The hit
   // data is not driven, so the lane buffers and the raw frame fall out of the proof.
 
-  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned BUFFERS = LANE_BUFFERS;
 
   typedef enum logic [1:0] {
     RX_HUNT,
@@ -41,6 +41,7 @@ module fsy_aligner_props
   lane_write_t [ LANES-1:0]              lane_write;
   lane_event_t [ LANES-1:0]              lane_event_q;
   lane_state_t [ LANES-1:0]              lane_state;
+  logic        [ LANES-1:0][BUFFERS-1:0] buffer_taken;
   logic        [ LANES-1:0][BUFFERS-1:0] buffer_free;
 
   // Aligner outputs
@@ -92,23 +93,28 @@ module fsy_aligner_props
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    rx_state_e                 state_d;
-    rx_state_e                 state_q;
-    logic                      buffer_d;
-    logic                      buffer_q;
-    logic        [BUFFERS-1:0] in_use_now;
-    logic        [BUFFERS-1:0] in_use_d;
-    logic        [BUFFERS-1:0] in_use_q;
-    logic        [FRAME_W-1:0] frame_q;
-    logic                      locked;
-    logic                      header_seen;
-    logic                      overrun;
-    logic                      start;
-    logic                      trailer_beat;
-    logic                      framing_error;
-    logic                      timeout;
-    logic                      timeout_receive;
-    lane_event_t               event_d;
+    rx_state_e                       state_d;
+    rx_state_e                       state_q;
+    logic        [LANE_BUFFER_W-1:0] buffer_d;
+    logic        [LANE_BUFFER_W-1:0] buffer_q;
+    logic        [      BUFFERS-1:0] in_use_now;
+    logic        [      BUFFERS-1:0] in_use_d;
+    logic        [      BUFFERS-1:0] in_use_q;
+    logic        [      BUFFERS-1:0] taken_d;
+    logic        [      BUFFERS-1:0] taken_q;
+    logic        [      BUFFERS-1:0] waiting;
+    logic                            two_waiting;
+    logic        [LANE_BUFFER_W-1:0] free_index;
+    logic        [      FRAME_W-1:0] frame_q;
+    logic                            locked;
+    logic                            header_seen;
+    logic                            overrun;
+    logic                            start;
+    logic                            trailer_beat;
+    logic                            framing_error;
+    logic                            timeout;
+    logic                            timeout_receive;
+    lane_event_t                     event_d;
 
     // Decode the abstract beat
     assign locked = state_q != RX_HUNT;
@@ -118,11 +124,25 @@ module fsy_aligner_props
     assign timeout = locked && !beat_i[lane] && timeout_i[lane];
     assign timeout_receive = timeout && state_q == RX_RECEIVE;
 
-    // Allocate a buffer at a good header
+    // Allocate a buffer at a good header unless two completions wait for a window
     assign in_use_now = in_use_q & ~buffer_free[lane];
-    assign overrun = header_seen && &in_use_now;
-    assign start = header_seen && !(&in_use_now);
-    assign buffer_d = start ? in_use_now[0] : buffer_q;
+    assign taken_d = (taken_q | buffer_taken[lane]) & in_use_now;
+    assign waiting = in_use_now & ~taken_d;
+    assign two_waiting = (waiting[0] && waiting[1]) || (waiting[0] && waiting[2]) ||
+        (waiting[1] && waiting[2]);
+    assign overrun = header_seen && two_waiting;
+    assign start = header_seen && !two_waiting;
+
+    always_comb begin
+      free_index = '0;
+      for (int b = BUFFERS - 1; b >= 0; b--) begin
+        if (!in_use_now[b]) begin
+          free_index = LANE_BUFFER_W'(b);
+        end
+      end
+    end
+
+    assign buffer_d = start ? free_index : buffer_q;
 
     always_comb begin
       in_use_d = in_use_now;
@@ -189,14 +209,16 @@ module fsy_aligner_props
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q <= RX_HUNT;
-        buffer_q <= 1'b0;
+        buffer_q <= '0;
         in_use_q <= '0;
+        taken_q <= '0;
         frame_q <= '0;
         lane_event_q[lane] <= '0;
       end else begin
         state_q <= state_d;
         buffer_q <= buffer_d;
         in_use_q <= in_use_d;
+        taken_q <= taken_d;
         lane_event_q[lane] <= event_d;
         if (start) begin
           frame_q <= frame_i[lane];
@@ -211,24 +233,25 @@ module fsy_aligner_props
   end
 
   fsy_aligner u_dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .now_i        (now_q),
-      .lane_write_i (lane_write),
-      .lane_event_i (lane_event_q),
-      .lane_state_i (lane_state),
-      .buffer_free_o(buffer_free),
-      .cfg_i        (cfg_i),
-      .table_bank_i (table_bank_i),
-      .mask_bank_i  (mask_bank_i),
-      .release_o    (released),
-      .ctl_o        (ctl),
-      .info_o       (info),
-      .raw_o        (raw),
-      .late_o       (late),
-      .skewed_o     (skewed),
-      .misaligned_o (misaligned),
-      .discarded_o  (discarded)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (now_q),
+      .lane_write_i  (lane_write),
+      .lane_event_i  (lane_event_q),
+      .lane_state_i  (lane_state),
+      .buffer_taken_o(buffer_taken),
+      .buffer_free_o (buffer_free),
+      .cfg_i         (cfg_i),
+      .table_bank_i  (table_bank_i),
+      .mask_bank_i   (mask_bank_i),
+      .release_o     (released),
+      .ctl_o         (ctl),
+      .info_o        (info),
+      .raw_o         (raw),
+      .late_o        (late),
+      .skewed_o      (skewed),
+      .misaligned_o  (misaligned),
+      .discarded_o   (discarded)
   );
 
   // Show that the environment reaches every outcome
