@@ -148,6 +148,7 @@ module fsy_regs
   logic                                                    spy_arm_q;
   logic                                                    spy_request_q;
   logic                                                    log_pop;
+  logic                                                    log_pop_q;
   logic          [        IRQ_CAUSES-1:0]                  irq_clear;
 
   // Swaps and drain tracking
@@ -583,6 +584,18 @@ module fsy_regs
     end
   end
 
+  // Stage the log pop
+  // The pop reaches the error log a cycle after its write is decoded, because the decode and the
+  // log's slot logic do not fit one cycle together. The write is answered in that later cycle, so
+  // the next access already sees the popped log.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_pop_q <= 1'b0;
+    end else begin
+      log_pop_q <= log_pop;
+    end
+  end
+
   // Respond
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -591,7 +604,11 @@ module fsy_regs
       rsp_rdata_q <= '0;
     end else begin
       rsp_valid_q <= 1'b0;
-      if (request_valid && !window_forward && !hold) begin
+      if (log_pop_q) begin
+        rsp_valid_q <= 1'b1;
+        rsp_error_q <= 1'b0;
+        rsp_rdata_q <= '0;
+      end else if (request_valid && !window_forward && !hold && !log_pop) begin
         rsp_valid_q <= 1'b1;
         rsp_error_q <= request_error;
         rsp_rdata_q <= '0;
@@ -678,7 +695,7 @@ module fsy_regs
       .rst_ni       (rst_ni),
       .entry_valid_i(log_valid),
       .entry_i      (log_entries),
-      .pop_i        (log_pop),
+      .pop_i        (log_pop_q),
       .head_valid_o (log_head_valid),
       .head_o       (log_head),
       .count_o      (log_count),
@@ -742,6 +759,7 @@ module fsy_regs
 
   // The slave sends one request at a time
   `FSY_ASSERT(OneRequest, req_valid_i |-> !forward_q && !held_q, clk_i, rst_ni)
+  `FSY_ASSERT(PopAnsweredAlone, log_pop_q |-> !request_valid && !forward_q, clk_i, rst_ni)
   `FSY_ASSERT(OneTarget, $onehot0({shift_req_o.valid, mask_req_o.valid, road_req_o.valid,
                                    coef_req_o.valid, spy_req_o.valid}), clk_i, rst_ni)
   `FSY_ASSERT(ForwardHeld, forward_req.valid && !forward_rsp.ready |=> forward_req.valid && $stable
