@@ -34,9 +34,12 @@ module fsy_track_fitter
 
   localparam int unsigned TRACK_W = $clog2(TRACK_CAP);
   localparam int unsigned STORE_DELAY = 3;
-  localparam int unsigned STAGES = STORE_DELAY + 2;
+  localparam int unsigned STAGES = STORE_DELAY + 3;
   localparam int unsigned TERMS_PER_CODE = FIT_TERMS + 1;
   localparam int unsigned PRODUCT_W = COEF_W + OFFSET_W;
+  localparam int unsigned OFFSET_LOW_W = OFFSET_W / 2 + 1;
+  localparam int unsigned LOW_PRODUCT_W = COEF_W + OFFSET_LOW_W + 1;
+  localparam int unsigned HIGH_PRODUCT_W = COEF_W + OFFSET_W - OFFSET_LOW_W;
   localparam int unsigned ACC_W = PRODUCT_W + 3;
   localparam int unsigned SHIFTED_W = ACC_W - FIT_FRAC;
   localparam logic [FIT_FRAC-1:0] ROUND_HALF = FIT_FRAC'(1) << (FIT_FRAC - 1);
@@ -54,6 +57,8 @@ module fsy_track_fitter
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [OFFSET_W-1:0] offset_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [LOW_PRODUCT_W-1:0] low_product_t;
+  typedef logic signed [HIGH_PRODUCT_W-1:0] high_product_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // Read the class row of each match
@@ -119,17 +124,53 @@ module fsy_track_fitter
   end
 
   // Multiply stage
+  // Each product is taken in two halves, the offset's unsigned low bits and its
+  // signed high bits, and the halves are added in the next stage. A whole
+  // 16 x 9 product with its carry chain does not fit one cycle at the slow corner.
+  coef_t         [CODES-1:0]                base_split_q;
+  low_product_t  [CODES-1:0][FIT_TERMS-1:0] low_q;
+  high_product_t [CODES-1:0][FIT_TERMS-1:0] high_q;
+  logic                                     split_sec_q;
+  logic                                     split_ded_q;
+
+  always_ff @(posedge clk_i) begin
+    if (coef_valid) begin
+      for (int unsigned c = 0; c < CODES; c++) begin
+        base_split_q[c] <= coef[c][0];
+        for (int unsigned t = 0; t < FIT_TERMS; t++) begin
+          low_q[c][t] <= coef[c][t+1] * $signed(
+              {1'b0, offset_q[STORE_DELAY-1][t][OFFSET_LOW_W-1:0]}
+          );
+          high_q[c][t] <= coef[c][t+1] * $signed(
+              offset_q[STORE_DELAY-1][t][OFFSET_W-1:OFFSET_LOW_W]
+          );
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_sec_q <= 1'b0;
+      split_ded_q <= 1'b0;
+    end else begin
+      split_sec_q <= coef_valid && |coef_single;
+      split_ded_q <= coef_valid && |coef_double;
+    end
+  end
+
+  // Product stage
   coef_t    [CODES-1:0]                base_q;
   product_t [CODES-1:0][FIT_TERMS-1:0] product_q;
   logic                                product_sec_q;
   logic                                product_ded_q;
 
   always_ff @(posedge clk_i) begin
-    if (coef_valid) begin
+    if (token_q[STORE_DELAY].valid) begin
       for (int unsigned c = 0; c < CODES; c++) begin
-        base_q[c] <= coef[c][0];
+        base_q[c] <= base_split_q[c];
         for (int unsigned t = 0; t < FIT_TERMS; t++) begin
-          product_q[c][t] <= coef[c][t+1] * offset_q[STORE_DELAY-1][t];
+          product_q[c][t] <= (product_t'(high_q[c][t]) <<< OFFSET_LOW_W) + product_t'(low_q[c][t]);
         end
       end
     end
@@ -140,8 +181,8 @@ module fsy_track_fitter
       product_sec_q <= 1'b0;
       product_ded_q <= 1'b0;
     end else begin
-      product_sec_q <= coef_valid && |coef_single;
-      product_ded_q <= coef_valid && |coef_double;
+      product_sec_q <= split_sec_q;
+      product_ded_q <= split_ded_q;
     end
   end
 
@@ -151,7 +192,7 @@ module fsy_track_fitter
   logic                  partial_ded_q;
 
   always_ff @(posedge clk_i) begin
-    if (token_q[STORE_DELAY].valid) begin
+    if (token_q[STORE_DELAY+1].valid) begin
       for (int unsigned c = 0; c < CODES; c++) begin
         partial_q[c][0] <= acc_t'($signed(
             {base_q[c], ROUND_HALF}
@@ -178,7 +219,7 @@ module fsy_track_fitter
   logic             acc_ded_q;
 
   always_ff @(posedge clk_i) begin
-    if (token_q[STORE_DELAY+1].valid) begin
+    if (token_q[STORE_DELAY+2].valid) begin
       for (int unsigned c = 0; c < CODES; c++) begin
         acc_q[c] <= partial_q[c][0] + partial_q[c][1] + partial_q[c][2];
       end
