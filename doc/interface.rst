@@ -903,7 +903,8 @@ kind 3 and an uncorrectable spy word kind 4, both with summary bit 1 set. LOG_HE
 or the spy word's bus byte address. A kind-3 entry is formed when its beat is read from the FIFO store, which can be
 some cycles before the beat is transferred, so its place among the frame entries of later frames is not
 specified.
-When the log is full a new entry is lost and counted in LOG_STATUS. LOG_HEAD1 bit 31 is clear when the log is
+When the log is full a new entry is lost and counted in LOG_STATUS. Of the entries formed in one cycle the
+later ones in that order are lost first, and a LOG_POP in the same cycle makes room for one of them. LOG_HEAD1 bit 31 is clear when the log is
 empty.
 
 Interrupt
