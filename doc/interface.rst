@@ -904,8 +904,8 @@ or the spy word's bus byte address. A kind-3 entry is formed when its beat is re
 some cycles before the beat is transferred, so its place among the frame entries of later frames is not
 specified.
 When the log is full a new entry is lost and counted in LOG_STATUS. Of the entries formed in one cycle the
-later ones in that order are lost first, and a LOG_POP in the same cycle makes room for one of them. LOG_HEAD1 bit 31 is clear when the log is
-empty.
+later ones in that order are lost first, and a LOG_POP in the same cycle makes room for one of them.
+LOG_HEAD1 bit 31 is clear when the log is empty.
 
 Interrupt
 ~~~~~~~~~
