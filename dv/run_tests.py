@@ -44,6 +44,12 @@ CHECKS = REPO / "formal"
 TOP_TESTS = REPO / "dv" / "tests"
 UNIT_TESTS = REPO / "dv" / "unit"
 SIM_ERROR = re.compile(r"^\s*(\[\d+\]\s*)?(ERROR:|%Error|FATAL:|%Fatal)", re.M)
+PUBLIC_ACCESS = """`verilator_config
+public_flat_rw -module "*" -var "mem"
+public_flat_rw -module "{top}" -var "*_i"
+public_flat_rw -module "{top}" -var "*_ni"
+public_flat_rd -module "{top}" -var "*_o"
+"""
 EXPECTED_FAIL = re.compile(r"cocotb\.regression\s+\S+?\.(\w+) (?:passed|xfailed): (?:failed|errored) as expected")
 UNEXPECTED_PASS = "passed but we expected a failure"
 
@@ -331,7 +337,7 @@ class Runner:
 
     def verilate(self, module, build, sources):
         """Build one Verilator model per toplevel, build and source set."""
-        key_text = module.toplevel + build + sources.read_text() + self.args.verilator_flags
+        key_text = module.toplevel + build + sources.read_text() + self.args.verilator_flags + PUBLIC_ACCESS
         digest = hashlib.sha1(key_text.encode())
         # Key the model on the sources' contents, so an edited file rebuilds it
         for line in sources.read_text().splitlines():
@@ -353,8 +359,14 @@ class Runner:
             config = [sys.executable, "-m", "cocotb_tools.config"]
             lib_dir = subprocess.check_output(config + ["--lib-dir"], text=True).strip()
             share = subprocess.check_output(config + ["--share"], text=True).strip()
+
+            # Open to the testbench only the toplevel's ports and the RAM models'
+            # arrays. A signal that VPI may write is evaluated again on every
+            # step, so --public-flat-rw made the top-level runs several times slower.
+            access = folder / "public.vlt"
+            access.write_text(PUBLIC_ACCESS.format(top=module.toplevel))
             command = [
-                "verilator", "--cc", "--exe", "--vpi", "--public-flat-rw",
+                "verilator", "--cc", "--exe", "--vpi", access,
                 "--prefix", "Vtop", "-o", "Vtop", "-Mdir", folder,
                 "--assert", "--timing", "--timescale", "1ns/1ps",
                 "--x-initial", "unique", "--x-assign", "unique",
