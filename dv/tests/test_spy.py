@@ -1,5 +1,8 @@
 """Spy buffer captures on request and on a selected frame summary bit."""
 
+import bisect
+from dataclasses import dataclass
+
 import numpy as np
 import pyuvm
 
@@ -7,18 +10,27 @@ from fsymodel import frame as F
 from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel import regs as MR
+from fsymodel import replay as RP
 from fsymodel import spy as MS
+from fsymodel import stream as S
 
 import fsy_regs as RG
 import spy_access as SA
 import track_stimulus as TS
 from frame_runs import RunTest, statuses_by_frame
+from fsy_env import OKAY
 from table_loader import TableLoader, bank_schedule
 
 BUILDS = ["large", "small"]
 
 SLVERR = 2
 SPY_HITS_LANES = range(P.LANES)
+IRQ_ALL = (1 << MR.IRQ_CAUSES) - 1
+LANE_ERROR = 1 << 0
+# Read the spy state this long after the close of the first frame that a re-arm reaches, so
+# that the frames up to it have been summarized and the next lane error is still far off
+SETTLED = 190
+QUIET = 300
 
 
 def same_capture(one, other):
@@ -210,3 +222,325 @@ class test_spy_trigger(SpyTest):
         self.compare_full(first, expected)
         self.compare_full(second, expected)
         self.assert_no_problems()
+
+
+@dataclass
+class RearmCase:
+    name: str
+    crc: tuple
+    request: int
+    rearm_after: int
+    offset: int
+    freeze: int
+
+
+@dataclass
+class TriggerCase:
+    name: str
+    before: int
+    written: int
+    offset: int
+
+
+class SpyRuleTest(SpyTest):
+    """Spy writes timed against frame closes, every spy read checked against the model's replay."""
+
+    def start_rule_run(self):
+        self.start_run()
+        self.regs = self.bus.load_regs()
+        self.events = []
+        self.reads = []
+        self.closes = {}
+        self.plans = {}
+        self.sent = 0
+
+    async def write(self, address, data):
+        response = await self.bus.write(address, data)
+        cycle = self.bench.cycle
+        assert response == OKAY, f"write of {data:#x} to {address:#x} got response {response}"
+        self.events.append(RP.write(cycle, address, data))
+        return cycle
+
+    async def measure_write(self):
+        """Cycles from the start of an idle register write to its response."""
+        spans = set()
+        for _ in range(3):
+            await self.bench.wait_cycles(1)
+            start = self.bench.cycle
+            await self.write(self.regs.IRQ_ENABLE, SA.IRQ_SPY_FROZEN)
+            spans.add(self.bench.cycle - start)
+        assert len(spans) == 1, f"idle register writes took {sorted(spans)} cycles"
+        self.write_span = spans.pop()
+        self.logger.info(f"an idle register write is answered {self.write_span} cycles after it starts")
+
+    async def write_at(self, address, data, response):
+        """Start a write so that its response comes in cycle `response`."""
+        await self.bench.wait_until(response - self.write_span)
+        cycle = await self.write(address, data)
+        assert cycle == response, f"write to {address:#x} answered in cycle {cycle}, aimed at {response}"
+        return cycle
+
+    def send_burst(self, count, crc=()):
+        """Send frames with a CRC error on one lane of each frame in `crc`; return numbers and closes."""
+        def edit(plan):
+            for index in crc:
+                plan.frames[index][(2 + index) % P.LANES].bad_crc()
+
+        numbers, last = self.run.send(self.frames(count), edit=edit)
+        self.sent += count
+
+        # Take the close cycles from the model
+        frames, _ = S.run_lanes(self.run.lanes, self.build, F.Tables(self.build), P.default_config())
+        self.closes.update({released.frame: released.close for released, _, _ in frames})
+        return numbers, [self.closes[number] for number in numbers], last
+
+    def all_words(self):
+        macro = SA.macros()
+        words = [macro("FSY_SPY_HIT_WORD", row, lane, half) for row in range(self.build.hit_beats)
+                 for lane in range(P.LANES) for half in (0, 1)]
+        words += [macro("FSY_SPY_SEGMENT_WORD", s, j) for s in range(P.SUPERLAYERS)
+                  for j in range(self.build.wires // 32)]
+        words += [macro("FSY_SPY_LIST_WORD", r, e, h) for r in range(P.REGIONS) for e in range(P.SEG_CAP)
+                  for h in (0, 1)]
+        return words + [macro("FSY_SPY_STATUS_WORD", k) for k in range(4)]
+
+    def some_words(self):
+        macro = SA.macros()
+        return [macro("FSY_SPY_HIT_WORD", 0, 1, 0), macro("FSY_SPY_HIT_WORD", self.build.hit_beats - 1, 4, 1),
+                macro("FSY_SPY_SEGMENT_WORD", 2, 0), macro("FSY_SPY_LIST_WORD", 0, 0, 0),
+                macro("FSY_SPY_STATUS_WORD", 0), macro("FSY_SPY_STATUS_WORD", 2)]
+
+    async def look(self, label, words, planned=None):
+        """Read the spy state and `words` of the spy window, then clear every interrupt cause.
+
+        `planned` is the frame that the stimulus means to have frozen, checked on the model.
+        """
+        regs = self.regs
+        self.plans[label] = planned
+        seen = {}
+        for name, address in (("STATUS", regs.STATUS), ("SPY_FRAME", regs.SPY_FRAME),
+                              ("IRQ_STATUS", regs.IRQ_STATUS)):
+            first = self.bench.cycle
+            seen[name] = await self.bus.read_ok(address)
+            self.reads.append((label, name, first, self.bench.cycle, seen[name]))
+        self.reads.append((label, "irq_o", self.bench.cycle, self.bench.cycle, int(self.bench.dut.irq_o.value)))
+        for address in words:
+            first = self.bench.cycle
+            value = await self.bus.read_ok(address)
+            self.reads.append((label, address, first, self.bench.cycle, value))
+        await self.write(regs.IRQ_STATUS, IRQ_ALL)
+        self.logger.info(f"{label}: STATUS {seen['STATUS']:#x}, SPY_FRAME {seen['SPY_FRAME']:#x}, "
+                         f"IRQ_STATUS {seen['IRQ_STATUS']:#05x}, {len(words)} spy words read by cycle "
+                         f"{self.bench.cycle}")
+
+    def replay(self):
+        """The model's spy and interrupt state at every cycle with an event."""
+        frames, stats = S.run_lanes(self.run.lanes, self.build, F.Tables(self.build), P.default_config())
+        snapshots = []
+
+        def observe(cycle, registers, spy):
+            state = (registers.irq_status, spy.armed, spy.frozen, spy.frame, spy.words)
+            if snapshots and snapshots[-1][0] == cycle:
+                snapshots[-1] = (cycle, state)
+            else:
+                snapshots.append((cycle, state))
+
+        RP.expected_registers(frames, stats, events=self.events, build=self.build, observer=observe)
+        return snapshots
+
+    def check_reads(self):
+        """Compare every read with the model over the cycles of the read."""
+        snapshots = self.replay()
+        cycles = [cycle for cycle, _ in snapshots]
+        reset = (0, False, False, 0, {})
+
+        def states(first, last):
+            begin = bisect.bisect_right(cycles, first) - 1
+            end = bisect.bisect_right(cycles, last)
+            held = [reset] if begin < 0 else []
+            return held + [state for _, state in snapshots[max(begin, 0):end]]
+
+        def expect(what, state):
+            irq, armed, frozen, frame, words = state
+            if what == "STATUS":
+                return int(armed) | int(frozen) << 1
+            if what == "SPY_FRAME":
+                return frame
+            if what == "IRQ_STATUS":
+                return irq
+            if what == "irq_o":
+                return int(bool(irq & SA.IRQ_SPY_FROZEN))
+            return words.get(what, 0) if frozen else 0
+
+        def shown(what, value):
+            if what == "STATUS":
+                return f"armed {value & 1}, frozen {value >> 1}"
+            return f"{value:#x}"
+
+        labels = []
+        for label, *_ in self.reads:
+            if label not in labels:
+                labels.append(label)
+        for label in labels:
+            reads = [read for read in self.reads if read[0] == label]
+            wrong_words = 0
+            for _, what, first, last, value in reads:
+                got = (value >> 5 & 3) if what == "STATUS" else value
+                wants = [expect(what, state) for state in states(first, last)]
+                if got in wants:
+                    continue
+                if isinstance(what, int):
+                    wrong_words += 1
+                    if wrong_words <= 4:
+                        self.problems.append(f"{label}: spy word {what:#x} reads {got:#x}, the model "
+                                             f"{wants[-1]:#x}")
+                    continue
+                self.problems.append(f"{label}: {what} {shown(what, got)}, the model "
+                                     f"{shown(what, wants[-1])}")
+            if wrong_words:
+                self.problems.append(f"{label}: {wrong_words} spy words differ from the model")
+
+            # Check that the stimulus froze the frame it was planned for
+            planned = self.plans.get(label)
+            model = states(reads[0][2], reads[0][2])[-1]
+            self.logger.info(f"{label}: the model is {'armed' if model[1] else 'not armed'}, "
+                             f"{'frozen' if model[2] else 'not frozen'}, SPY_FRAME {model[3]:#x}, "
+                             f"IRQ_STATUS {model[0]:#05x}")
+            if planned is not None:
+                assert model[2] and model[3] == planned, \
+                    f"{label}: the stimulus means frame {planned:#x} to freeze, the model froze {model[3]:#x}"
+
+    def finish(self):
+        # Report the spy reads before the records, whose check stops at its first failure
+        for text in self.problems:
+            self.logger.error(text)
+        self.check_stream(P.default_config(), frames=self.sent)
+        self.logger.info(f"{self.sent} frames bit-exact at the latency")
+        assert not self.problems, \
+            f"{len(self.problems)} spy reads differ from the model, first: {self.problems[0]}"
+
+
+REARM_CASES = (
+    RearmCase("frozen by a lane error, re-armed 1 cycle after the next close", (1, 2, 12), None, 2, 1, 12),
+    RearmCase("frozen by a lane error, re-armed 4 cycles after the third close after it", (1, 4, 14), None,
+              4, 4, 14),
+    RearmCase("armed, re-armed 3 cycles after the close of a frame with a lane error", (2, 12), None, 2, 3, 12),
+    RearmCase("armed, re-armed 8 cycles after the close after a frame with a lane error", (2, 13), None, 3, 8,
+              13),
+    RearmCase("frozen by a request, re-armed 2 cycles after the close of a later frame with a lane error",
+              (3, 13), 1, 3, 2, 13),
+    RearmCase("requested for a frame, re-armed 6 cycles after its close", (12,), 2, 2, 6, 12),
+)
+
+
+# The spy takes a re-arm at frames that closed before it
+@pyuvm.test(expect_fail=True)
+class test_spy_rearm_after_close(SpyRuleTest):
+    """CTRL.SPY_ARM answered 1 to 8 cycles after a close reaches only the frames that close after it.
+
+    SPY_TRIGGER selects the lane error bit and frames run at one per 32 cycles. In each case a
+    lane error or a request freezes frame k, or would with the spy armed, and the re-arm is
+    answered after the close of frame k or a later frame j, before that frame has been
+    summarized. The frames that closed before the re-arm are judged under the old arming, so a
+    lane error among them freezes nothing once frame k has frozen, and the re-arm then arms the
+    spy again from the next frame. Well after that frame, STATUS, SPY_FRAME, IRQ_STATUS and
+    some spy words are read. A lane error ten frames on then freezes the spy, and its capture
+    is read word by word. Every read is compared with the model over the cycles of the read.
+    """
+
+    SEED = 33
+
+    async def body(self):
+        self.start_rule_run()
+        regs = self.regs
+        await self.wait_init()
+        await self.measure_write()
+        await self.write(regs.SPY_TRIGGER, LANE_ERROR)
+
+        for index, case in enumerate(REARM_CASES):
+            label = f"case {index + 1}"
+            self.logger.info(f"{label}: {case.name}")
+            if case.request is None:
+                await self.write(regs.CTRL, RG.SPY_ARM)
+            numbers, closes, last = self.send_burst(case.freeze + 1, case.crc)
+
+            # Request ahead of its frame, re-arm after a close
+            if case.request is not None:
+                await self.write_at(regs.CTRL, RG.SPY_REQUEST, closes[case.request] - 16)
+            close = closes[case.rearm_after]
+            response = await self.write_at(regs.CTRL, RG.SPY_ARM, close + case.offset)
+            self.logger.info(f"{label}: frame {numbers[case.rearm_after]:#x} closed in cycle {close}, "
+                             f"SPY_ARM answered in cycle {response}")
+
+            # Read the state that the re-arm left
+            await self.bench.wait_until(closes[case.rearm_after + 1] + SETTLED)
+            await self.look(f"{label} after the re-arm", self.some_words())
+            assert self.bench.cycle < closes[case.freeze], \
+                f"{label}: the reads ran into the close of frame {numbers[case.freeze]:#x}"
+
+            # Read the capture of the next lane error
+            await self.bench.wait_until(last + QUIET)
+            await self.look(f"{label} at the end", self.all_words(), planned=numbers[case.freeze])
+
+        self.check_reads()
+        self.finish()
+
+
+def first_reached(offset):
+    """Frames after the written one that a write answered `offset` cycles after its close passes."""
+    return -(-(offset + 8) // 32)
+
+
+TRIGGER_CASES = (
+    TriggerCase("SPY_TRIGGER set 1 cycle after the close", 0, LANE_ERROR, 1),
+    TriggerCase("SPY_TRIGGER set 20 cycles after the close", 0, LANE_ERROR, 20),
+    TriggerCase("SPY_TRIGGER set 70 cycles after the close", 0, LANE_ERROR, 70),
+    TriggerCase("SPY_TRIGGER set 130 cycles after the close", 0, LANE_ERROR, 130),
+    TriggerCase("SPY_TRIGGER cleared 4 cycles after the close", LANE_ERROR, 0, 4),
+    TriggerCase("SPY_TRIGGER cleared 100 cycles after the close", LANE_ERROR, 0, 100),
+)
+
+
+# The spy reads SPY_TRIGGER at each frame's summary, not at its close
+@pyuvm.test(expect_fail=True)
+class test_spy_trigger_after_close(SpyRuleTest):
+    """SPY_TRIGGER written between a frame's close and its summary applies from a later close.
+
+    With the spy armed, a frame with a CRC error on one lane closes, and SPY_TRIGGER is written
+    so that its response comes 1 to 130 cycles after that close. Every frame up to the first
+    one that the write reaches also has a lane error. When the write selects the lane error
+    bit, the frame that closed before it and those that closed before the write's response must
+    not freeze the spy, and the first frame the write reaches must. When the write clears the
+    bit, the frame that closed before it must still freeze. SPY_FRAME, STATUS, IRQ_STATUS and
+    the whole capture are compared with the model.
+    """
+
+    SEED = 34
+    WRITTEN = 2
+
+    async def body(self):
+        self.start_rule_run()
+        regs = self.regs
+        await self.wait_init()
+        await self.measure_write()
+
+        for index, case in enumerate(TRIGGER_CASES):
+            label = f"case {index + 1}"
+            reached = self.WRITTEN + first_reached(case.offset)
+            frozen = reached if case.written else self.WRITTEN
+            self.logger.info(f"{label}: {case.name}, lane errors in frames {self.WRITTEN} to {reached}")
+            await self.write(regs.SPY_TRIGGER, case.before)
+            await self.write(regs.CTRL, RG.SPY_ARM)
+            numbers, closes, last = self.send_burst(reached + 2, range(self.WRITTEN, reached + 1))
+
+            # Write SPY_TRIGGER after the close
+            close = closes[self.WRITTEN]
+            response = await self.write_at(regs.SPY_TRIGGER, case.written, close + case.offset)
+            self.logger.info(f"{label}: frame {numbers[self.WRITTEN]:#x} closed in cycle {close}, "
+                             f"SPY_TRIGGER {case.written:#x} answered in cycle {response}")
+
+            await self.bench.wait_until(last + QUIET)
+            await self.look(f"{label} at the end", self.all_words(), planned=numbers[frozen])
+
+        self.check_reads()
+        self.finish()
