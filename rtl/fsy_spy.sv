@@ -94,21 +94,28 @@ module fsy_spy
   logic                                                           armed_q;
   logic                                                           frozen_q;
   logic                                                           freeze_q;
-  logic       [COMMAND_DELAY-1:0]                                 wake_pipe_q;
+  logic                                                           frame_armed_q;
   logic       [COMMAND_DELAY-1:0]                                 arm_pipe_q;
   logic       [COMMAND_DELAY-1:0]                                 request_pipe_q;
-  logic                                                           wake_wait_q;
+  summary_t   [COMMAND_DELAY-1:0]                                 trigger_pipe_q;
   logic                                                           arm_wait_q;
   logic                                                           request_wait_q;
+  summary_t                                                       trigger_wait_q;
+  logic                                                           arm_due_q;
   logic                                                           request_due_q;
+  summary_t                                                       trigger_due_q;
   logic                                                           wake;
-  logic                                                           waking;
   logic       [        SLOTS-1:0]                                 captured_q;
   logic       [        SLOTS-1:0]                                 requested_q;
+  logic       [        SLOTS-1:0]                                 rearmed_q;
+  summary_t   [        SLOTS-1:0]                                 trigger_q;
   logic       [       SLOT_W-1:0]                                 frozen_slot_q;
   logic       [      FRAME_W-1:0]                                 frame_q;
+  logic                                                           summary_arms;
+  logic                                                           summary_armed;
   logic                                                           freeze;
   logic                                                           capture;
+  logic                                                           overwrite;
 
   // Initialization
   logic       [       INIT_W-1:0]                                 init_row_q;
@@ -175,68 +182,104 @@ module fsy_spy
   logic                                                           read_single;
   logic                                                           read_double;
 
-  // A command takes effect from the first frame whose close it reaches. It is delayed as the
-  // aligner delays the registers, so one answered after a close never reaches that frame.
-  assign wake   = (arm_i || request_i) && !armed_q;
-  assign waking = wake_pipe_q != '0 || wake_wait_q;
+  // Commands and SPY_TRIGGER reach a frame at its close, delayed as the aligner delays the
+  // registers, so one answered after a close never reaches that frame. Each frame carries its
+  // trigger and marks, and its summary judges it under the arming of its close. The summaries
+  // trail the closes by several frames, so frame_armed_q is the arming as frames see it, while
+  // armed_q is what STATUS shows. An arm of an idle or frozen buffer shows at once, since the
+  // earlier frames cannot freeze it without a command of their own.
+  assign wake = (arm_i || request_i) && !(armed_q && !freeze);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wake_pipe_q <= '0;
       arm_pipe_q <= '0;
       request_pipe_q <= '0;
-      wake_wait_q <= 1'b0;
+      trigger_pipe_q <= '0;
       arm_wait_q <= 1'b0;
       request_wait_q <= 1'b0;
+      trigger_wait_q <= '0;
+      arm_due_q <= 1'b0;
       request_due_q <= 1'b0;
+      trigger_due_q <= '0;
     end else begin
-      wake_pipe_q <= {wake_pipe_q[COMMAND_DELAY-2:0], wake};
       arm_pipe_q <= {arm_pipe_q[COMMAND_DELAY-2:0], arm_i};
       request_pipe_q <= {request_pipe_q[COMMAND_DELAY-2:0], request_i};
+      trigger_pipe_q <= {trigger_pipe_q[COMMAND_DELAY-2:0], trigger_i};
 
       // Wait for the next close
-      wake_wait_q <= wake_pipe_q[COMMAND_DELAY-1] || (wake_wait_q && !close_i);
       arm_wait_q <= arm_pipe_q[COMMAND_DELAY-1] || (arm_wait_q && !close_i);
       if (arm_pipe_q[COMMAND_DELAY-1]) begin
         request_wait_q <= request_pipe_q[COMMAND_DELAY-1];
       end else begin
         request_wait_q <= request_pipe_q[COMMAND_DELAY-1] || (request_wait_q && !close_i);
       end
+      trigger_wait_q <= trigger_pipe_q[COMMAND_DELAY-1];
 
-      // Hand a request that reached a close to the next captured frame; an arm drops older ones
+      // Hand an arm to the next released frame and a request to the next captured one
       if (close_i) begin
+        arm_due_q <= arm_wait_q || arm_due_q;
         request_due_q <= request_wait_q || (request_due_q && !arm_wait_q);
-      end else if (capture) begin
-        request_due_q <= 1'b0;
+        trigger_due_q <= trigger_wait_q;
+      end else begin
+        if (release_i) begin
+          arm_due_q <= 1'b0;
+        end
+        if (capture) begin
+          request_due_q <= 1'b0;
+        end
       end
     end
   end
 
-  // Capture a released frame only once the RAMs are cleared, so an armed buffer stays armed
-  // Capture only once every store is initialized
-  assign capture = release_i && armed_q && !waking && init_done_q && tables_ready_i;
+  // Capture every frame that an earlier frame's arming or its own command may still freeze,
+  // and only once every store is initialized, so an armed buffer stays armed
+  assign capture = release_i && init_done_q && tables_ready_i &&
+      (frame_armed_q || rearmed_q != '0 || arm_due_q || request_due_q);
 
-  // Freeze the capture of a triggered or requested frame
-  assign freeze = summary_valid_i && armed_q && !arm_i && !request_i &&
-      captured_q[summary_slot_i] &&
-      (requested_q[summary_slot_i] || (summary_i & trigger_i) != '0);
+  // Judge each frame at its summary, after the commands that reached its close
+  assign summary_arms = summary_valid_i && (rearmed_q[summary_slot_i] ||
+      requested_q[summary_slot_i]);
+  assign summary_armed = frame_armed_q || summary_arms;
+  assign freeze = summary_valid_i && summary_armed && captured_q[summary_slot_i] &&
+      (requested_q[summary_slot_i] || (summary_i & trigger_q[summary_slot_i]) != '0);
+
+  // A capture can reach the frozen slot only while a command is on its way to unfreeze it, so
+  // give the frozen capture up at once rather than let the windows read a mix of two frames
+  assign overwrite = capture && frozen_q && release_ctl_i.slot == frozen_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q <= 1'b0;
       frozen_q <= 1'b0;
       freeze_q <= 1'b0;
+      frame_armed_q <= 1'b0;
       captured_q <= '0;
       requested_q <= '0;
+      rearmed_q <= '0;
+      trigger_q <= '0;
       frozen_slot_q <= '0;
       frame_q <= '0;
     end else begin
       freeze_q <= freeze;
 
-      // Mark each released frame captured or not
+      // Retire the marks of a judged frame
+      if (summary_valid_i) begin
+        rearmed_q[summary_slot_i] <= 1'b0;
+        frame_armed_q <= summary_armed && !freeze;
+      end
+
+      // Mark each released frame
       if (release_i) begin
         captured_q[release_ctl_i.slot]  <= capture;
         requested_q[release_ctl_i.slot] <= capture && request_due_q;
+        rearmed_q[release_ctl_i.slot]   <= arm_due_q;
+        trigger_q[release_ctl_i.slot]   <= trigger_due_q;
+      end
+
+      // Arm at a frame that an arm or a request reached
+      if (summary_arms || overwrite) begin
+        armed_q  <= 1'b1;
+        frozen_q <= 1'b0;
       end
 
       if (freeze) begin
@@ -246,12 +289,10 @@ module fsy_spy
         frame_q <= summary_frame_i;
       end
 
-      // Arm, and let a request arm an idle buffer too
-      if (arm_i || wake) begin
-        armed_q <= 1'b1;
+      // Show the arm of an idle or frozen buffer at once
+      if (wake) begin
+        armed_q  <= 1'b1;
         frozen_q <= 1'b0;
-        captured_q <= '0;
-        requested_q <= '0;
       end
     end
   end
@@ -586,7 +627,14 @@ module fsy_spy
   `FSY_ASSERT(RequestHeld, bus_state_q == BUS_READ |-> cfg_req_i.valid && $stable(cfg_req_i),
               clk_i, rst_ni)
   `FSY_ASSERT(FrozenNotArmed, frozen_q |-> !armed_q, clk_i, rst_ni)
-  `FSY_ASSERT(NoFreezeWaking, waking |-> captured_q == '0, clk_i, rst_ni)
+  `FSY_ASSERT(FrozenFramesUnarmed, frozen_q |-> !frame_armed_q, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(RequestNotCaptured, (requested_q & ~captured_q) != '0, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(FrozenCopyOverwritten, frozen_q && copy_q && copy_slot_q == frozen_slot_q,
+                    clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(FrozenSegmentsOverwritten,
+                    frozen_q && seg_burst_q && seg_slot_q == frozen_slot_q, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(FrozenListsOverwritten,
+                    frozen_q && list_burst_q && list_slot_q == frozen_slot_q, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(CloseAtRelease, close_i && release_i, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {cfg_rsp_o.ready, init_done_o, armed_o, frozen_o, freeze_o},
                     clk_i, rst_ni)
