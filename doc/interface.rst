@@ -1048,11 +1048,18 @@ Writing ``CTRL.SPY_ARM`` arms the spy buffer and unfreezes it. While armed it ca
 the raw hit beats after zero-fill and before the masks, the superlayer segment bitmaps, the kept region lists
 and the status beats. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
 first frame that ``CTRL.SPY_REQUEST`` reaches, is frozen. ``SPY_REQUEST`` also arms the buffer when it is
-not armed. Both commands reach frames by the rule for register writes (Sector frame assembly), so an arm or a
-request answered after a window has closed applies from the next frame on. At the freeze the buffer
-disarms, sets ``SPY_FROZEN`` and interrupt cause 7, and SPY_FRAME holds the frame number. The spy windows read the frozen capture and read zero
-when nothing is frozen. Until the memory initializer is done the buffer captures nothing,
-so an armed buffer ignores the frames released before then and stays armed.
+not armed. Both commands and SPY_TRIGGER reach frames by the rule for register writes (Sector frame
+assembly), so an arm, a request or a trigger answered after a window has closed applies from the next frame
+on. At the freeze the buffer disarms, sets ``SPY_FROZEN`` and interrupt cause 7, and SPY_FRAME holds the frame
+number. The spy windows read the frozen capture and read zero when nothing is frozen. Until the memory
+initializer is done the buffer captures nothing, so an armed buffer ignores the frames released before then
+and stays armed.
+
+Each frame is judged at its summary under the arming, request and trigger in force at its close. A frame
+that closed before an arm can therefore still freeze the buffer after the arm has been answered, and it
+then sets cause 7 and SPY_FRAME as any freeze does. That freeze ends, with the buffer armed, at the latest
+when the first frame that the arm reaches is judged. An arm or a request that finds the buffer not armed
+sets ``SPY_ARMED`` and clears ``SPY_FROZEN`` at once.
 
 Error cases
 -----------
