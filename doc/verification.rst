@@ -164,15 +164,13 @@ is 26 beats long, so two trailers 25 cycles apart cannot be sent.
        earlier frame or is about to freeze the frame that closed, which is not yet summarized. The frames
        closed before the re-arm keep the old arming and the re-arm arms the spy from the next frame on.
        STATUS, SPY_FRAME, IRQ_STATUS, ``irq_o`` and spy words read after those frames, and the whole capture
-       of a later lane error, match the model, in both builds. It fails, because the spy takes the re-arm
-       at frames that closed before it
+       of a later lane error, match the model, in both builds
    * -
      - ``test_spy_trigger_after_close``
      - SPY_TRIGGER set or cleared 1 to 130 cycles after the close of a frame with a lane error, before its
        summary. That frame keeps the old trigger, and the first frame whose close the write reaches by the
        rule for register writes takes the new one. SPY_FRAME, STATUS, IRQ_STATUS and the whole capture
-       match the model, in both builds. It fails, because the spy reads SPY_TRIGGER when a frame is
-       summarized
+       match the model, in both builds
    * - ``test_stress``
      - ``test_stress``, ``test_small_build_stress``
      - 480 random frames at one per 32 cycles, 70% of them busy enough that about two thirds of all frames

@@ -433,8 +433,7 @@ REARM_CASES = (
 )
 
 
-# The spy takes a re-arm at frames that closed before it
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_spy_rearm_after_close(SpyRuleTest):
     """CTRL.SPY_ARM answered 1 to 8 cycles after a close reaches only the frames that close after it.
 
@@ -501,8 +500,7 @@ TRIGGER_CASES = (
 )
 
 
-# The spy reads SPY_TRIGGER at each frame's summary, not at its close
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_spy_trigger_after_close(SpyRuleTest):
     """SPY_TRIGGER written between a frame's close and its summary applies from a later close.
 
