@@ -134,20 +134,25 @@ mutants-draw:
 COVERAGE_TARGET ?= 90
 COVERAGE_DIR = $(BUILD_DIR)/coverage
 
-# test_segments is left out: its 5,000-track runs take over half an hour under Verilator
-# with coverage, and the segment path's lines are reached by the seg unit bench.
-COVERAGE_TESTS ?= test_frames test_lanes test_output test_regs test_spy test_tracks seg linker fifo
+# Run only the module runs that reach a line or branch arm that no other run
+# reaches, which are the large build of COVERAGE_TESTS and the small build of
+# COVERAGE_TESTS_SMALL. The other runs of test_frames, test_lanes, test_output,
+# test_spy, seg, linker and fifo added none when every run was measured.
+COVERAGE_TESTS ?= test_lanes test_regs test_spy test_tracks seg fifo
+COVERAGE_TESTS_SMALL ?= linker
+COVERAGE_RUN = $(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
+	BUILD_DIR=$(COVERAGE_DIR)
 
 # Fail the check on a test that fails under Verilator, which points at a fault
 # in the design, the testbench or one of the two simulators.
 coverage:
 	@rm -rf $(COVERAGE_DIR)
-	@$(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
-		TESTS="$(COVERAGE_TESTS)" BUILD_DIR=$(COVERAGE_DIR); tests=$$?; \
+	@$(COVERAGE_RUN) BUILD=large TESTS="$(COVERAGE_TESTS)"; large=$$?; \
+	$(COVERAGE_RUN) BUILD=small TESTS="$(COVERAGE_TESTS_SMALL)"; small=$$?; \
 	$(PYTHON) scripts/coverage.py --data $(COVERAGE_DIR)/test --out $(COVERAGE_DIR) \
 		--exclusions dv/coverage_exclusions.txt --target $(COVERAGE_TARGET); report=$$?; \
-	test $$tests -eq 0 || echo "coverage: a test failed under Verilator, so the check fails"; \
-	test $$tests -eq 0 -a $$report -eq 0
+	test $$large -eq 0 -a $$small -eq 0 || echo "coverage: a test failed under Verilator, so the check fails"; \
+	test $$large -eq 0 -a $$small -eq 0 -a $$report -eq 0
 
 # Proofs
 formal:
