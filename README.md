@@ -55,9 +55,20 @@ says otherwise. The targets are the requirements' figures.
 | Proofs of frame-order conservation | every task passes | 5 of 5: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles | `make formal` |
 | Mutation table, 30 deliberate one-line bugs | each killed, at most two waived | 29 killed, 1 proved equivalent | `make mutants` |
 
-The whole of `.ci/run` (installation, lint, elab, test, formal, mutants and coverage) took 20 minutes on the
-8-core development machine. It has not been timed on a 2-core machine, where coverage and the mutation runs
-take longest.
+The table gives each check's CPU time (user and system, children included), measured by timing its make
+target with two jobs on the development machine. The proofs were timed on an earlier commit, whose aligner
+had two frame buffers a lane. `.ci/run` prints the same figure for every check it runs, and it runs the
+proofs beside the simulations, so about 3,700 CPU seconds should take about half an hour on a 2-core
+machine. The whole of `.ci/run` has not been timed on a 2-core machine.
+
+| Check | CPU seconds | Measured by |
+| --- | --- | --- |
+| Lint, both builds | 32 | `make lint` |
+| Elaboration, both builds | 10 | `make elab` |
+| Regression, 103 tests | 919 | `make test JOBS=2` |
+| Proofs, 5 tasks | 1,370 | `make formal JOBS=2` |
+| Mutation table, 30 rows | 577 | `make mutants MUTANT_JOBS=2` |
+| Coverage | 808 | `make coverage JOBS=2` |
 
 ## Running the checks
 
@@ -81,7 +92,7 @@ logs go to `build/`, which git ignores.
 | `make synth` | Synthesis of the large build at the slow corner (`BUILD=small` for the small build, `SYNTH_TOP=` for one unit), into `build/synth/<build>/<top>/` with the netlist and `report.txt`. It fails on negative setup slack, a latch, an unmapped cell, a black box other than the RAM macros and a report it cannot read (see `tools/README.rst`) |
 | `make pnr` | Layout of every unit of the small build with the stock OpenROAD flow and the settings in `syn/`, outside CI, into `build/pnr/<unit>/` (`PNR_UNIT=` for one unit), with `FLOW_HOME` set to the flow's `flow` folder. Each unit is synthesized, placed and routed, and its routed netlist is proved equal to the RTL. `scripts/pnr_report.py` prints one line a unit and fails on a missing or unreadable report, negative setup or hold slack at the slow (WC) or fast (BC) corner, a router DRC violation, an unrouted net and a failed equivalence proof |
 | `make formal` | Every proof in `formal/`, with each task's outcome and depth; an undecided proof fails (see the guide "Proofs and coverage") |
-| `make coverage` | The test modules under Verilator with line coverage (all but `test_segments`, whose 5,000-track runs take over half an hour there), then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt` |
+| `make coverage` | The module runs that reach some line or branch arm that no other run reaches (`COVERAGE_TESTS` on the large build and `COVERAGE_TESTS_SMALL` on the small build) under Verilator with line coverage, then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt`. A test that fails under Verilator fails the check |
 | `.ci/run` | What CI runs, after installing the Python packages |
 
 `make test` prints one line a module as it runs and ends with the line
