@@ -136,8 +136,9 @@ COVERAGE_DIR = $(BUILD_DIR)/coverage
 
 # Run only the module runs that reach a line or branch arm that no other run
 # reaches, which are the large build of COVERAGE_TESTS and the small build of
-# COVERAGE_TESTS_SMALL. The other runs of test_frames, test_lanes, test_output,
-# test_spy, seg, linker and fifo added none when every run was measured.
+# COVERAGE_TESTS_SMALL. Measured with every module run on both builds, the
+# other runs add nothing but one noise filter line (the widest bleed), which
+# test_segments reaches at a cost of 450 CPU seconds under Verilator.
 COVERAGE_TESTS ?= test_lanes test_regs test_spy test_tracks seg fifo
 COVERAGE_TESTS_SMALL ?= linker
 COVERAGE_RUN = $(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
