@@ -53,6 +53,8 @@ says otherwise. The targets are the requirements' figures.
 | Regression, top-level and unit tests, both builds | every test passes | 78 passed, 0 failed | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | 99.9% of lines, 99.8% of branches | `make coverage` |
 | Proofs of frame-order conservation | every task passes | 5 of 5: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles | `make formal` |
+| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +30.2 ps, 1,424,011 cells, 262,320 flip-flops, 290,473 um2 with 29 RAM macros | `make synth` |
+| The same on the small build | no negative slack | worst +76.3 ps, 765,192 cells, 144,840 flip-flops, 199,628 um2 | `make synth BUILD=small` |
 | Mutation table, 30 deliberate one-line bugs | each killed, at most two waived | 29 killed, 1 proved equivalent | `make mutants` |
 
 The table gives each check's CPU time (user and system, children included), measured by timing its make
