@@ -331,12 +331,12 @@ Planned budget from the anchor trailer at the port:
      - 3
    * - Linker, 8 reads, RAM, SECDED, window test
      - 14
-   * - Fitter, 16 tracks, 6 stages
-     - 22
+   * - Fitter, 16 tracks, 7 stages (each product in two halves)
+     - 23
    * - Formatter and FIFO
      - 24
    * - Total, L = 152
-     - 140 planned
+     - 141 planned
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
 
