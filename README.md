@@ -53,6 +53,7 @@ says otherwise. The targets are the requirements' figures.
 | Regression, top-level and unit tests, both builds | every test passes | 78 passed, 0 failed | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | 99.9% of lines, 99.8% of branches | `make coverage` |
 | Proofs of frame-order conservation | every task passes | 5 of 5: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles | `make formal` |
+| Layout of the small build, unit by unit, at 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 13 of 16 units met; the suppressor, noise filter and spy buffer miss hold (worst -296 ps); the wire mask has not been laid out | `make pnr` |
 | Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +30.2 ps, 1,424,011 cells, 262,320 flip-flops, 290,473 um2 with 29 RAM macros | `make synth` |
 | The same on the small build | no negative slack | worst +76.3 ps, 765,192 cells, 144,840 flip-flops, 199,628 um2 | `make synth BUILD=small` |
 | Mutation table, 30 deliberate one-line bugs | each killed, at most two waived | 29 killed, 1 proved equivalent | `make mutants` |
@@ -71,6 +72,51 @@ machine. The whole of `.ci/run` has not been timed on a 2-core machine.
 | Proofs, 5 tasks | 1,370 | `make formal JOBS=2` |
 | Mutation table, 30 rows | 577 | `make mutants MUTANT_JOBS=2` |
 | Coverage | 808 | `make coverage JOBS=2` |
+
+## Layout
+
+`make pnr` lays out each unit of the small build on its own at 480 MHz, with the port delays of `syn/fsy.sdc`,
+and times the routed and extracted layout at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC,
+0.77 V, 25 C) of ASAP7. A unit that `fsy_top` instantiates several times is laid out once. The register block
+is laid out as the four modules that `fsy_top` instantiates (`fsy_axil_slave`, `fsy_regs`, `fsy_scrubber` and
+`fsy_spy`), and the two-register reset synchronizer is not laid out. The whole small build has not been laid
+out.
+
+The table gives the last `make pnr` run of each unit. Slack is in ps, and the cell count includes the buffers
+that placement, clock tree and hold repair add. Run times are wall-clock times of the layout flow with 4 threads
+on a shared 8-core machine. A unit marked "not run" has not yet been laid out by `make pnr`.
+
+| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
+| `fsy_lane_rx` | 2,131 | 0 | 318 | 48.0% | 182.6 | 24.9 | 915.8 | 15.2 | 0 | 0 | proved | 63 |
+| `fsy_aligner` | 112,856 | 0 | 14,630 | 50.6% | 314.5 | 32.1 | 1020.6 | 2.7 | 0 | 0 | proved | 556 |
+| `fsy_wire_mask` | not run | | | | | | | | | | | |
+| `fsy_noise_filter` | 121,124 | 0 | 13,997 | 25.5% | 593.0 | -296.1 | 1131.6 | -165.0 | 0 | 0 | proved | 798 |
+| `fsy_shift_table` | 1,657 | 0 | 233 | 48.5% | 1006.1 | 14.4 | 1322.2 | 10.0 | 0 | 0 | proved | 58 |
+| `fsy_seg_finder` | 29,652 | 0 | 3,275 | 57.5% | 753.7 | 43.9 | 1214.1 | 10.5 | 0 | 0 | proved | 100 |
+| `fsy_suppressor` | 30,385 | 0 | 3,534 | 59.1% | 906.6 | -103.1 | 1263.5 | -57.7 | 0 | 0 | proved | 178 |
+| `fsy_region_pairer` | 85,700 | 0 | 9,312 | 61.0% | 538.7 | 58.4 | 1115.1 | 15.2 | 0 | 0 | proved | 497 |
+| `fsy_compactor` | 69,298 | 0 | 7,501 | 32.3% | 214.2 | 54.8 | 956.4 | 13.8 | 0 | 0 | proved | 545 |
+| `fsy_road_linker` | 28,581 | 8 | 31,041 | 41.0% | 728.8 | 40.6 | 1209.1 | 7.9 | 0 | 0 | proved | 294 |
+| `fsy_track_fitter` | 23,544 | 11 | 40,569 | 40.8% | 335.7 | 38.8 | 991.1 | 7.5 | 0 | 0 | proved | 115 |
+| `fsy_record_fmt` | 48,563 | 0 | 6,387 | 45.4% | 334.6 | 54.4 | 1013.0 | 13.8 | 0 | 0 | proved | 240 |
+| `fsy_out_fifo` | 10,632 | 6 | 18,104 | 41.1% | 215.3 | 47.5 | 924.0 | 11.3 | 0 | 0 | proved | 93 |
+| `fsy_axil_slave` | 835 | 0 | 104 | 62.8% | 782.6 | 17.2 | 988.7 | 13.7 | 0 | 0 | proved | 50 |
+| `fsy_regs` | 30,968 | 0 | 4,153 | 45.1% | 372.4 | 42.4 | 1026.9 | 6.9 | 0 | 0 | proved | 232 |
+| `fsy_scrubber` | 569 | 0 | 78 | 49.0% | 1088.4 | 3.6 | 1345.0 | 5.5 | 0 | 0 | proved | 54 |
+| `fsy_spy` | 18,966 | 4 | 13,210 | 33.1% | 153.5 | -37.0 | 871.5 | -65.9 | 0 | 0 | proved | 242 |
+
+The aligner, wire mask, noise filter, region pairer and compactor have more than 40,000 cells after
+synthesis. They are laid out whole, because none has a size parameter and none splits into sub-units below
+40,000 cells (the aligner's lane buffers alone have about 49,000). The noise filter and the compactor get a core
+utilization of 15% and 25% in place of 40%, so that the die edge holds all of their ports.
+
+Units with many input ports that feed registers or RAMs through a few gates miss hold. The constraints launch
+an input at the ideal clock edge plus 40 ps, while the capturing register sits behind 150 ps to 350 ps of
+clock tree. Hold repair stops at its buffer limit with thousands of ends still short, and a second run of the
+spy buffer at 30% utilization and a placement density of 0.45 did not close it either. Its row in the table is
+that second run. The first, at the settings of `syn/config.mk`, missed hold by 36 ps at WC and 53 ps at BC.
+Inside the block these inputs come from registers behind the same clock tree, but no layout has shown that.
 
 ## Running the checks
 
