@@ -265,7 +265,7 @@ GATE_SYNTH_DIR = $(BUILD_DIR)/synth/$(GATE_BUILD)/fsy_top
 GATE_NETLIST ?= $(GATE_SYNTH_DIR)/netlist.v
 GATE_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS ?= $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
-GATE_TIMEOUT ?= 3600
+GATE_TIMEOUT ?= 7200
 
 .PHONY: gatelevel
 
