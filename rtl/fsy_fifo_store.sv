@@ -372,8 +372,9 @@ module fsy_fifo_store
   assign out_head = out_q[out_rd_q];
   assign m_axis_tvalid_o = out_count_q != '0;
   assign m_axis_tdata_o = out_head.beat.data;
-  assign m_axis_tuser_o = out_head.beat.user;
-  assign m_axis_tlast_o = out_head.beat.last;
+  // Hold TUSER and TLAST low between beats, since the buffer entries have no reset
+  assign m_axis_tuser_o = m_axis_tvalid_o ? out_head.beat.user : '0;
+  assign m_axis_tlast_o = m_axis_tvalid_o && out_head.beat.last;
   assign depart_frame_o = transfer && out_head.frame_last;
   assign depart_gap_o = transfer && out_head.gap_last;
   assign track_sent_o = transfer && out_head.beat.user.kind == REC_TRACK;
