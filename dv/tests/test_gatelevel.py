@@ -48,8 +48,7 @@ class UnknownWatch:
                 self.seen.setdefault(name, []).append(self.cycle)
 
 
-# TLAST and TUSER come from the output FIFO's output buffer entries, which have no reset
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_reset_from_unknown(FsyTest):
     """Every control output is known once reset has been released.
 
