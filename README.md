@@ -53,7 +53,7 @@ says otherwise. The targets are the requirements' figures.
 | Regression, top-level and unit tests, both builds | every test passes | 78 passed, 0 failed | `make test` |
 | Line and branch coverage of `rtl/` | 90% each | 99.9% of lines, 99.8% of branches | `make coverage` |
 | Proofs of frame-order conservation | every task passes | 5 of 5: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles | `make formal` |
-| Layout of the small build, unit by unit, at 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 13 of 16 units met; the suppressor, noise filter and spy buffer miss hold (worst -296 ps); the wire mask has not been laid out | `make pnr` |
+| Layout of the small build, unit by unit, at 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 13 of 17 units met; the wire mask, noise filter, suppressor and spy buffer miss hold (worst -296 ps) | `make pnr` |
 | Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +30.2 ps, 1,424,011 cells, 262,320 flip-flops, 290,473 um2 with 29 RAM macros | `make synth` |
 | The same on the small build | no negative slack | worst +76.3 ps, 765,192 cells, 144,840 flip-flops, 199,628 um2 | `make synth BUILD=small` |
 | Mutation table, 30 deliberate one-line bugs | each killed, at most two waived | 29 killed, 1 proved equivalent | `make mutants` |
@@ -84,13 +84,13 @@ out.
 
 The table gives the last `make pnr` run of each unit. Slack is in ps, and the cell count includes the buffers
 that placement, clock tree and hold repair add. Run times are wall-clock times of the layout flow with 4 threads
-on a shared 8-core machine. A unit marked "not run" has not yet been laid out by `make pnr`.
+on a shared 8-core machine.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
 | `fsy_lane_rx` | 2,131 | 0 | 318 | 48.0% | 182.6 | 24.9 | 915.8 | 15.2 | 0 | 0 | proved | 63 |
 | `fsy_aligner` | 112,856 | 0 | 14,630 | 50.6% | 314.5 | 32.1 | 1020.6 | 2.7 | 0 | 0 | proved | 556 |
-| `fsy_wire_mask` | not run | | | | | | | | | | | |
+| `fsy_wire_mask` | 209,262 | 0 | 26,506 | 57.0% | 344.6 | -155.1 | 1018.6 | -102.8 | 0 | 0 | proved | 346 |
 | `fsy_noise_filter` | 121,124 | 0 | 13,997 | 25.5% | 593.0 | -296.1 | 1131.6 | -165.0 | 0 | 0 | proved | 798 |
 | `fsy_shift_table` | 1,657 | 0 | 233 | 48.5% | 1006.1 | 14.4 | 1322.2 | 10.0 | 0 | 0 | proved | 58 |
 | `fsy_seg_finder` | 29,652 | 0 | 3,275 | 57.5% | 753.7 | 43.9 | 1214.1 | 10.5 | 0 | 0 | proved | 100 |
