@@ -25,7 +25,7 @@ MODEL_SOURCES = $(shell $(FILELIST) sources $(MODEL_LIST))
 MACROS = $(shell $(FILELIST) macros $(MODEL_LIST))
 
 .PHONY: help all check lint elab test format-check coverage formal mutants \
-	mutants-draw synth pnr clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+	mutants-draw synth pnr test-model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "make lint          Verilator -Wall and slang on both builds"
@@ -91,6 +91,10 @@ test:
 		--build $(BUILD) --tests '$(TESTS)' --seed $(SEED) --jobs $(JOBS) \
 		--build-jobs $(NPROC) --timeout $(TIMEOUT) --verilator-flags='$(VERILATOR_FLAGS)' \
 		--rtl-root $(RTL_ROOT) --out $(BUILD_DIR)/test
+
+# Reference model self-tests
+test-model:
+	@cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py
 
 # Format
 format-check:
