@@ -24,8 +24,14 @@ if {[llength $clock_ports] > 0} {
 } else {
   create_clock -name clk -period $clock_period
 }
-set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
-set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
+
+# Create the port clock
+# Every port of a unit is driven or read by registers behind the block's clock
+# tree, so its delays are given against a virtual clock of the same period,
+# which layout aligns with the tree's arrival at the unit's registers.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
 # Collect the data ports
 set data_inputs {}
@@ -38,15 +44,15 @@ set data_outputs [all_outputs]
 
 # Constrain the inputs
 if {[llength $data_inputs] > 0} {
-  set_input_delay -max $input_delay_max -clock clk $data_inputs
-  set_input_delay -min $input_delay_min -clock clk $data_inputs
+  set_input_delay -max $input_delay_max -clock clk_ports $data_inputs
+  set_input_delay -min $input_delay_min -clock clk_ports $data_inputs
   set_driving_cell -lib_cell $driving_cell -pin $driving_pin $data_inputs
 }
 
 # Constrain the outputs
 if {[llength $data_outputs] > 0} {
-  set_output_delay -max $output_delay_max -clock clk $data_outputs
-  set_output_delay -min $output_delay_min -clock clk $data_outputs
+  set_output_delay -max $output_delay_max -clock clk_ports $data_outputs
+  set_output_delay -min $output_delay_min -clock clk_ports $data_outputs
   set_load $output_load $data_outputs
 }
 
