@@ -1,12 +1,12 @@
 Known issues
 ============
 
-This list holds every test that fails, every target that is not met, every feature not yet built and every
-weakness found by a probe or by reasoning. Each entry gives its reason. An entry leaves the list only when the
-test that shows it passes or the feature is built.
+This list holds every test that fails, every target that is not met, every check that was not run and every
+weakness found by a probe, a test or by reasoning. Each entry gives its reason. An entry leaves the list only
+when the test that shows it passes or the item is built.
 
-Features not yet built
-----------------------
+Failing tests and unmet targets
+-------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -14,11 +14,39 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Synthesis of the large build (``make synth``) and layout of the small build and of each unit
-       (``make pnr``), with equivalence of the routed netlists and a gate-level test
-     - These belong to the release and have not been built. The targets print "not yet built" and fail.
-       Each unit's designer ran a trial synthesis at the slow corner, which is not part of any target and is
-       not reported as a result.
+   * - The noise filter and the wire mask miss hold in unit layout (``make pnr``)
+     - Each has thousands of input ports that reach a register through no logic, and the capturing registers
+       sit behind a wide clock tree. The best of two runs missed by 241 ps at WC and 141 ps at BC (noise
+       filter, ``dead_i`` to ``dead_q``) and by 143 ps at WC and 94 ps at BC (wire mask, ``raw_i`` to
+       ``hits_q``). The first runs timed the ports against an ideal clock and missed by 296 ps and 155 ps.
+       The second gave the port delays a virtual clock that follows the tree's earliest arrival, which
+       closed the suppressor and the spy buffer but not these two, since their input registers are spread
+       over a large die. Hold repair stops with the rows beside those registers full. Inside the block these
+       inputs come from registers behind the same tree, but no layout of the whole block has shown that.
+       Setup, routing, DRC and equivalence pass in both units.
+
+Checks not run
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Reason
+   * - Layout of the whole small build
+     - Only the units were laid out. The whole small build has about 765,000 cells after synthesis, and there
+       was neither the time nor the free memory beside the unit runs to try it.
+   * - Equivalence of a whole build's netlist
+     - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
+       black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
+       for a whole build, whose modules are optimized across their borders. A flat proof of the small build
+       gave no answer within its budget of 3,600 seconds.
+   * - The gate-level frames test (``make gatelevel``, ``test_tracks_gate_level``)
+     - It passes on the RTL from an unknown start and from a random start. On the small build's synthesized
+       netlist the simulator runs at about two cycles a second, so the test's 6,000 cycles, most of them the
+       memory initializer's, take about an hour. No run on the released netlist had ended when this list was
+       written. The reset test on the same netlist passes.
 
 Weaknesses
 ----------
@@ -29,32 +57,97 @@ Weaknesses
 
    * - Issue
      - Reason
-   * - Region pairing of real tracks at the default slope tolerance
-     - A track whose stereo image is offset by a fraction of a wire often selects a different pattern in the two
-       superlayers. In 20,000 model cases the two pattern indexes differed by 2 or more in 42% of pairs, so about
-       that share of real pairs fails at the default tolerance of 1. The model's generator uses whole-wire
-       offsets and does not show it. Raising ``SLOPE_TOL`` recovers the pairs at the cost of more candidates.
+   * - Close tracks pair with the wrong stereo segment
+     - The pairer keeps the candidate with the highest sum, so with six tracks a region whose images lie only
+       four or more wires apart it often takes the neighbouring track's stereo segment. The model keeps about
+       93% of such tracks at every slope tolerance, with about 1.2 fake region segments a frame.
+       ``test_pairing`` spaces its tracks 12 wires apart and meets the 99% figure.
+   * - The pairing figure rests on the generator's geometry
+     - Stereo layer 0 lies six layers beyond axial layer 0, the regions sit at 80, 100 and 120 cells, azimuths
+       span 20 degrees either side and slopes are uniform. Other geometry can change the figure. One track in
+       1,197 is lost in the large build when a noise hit moves its axial segment nine patterns away, which the
+       model predicts.
+   * - The small build has no slope test at the default tolerance
+     - With 8 slope patterns a tolerance of 7 accepts every pair of slopes, so the small build pairs on the phi
+       offset and the region minimum alone.
+   * - Some stimuli use whole-wire stereo images
+     - The cap and spy tests and the tied-pattern cases shift the stereo image by whole wires with the axial
+       slope, so they do not exercise real stereo images.
    * - A lane whose frames jump 9 to 23 cycles earlier in one step is reported LATE on every frame
-     - The testbench saw this when it moved a lane's frames earlier by 9 to 23 cycles from one frame to the
-       next. Such a jump breaks the input contract's 26-cycle trailer spacing, and the window rules then find
-       the lane inside a frame at every close, so it is flagged LATE and its frames are discarded instead of
-       SKEWED. The other five lanes are used either way, as the requirement asks. A lane that drifts early
-       within the contract is reported SKEWED (``test_lanes::test_early_lane``).
-   * - The error log holds one pending entry per source
-     - A second entry from the same source within about four cycles is lost and counted in LOG_STATUS even when
-       the log has room. Only a burst of uncorrectable FIFO beats can cause it. The specification names a full
-       log as the only cause of a lost entry.
+     - Such a jump breaks the input contract's 26-cycle trailer spacing, and the window rules then find the lane
+       inside a frame at every close, so it is flagged LATE and its frames are discarded instead of SKEWED.
+       The other five lanes are used either way. A lane that drifts early within the contract is reported
+       SKEWED (``test_lanes::test_early_lane``, ``test_stress::test_early_drift_with_skew``). This entry was
+       not checked again after the aligner gained its third frame buffer.
    * - One window in flight in the aligner
      - A new window opens only after the previous frame has been released or discarded. Within the input
        contract this never delays a window. With trailers less than 26 cycles apart on most lanes a window can
        open later than the specification says.
-   * - Overrun counts buffers not yet released
-     - A lane's buffer taken by a window stays in use until its frame is released, so an overrun is judged on
-       buffers in use rather than on completions not yet taken. The two differ only after the input contract is
-       broken.
+   * - An overrun is judged two cycles late
+     - The receiver learns that a window took a completion two cycles after the close. A good header in those
+       two cycles, while the lane holds two completions, is still taken as an overrun. Within the contract
+       this needs a lane about one frame early that sends its next header within two cycles of its trailer.
+       A completion discarded as late also counts as held for two cycles.
+   * - The model does not show an arm of the spy buffer at once
+     - An arm or request that finds the spy buffer idle or frozen shows in STATUS at once, as the specification
+       says, while the model changes the spy state only at a frame's close. No test reads STATUS in that gap.
+   * - Two spy paths have no test
+     - No test gives up a frozen capture for a re-arm on its way, or has a request on its way when a trigger
+       freezes an earlier frame. Their assertions were not hit.
+   * - The scrub race tests cover the road store only
+     - Bus writes and frame reads against a scrub are raced on the road store. The coefficient store shares the
+       arbiter design but is not raced. The full pass is run at interval 1, not at the reset interval of 16,
+       which would take about 12 ms of simulated time.
+   * - Cover points lack store and scrub bins
+     - The ECC cover point names only the output FIFO, so single and double errors in the road, coefficient
+       and spy stores and in the scrubber are checked by tests but not counted as cover points.
+   * - The stress run's limits
+     - FIFO_SEC and SPY_SEC are checked within bounds, and counters read during traffic are checked within a
+       window of 160 cycles behind to 8 cycles ahead of the model. The scrubber is off, only single-bit upsets
+       are made, and one FIFO overflow fills no gap place. The run reaches no OVERRUN, late frame, merged gap
+       record, release after a floor wait or FIFO double-bit error, which directed tests reach instead.
+   * - Cycle-level timing left open by the specification
+     - The specification does not give the cycle in which a counter counts its event, when FRAMES_SENT and
+       TRACKS_SENT count relative to the beats, or the beat cycles under backpressure. The tests check these
+       within windows or against the port.
+   * - Synthesis closure rests on the tool's aim
+     - Synthesis aims at 88% of the period. Without that aim it spends all slack that its layout estimate
+       allows and the netlist missed by about 230 ps. The clock in the constraints is unchanged.
+   * - Synthesis slack of the large build is thin
+     - The large build meets 480 MHz with 7 ps to spare (the event register to a sector counter in the
+       register block), with ideal clocks and wire loads by fan-out. Wires between units have not been shown
+       by a layout of the whole block, and hold is not timed in synthesis.
+   * - Port budgets are assumptions
+     - The specification gives no I/O timing. The constraints assume 400 ps of input and output delay, a
+       minimum input delay of 40 ps and 100 ps of setup uncertainty.
+   * - Units past 40,000 cells are laid out whole
+     - The aligner, wire mask, noise filter, region pairer and compactor have no size parameter and no sub-unit
+       below 40,000 cells, so each is laid out whole.
+   * - One timing view of the RAM macros
+     - The fakeram7 macros have one Liberty view, so the same macro timing is used at both corners.
+   * - Layout report limits
+     - The unrouted-net count finds nets with no wire at all, and a partly wired net is caught only as a router
+       DRC violation. Antenna results are not part of the layout report. Hold repair roughly doubles the cell
+       count of the units with thousands of input ports.
+   * - Proofs of equivalence use replace mode
+     - The netlist from any power-up acts like the RTL from some power-up. The proofs do not check the reset
+       state, which the gate-level reset test checks instead.
    * - The output FIFO proof is bounded
      - Frame-order conservation through the output FIFO is proved to depth 14 at a two-frame FIFO. An
        unbounded proof did not converge in 30 minutes. The aligner's order proof is unbounded.
    * - ``test_segments`` is left out of ``make coverage``
-     - Its 5,000-track runs take over half an hour under Verilator with coverage. The segment path's lines are
-       reached by the segment unit bench and the other top-level tests.
+     - Its 5,000-track runs take about 450 CPU seconds under Verilator with coverage. Only one line
+       (``fsy_noise_filter.sv``, bleed width 3) is reached by it alone, and one line of ``fsy_crc32_64.sv``
+       is reached by no run.
+   * - The coverage run's selection was measured once
+     - Coverage runs only the module runs that reach some line no other run reaches, as measured at one
+       commit. A new line reached only by a run left out shows as missed, and only a drop below 90% fails CI.
+   * - Mutant rows name one test case each
+     - An RTL change that moves a kill to another case shows the row as survived, and its test must be chosen
+       again. The mutation run simulates the committed RTL against the working tree's testbench.
+   * - An expected failure covers only a failed check of the testbench
+     - A test marked as an expected failure that fails by a simulator assertion or by the cycle watchdog still
+       counts as failed.
+   * - Verilator models open only the ports and RAM arrays
+     - A test that reads any other internal signal fails under Verilator until the runner's list of public
+       signals is widened.

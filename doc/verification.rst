@@ -220,6 +220,30 @@ is 26 beats long, so two trailers 25 cycles apart cannot be sent.
        log has room, with a frame entry formed during the burst, and with three places left loses exactly
        the entries that do not fit
 
+Netlist checks
+--------------
+
+The synthesized and routed netlists are checked against the RTL by equivalence and by one gate-level test.
+``make equiv-units`` synthesizes every unit of a build on its own, proves each unit's netlist equal to its RTL
+and proves the top against its units as black boxes. A whole build is too large for one proof. ``make pnr``
+proves every routed unit of the small build the same way.
+
+``make gatelevel`` runs ``dv/tests/test_gatelevel.py`` on the small build's synthesized netlist with the
+platform's cell models and the project's RAM models, from an unknown start, since the gate-level run has no
+random initial state. It runs outside CI, because the netlist simulates at about two cycles a second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_reset_from_unknown``
+     - Every control output (TVALID, TLAST, TUSER, the AXI-Lite valids and readys, ``irq_o``) is known in every
+       cycle after reset has been released, with every register and RAM word starting from X
+   * - ``test_tracks_gate_level``
+     - Four frames with six tracks, after loading 122 table words over the bus, leave as records bit-exact with
+       the model at the latency
+
 Cover points
 ------------
 

@@ -7,6 +7,9 @@ frame leaves as one status record and up to 16 track records on a 64-bit AXI4-St
 latency. Registers and tables are reached over AXI4-Lite. The design is hand-written SystemVerilog for one
 480 MHz clock in ASAP7.
 
+This is release 1.0, which the BUILD register gives as major version 1, minor version 0. Its open items are
+listed in `doc/known_issues.rst`.
+
 ```
  lanes x6 --> lane_rx x6 --> aligner --> wire_mask --> noise_filter --> seg_finder x6 --> suppressor x6
                                                                                              |
@@ -50,28 +53,34 @@ says otherwise. The targets are the requirements' figures.
 | The same on the small build | at least 99% | 1.0000 (1,197 of 1,197) | `make test TESTS=test_pairing BUILD=small` |
 | Fake region segments per frame in that run | printed | 0.000 in both builds | `make test TESTS=test_pairing` |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
-| Regression, top-level and unit tests, both builds | every test passes | 78 passed, 0 failed | `make test` |
-| Line and branch coverage of `rtl/` | 90% each | 99.9% of lines, 99.8% of branches | `make coverage` |
+| Regression, top-level and unit tests, both builds | every test passes | 107 passed, 0 failed | `make test` |
+| Reference model self-tests | every test passes | 52 passed | `make test-model` |
+| Line and branch coverage of `rtl/` | 90% each | 99.9% of lines (2,556 of 2,558), 99.8% of branches (1,661 of 1,665) | `make coverage` |
 | Proofs of frame-order conservation | every task passes | 5 of 5: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles | `make formal` |
-| Layout of the small build, unit by unit, at 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 13 of 17 units met; the wire mask, noise filter, suppressor and spy buffer miss hold (worst -296 ps) | `make pnr` |
-| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +30.2 ps, 1,424,011 cells, 262,320 flip-flops, 290,473 um2 with 29 RAM macros | `make synth` |
-| The same on the small build | no negative slack | worst +76.3 ps, 765,192 cells, 144,840 flip-flops, 199,628 um2 | `make synth BUILD=small` |
+| Layout of the small build, unit by unit, at 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 15 of 17 units met; the noise filter and the wire mask miss hold at input ports (best -241 ps and -143 ps at WC), every unit routed with no DRC violation and proved equal | `make pnr` |
+| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +7.3 ps, TNS 0, 1,414,933 cells, 262,479 flip-flops, 290,190 um2 with 29 RAM macros | `make synth` |
+| The same on the small build | no negative slack | worst +122.6 ps, TNS 0, 766,016 cells, 144,999 flip-flops, 199,683 um2 with 29 RAM macros | `make synth BUILD=small` |
+| Synthesized netlist equal to the RTL, both builds | proved | every unit and every parameter set proved, and the top against its units (a whole build is too large for one proof) | `make equiv-units` |
+| Synthesized small build from an unknown start | every control output known after reset | met | `make gatelevel` (`test_reset_from_unknown`) |
+| Synthesized small build, frames to records | bit-exact with the model | not finished: the netlist simulates at about two cycles a second, and the run of about 6,000 cycles had not ended when this release was made |  `make gatelevel` (`test_tracks_gate_level`) |
 | Mutation table, 30 deliberate one-line bugs | each killed, at most two waived | 29 killed, 1 proved equivalent | `make mutants` |
+| Whole of CI on 2 cores | about half an hour | 28 minutes | `.ci/run` |
 
-The table gives each check's CPU time (user and system, children included), measured by timing its make
-target with two jobs on the development machine. The proofs were timed on an earlier commit, whose aligner
-had two frame buffers a lane. `.ci/run` prints the same figure for every check it runs, and it runs the
-proofs beside the simulations, so about 3,700 CPU seconds should take about half an hour on a 2-core
-machine. The whole of `.ci/run` has not been timed on a 2-core machine.
+Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone with an
+empty HOME, held to 2 cores, which took 28 minutes. Synthesis, layout, equivalence and the gate-level test
+run outside CI. The synthesis figures were measured on the released RTL, and `make synth` took 558 seconds
+for the large build and 304 for the small one with 4 threads. `.ci/run` prints each check's CPU time (user
+and system, children included), and that run gave these:
 
 | Check | CPU seconds | Measured by |
 | --- | --- | --- |
-| Lint, both builds | 32 | `make lint` |
-| Elaboration, both builds | 10 | `make elab` |
-| Regression, 103 tests | 919 | `make test JOBS=2` |
-| Proofs, 5 tasks | 1,370 | `make formal JOBS=2` |
-| Mutation table, 30 rows | 577 | `make mutants MUTANT_JOBS=2` |
-| Coverage | 808 | `make coverage JOBS=2` |
+| Lint, both builds | 29 | `make lint` |
+| Elaboration, both builds | 9 | `make elab` |
+| Regression, 107 tests | 1,005 | `make test` |
+| Model self-tests | 16 | `make test-model` |
+| Proofs, 5 tasks, beside the regression | 726 | `make formal` |
+| Mutation table, 30 rows | 608 | `make mutants` |
+| Coverage | 777 | `make coverage` |
 
 ## Layout
 
@@ -79,44 +88,44 @@ machine. The whole of `.ci/run` has not been timed on a 2-core machine.
 and times the routed and extracted layout at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC,
 0.77 V, 25 C) of ASAP7. A unit that `fsy_top` instantiates several times is laid out once. The register block
 is laid out as the four modules that `fsy_top` instantiates (`fsy_axil_slave`, `fsy_regs`, `fsy_scrubber` and
-`fsy_spy`), and the two-register reset synchronizer is not laid out. The whole small build has not been laid
-out.
+`fsy_spy`), and the two-register reset synchronizer is not laid out. The whole small build (766,016 cells
+after synthesis) has not been laid out.
 
-The table gives the last `make pnr` run of each unit. Slack is in ps, and the cell count includes the buffers
-that placement, clock tree and hold repair add. Run times are wall-clock times of the layout flow with 4 threads
-on a shared 8-core machine.
+The table gives one `make pnr` run of every unit on the released RTL and constraints. Slack is in ps, and the
+cell count includes the buffers that placement, clock tree and hold repair add. Run times are wall-clock times
+of the layout flow with 1 or 2 threads on a shared 8-core machine.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
-| `fsy_lane_rx` | 2,131 | 0 | 318 | 48.0% | 182.6 | 24.9 | 915.8 | 15.2 | 0 | 0 | proved | 63 |
-| `fsy_aligner` | 112,856 | 0 | 14,630 | 50.6% | 314.5 | 32.1 | 1020.6 | 2.7 | 0 | 0 | proved | 556 |
-| `fsy_wire_mask` | 209,262 | 0 | 26,506 | 57.0% | 344.6 | -155.1 | 1018.6 | -102.8 | 0 | 0 | proved | 346 |
-| `fsy_noise_filter` | 121,124 | 0 | 13,997 | 25.5% | 593.0 | -296.1 | 1131.6 | -165.0 | 0 | 0 | proved | 798 |
-| `fsy_shift_table` | 1,657 | 0 | 233 | 48.5% | 1006.1 | 14.4 | 1322.2 | 10.0 | 0 | 0 | proved | 58 |
-| `fsy_seg_finder` | 29,652 | 0 | 3,275 | 57.5% | 753.7 | 43.9 | 1214.1 | 10.5 | 0 | 0 | proved | 100 |
-| `fsy_suppressor` | 30,385 | 0 | 3,534 | 59.1% | 906.6 | -103.1 | 1263.5 | -57.7 | 0 | 0 | proved | 178 |
-| `fsy_region_pairer` | 85,700 | 0 | 9,312 | 61.0% | 538.7 | 58.4 | 1115.1 | 15.2 | 0 | 0 | proved | 497 |
-| `fsy_compactor` | 69,298 | 0 | 7,501 | 32.3% | 214.2 | 54.8 | 956.4 | 13.8 | 0 | 0 | proved | 545 |
-| `fsy_road_linker` | 28,581 | 8 | 31,041 | 41.0% | 728.8 | 40.6 | 1209.1 | 7.9 | 0 | 0 | proved | 294 |
-| `fsy_track_fitter` | 23,544 | 11 | 40,569 | 40.8% | 335.7 | 38.8 | 991.1 | 7.5 | 0 | 0 | proved | 115 |
-| `fsy_record_fmt` | 48,563 | 0 | 6,387 | 45.4% | 334.6 | 54.4 | 1013.0 | 13.8 | 0 | 0 | proved | 240 |
-| `fsy_out_fifo` | 10,632 | 6 | 18,104 | 41.1% | 215.3 | 47.5 | 924.0 | 11.3 | 0 | 0 | proved | 93 |
-| `fsy_axil_slave` | 835 | 0 | 104 | 62.8% | 782.6 | 17.2 | 988.7 | 13.7 | 0 | 0 | proved | 50 |
-| `fsy_regs` | 30,968 | 0 | 4,153 | 45.1% | 372.4 | 42.4 | 1026.9 | 6.9 | 0 | 0 | proved | 232 |
-| `fsy_scrubber` | 569 | 0 | 78 | 49.0% | 1088.4 | 3.6 | 1345.0 | 5.5 | 0 | 0 | proved | 54 |
-| `fsy_spy` | 18,966 | 4 | 13,210 | 33.1% | 153.5 | -37.0 | 871.5 | -65.9 | 0 | 0 | proved | 242 |
+| `fsy_lane_rx` | 2,114 | 0 | 318 | 48.0% | 277.2 | 27.4 | 951.8 | 14.8 | 0 | 0 | proved | 86 |
+| `fsy_aligner` | 111,495 | 0 | 14,643 | 50.7% | 343.4 | 31.8 | 1075.7 | 2.1 | 0 | 0 | proved | 485 |
+| `fsy_wire_mask` | 210,291 | 0 | 26,528 | 57.2% | 437.3 | -142.6 | 1062.8 | -93.8 | 0 | 0 | proved | 568 |
+| `fsy_noise_filter` | 120,573 | 0 | 13,934 | 25.5% | 491.5 | -241.3 | 1082.9 | -140.9 | 0 | 0 | proved | 353 |
+| `fsy_shift_table` | 1,662 | 0 | 233 | 48.3% | 961.6 | 11.2 | 1298.9 | 9.3 | 0 | 0 | proved | 99 |
+| `fsy_seg_finder` | 29,709 | 0 | 3,285 | 57.7% | 844.5 | 48.1 | 1241.5 | 13.2 | 0 | 0 | proved | 154 |
+| `fsy_suppressor` | 29,618 | 0 | 3,445 | 57.6% | 920.2 | 45.3 | 1282.1 | 9.6 | 0 | 0 | proved | 139 |
+| `fsy_region_pairer` | 86,241 | 0 | 9,264 | 60.7% | 524.1 | 53.5 | 1103.5 | 14.0 | 0 | 0 | proved | 427 |
+| `fsy_compactor` | 72,027 | 0 | 7,655 | 32.5% | 373.2 | 56.8 | 1038.6 | 15.7 | 0 | 0 | proved | 636 |
+| `fsy_road_linker` | 31,142 | 8 | 31,286 | 41.3% | 729.7 | 41.6 | 1202.5 | 8.1 | 0 | 0 | proved | 230 |
+| `fsy_track_fitter` | 24,497 | 11 | 40,641 | 40.9% | 291.7 | 40.3 | 953.1 | 8.3 | 0 | 0 | proved | 237 |
+| `fsy_record_fmt` | 48,422 | 0 | 6,413 | 45.5% | 357.3 | 54.6 | 1015.6 | 13.8 | 0 | 0 | proved | 213 |
+| `fsy_out_fifo` | 8,959 | 6 | 17,977 | 40.8% | 503.1 | 45.2 | 1062.1 | 10.1 | 0 | 0 | proved | 143 |
+| `fsy_axil_slave` | 835 | 0 | 104 | 62.8% | 782.6 | 17.2 | 988.7 | 13.7 | 0 | 0 | proved | 82 |
+| `fsy_regs` | 30,240 | 0 | 4,121 | 45.3% | 360.7 | 43.7 | 1007.4 | 8.1 | 0 | 0 | proved | 185 |
+| `fsy_scrubber` | 569 | 0 | 78 | 49.0% | 1088.4 | 3.6 | 1345.0 | 5.5 | 0 | 0 | proved | 68 |
+| `fsy_spy` | 20,612 | 4 | 13,413 | 44.4% | 30.5 | 37.7 | 821.3 | 0.3 | 0 | 0 | proved | 168 |
 
 The aligner, wire mask, noise filter, region pairer and compactor have more than 40,000 cells after
 synthesis. They are laid out whole, because none has a size parameter and none splits into sub-units below
 40,000 cells (the aligner's lane buffers alone have about 49,000). The noise filter and the compactor get a core
 utilization of 15% and 25% in place of 40%, so that the die edge holds all of their ports.
 
-Units with many input ports that feed registers or RAMs through a few gates miss hold. The constraints launch
-an input at the ideal clock edge plus 40 ps, while the capturing register sits behind 150 ps to 350 ps of
-clock tree. Hold repair stops at its buffer limit with thousands of ends still short, and a second run of the
-spy buffer at 30% utilization and a placement density of 0.45 did not close it either. Its row in the table is
-that second run. The first, at the settings of `syn/config.mk`, missed hold by 36 ps at WC and 53 ps at BC.
-Inside the block these inputs come from registers behind the same clock tree, but no layout has shown that.
+The port delays are given against a virtual clock that layout aligns with the clock tree's arrival at the
+unit's registers, since inside the block every port is driven or read by registers behind the same tree. With
+the ports timed against an ideal clock instead, four units missed hold. The noise filter and the wire mask
+still miss hold on input ports that reach a register through no logic, because their input registers are
+spread over a large die and hold repair stops with the rows beside them full. Both are listed in
+`doc/known_issues.rst` with the best figure of two runs.
 
 ## Running the checks
 
@@ -127,7 +136,7 @@ logs go to `build/`, which git ignores.
 
 | Command | What it checks |
 | --- | --- |
-| `make lint elab test formal mutants coverage` | The full set of checks that CI runs, in that order |
+| `make lint elab test test-model formal mutants coverage` | The full set of checks that CI runs |
 | `make lint` | Verilator `-Wall` and slang on the large and the small build |
 | `make elab` | The elaboration check on both builds, refusing latches, loops and undriven or multiply driven nets |
 | `make test` | Every cocotb test module on the simulator, on the large build and on the small build where a module asks for it |
@@ -139,6 +148,10 @@ logs go to `build/`, which git ignores.
 | `make mutants` | Every row of the mutation table in `doc/mutants.rst`, each a deliberate bug applied to a copy of the RTL (`UNITS=` picks units, `make mutants-draw` adds rows) |
 | `make synth` | Synthesis of the large build at the slow corner (`BUILD=small` for the small build, `SYNTH_TOP=` for one unit), into `build/synth/<build>/<top>/` with the netlist and `report.txt`. It fails on negative setup slack, a latch, an unmapped cell, a black box other than the RAM macros and a report it cannot read (see `tools/README.rst`) |
 | `make pnr` | Layout of every unit of the small build with the stock OpenROAD flow and the settings in `syn/`, outside CI, into `build/pnr/<unit>/` (`PNR_UNIT=` for one unit), with `FLOW_HOME` set to the flow's `flow` folder. Each unit is synthesized, placed and routed, and its routed netlist is proved equal to the RTL. `scripts/pnr_report.py` prints one line a unit and fails on a missing or unreadable report, negative setup or hold slack at the slow (WC) or fast (BC) corner, a router DRC violation, an unrouted net and a failed equivalence proof |
+| `make equiv BUILD=b SYNTH_TOP=m` | Synthesis of one unit and a proof that its netlist (or `EQUIV_NETLIST=`, such as a routed netlist) equals its RTL |
+| `make equiv-units` | Every unit of a build (`BUILD=large` or `small`) synthesized and proved on its own, then the top against its units as black boxes |
+| `make gatelevel` | The small build's synthesized netlist on the simulator with the cell models, from an unknown start: control outputs known after reset, and frames of tracks bit-exact with the model (outside CI, about an hour) |
+| `make test-model` | The reference model's own tests |
 | `make formal` | Every proof in `formal/`, with each task's outcome and depth; an undecided proof fails (see the guide "Proofs and coverage") |
 | `make coverage` | The module runs that reach some line or branch arm that no other run reaches (`COVERAGE_TESTS` on the large build and `COVERAGE_TESTS_SMALL` on the small build) under Verilator with line coverage, then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt`. A test that fails under Verilator fails the check |
 | `.ci/run` | What CI runs, after installing the Python packages |
