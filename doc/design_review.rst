@@ -1,9 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed twice by reviewers who had only the requirements and the plan. Each row below
-is a failing case they showed, the fix now in the design, and the test that covers it. Tests are named as
-``module::test`` under ``dv/tests``. Whether each test passes today is recorded in the known issues list.
+The architecture was reviewed twice by reviewers who had only the requirements and the plan. Rows R1 to R13
+and S1 to S6 are the failing cases they showed, each with the fix now in the design and the test that covers
+it. Rows from S7 on are failing cases that the model and the top-level tests found later in changes to the
+architecture, and they were not reviewed in the same way. Tests are named as ``module::test`` under
+``dv/tests``. Whether each test passes today is recorded in the known issues list.
 
 .. list-table::
    :header-rows: 1
@@ -125,3 +127,31 @@ is a failing case they showed, the fix now in the design, and the test that cove
      - The slope tolerance resets to 7, and the specification requires 99% of tracks with both segments
        found to be kept at the default settings.
      - ``test_pairing::test_pairing_efficiency``
+   * - S8
+     - A lane drifting about 30 cycles early within the input contract sends its next header 6 cycles after a
+       close, while one buffer holds the frame that the window took and the other the next completion. The
+       header was judged an overrun, the lane hunted and was then reported MISALIGNED and LATE.
+     - Medium
+     - Each lane has three frame buffers, and an overrun is judged on completions that no window has taken.
+     - ``test_stress::test_early_drift_with_skew``
+   * - S9
+     - A spy request, re-arm or trigger written just after a frame's close reached that frame, because the spy
+       judged frames at release or at their summary under the registers in force then.
+     - Medium
+     - The spy takes arm, request and trigger through the rule for register writes and judges each frame
+       under the values of its close.
+     - ``test_stress::test_spy_request_after_close``, ``test_spy::test_spy_rearm_after_close``,
+       ``test_spy::test_spy_trigger_after_close``
+   * - S10
+     - A burst of uncorrectable output FIFO beats lost log entries while the log had room, because each
+       source held one pending entry.
+     - Medium
+     - Every entry formed in a cycle is staged and written in the next cycle, so an entry is lost only when
+       the log is full.
+     - ``test_scrub::test_log_fifo_burst_with_room``
+   * - S11
+     - TLAST and TUSER were unknown after reset on the synthesized netlist until the first beat, because the
+       output buffer entries have no reset.
+     - Low
+     - TUSER and TLAST are held low while TVALID is low.
+     - ``test_gatelevel::test_reset_from_unknown``
