@@ -274,7 +274,7 @@ GATE_TIMEOUT ?= 7200
 .PHONY: gatelevel
 
 gatelevel:
-	@test "$(SIM)" = poppy || { echo "gatelevel: runs on the simulator only, not on $(SIM)"; exit 1; }
+	@test -n "$(SIM_NETLIST_$(SIM))" || { echo "gatelevel: no netlist options for the simulator $(SIM)"; exit 1; }
 	@for model in $(GATE_CELL_MODELS); do \
 		test -f $$model || { echo "gatelevel: cell model $$model is missing (is FLOW_HOME set?)"; exit 1; }; \
 	done
