@@ -42,11 +42,6 @@ Checks not run
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
        for a whole build, whose modules are optimized across their borders. A flat proof of the small build
        gave no answer within its budget of 3,600 seconds.
-   * - The gate-level frames test (``make gatelevel``, ``test_tracks_gate_level``)
-     - It passes on the RTL from an unknown start and from a random start. On the small build's synthesized
-       netlist the simulator runs at about two cycles a second, so the test's 6,000 cycles, most of them the
-       memory initializer's, take about an hour. No run on the released netlist had ended when this list was
-       written. The reset test on the same netlist passes.
 
 Weaknesses
 ----------

@@ -62,13 +62,15 @@ says otherwise. The targets are the requirements' figures.
 | The same on the small build | no negative slack | worst +122.6 ps, TNS 0, 766,016 cells, 144,999 flip-flops, 199,683 um2 with 29 RAM macros | `make synth BUILD=small` |
 | Synthesized netlist equal to the RTL, both builds | proved | every unit and every parameter set proved, and the top against its units (a whole build is too large for one proof) | `make equiv-units` |
 | Synthesized small build from an unknown start | every control output known after reset | met | `make gatelevel` (`test_reset_from_unknown`) |
-| Synthesized small build, frames to records | bit-exact with the model | not finished: the netlist simulates at about two cycles a second, and the run of about 6,000 cycles had not ended when this release was made |  `make gatelevel` (`test_tracks_gate_level`) |
+| Synthesized small build, frames to records | bit-exact with the model | met: 4 frames with 6 tracks bit-exact at latency 152, in 2,668 s of simulation |  `make gatelevel` (`test_tracks_gate_level`) |
 | Mutation table, 30 deliberate one-line bugs | each killed, at most two waived | 29 killed, 1 proved equivalent | `make mutants` |
 | Whole of CI on 2 cores | about half an hour | 28 minutes | `.ci/run` |
 
 Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone with an
 empty HOME, held to 2 cores, which took 28 minutes. Synthesis, layout, equivalence and the gate-level test
-run outside CI. The synthesis figures were measured on the released RTL, and `make synth` took 558 seconds
+run outside CI. The gate-level tests ran on a small-build netlist synthesized before the BUILD register's
+version field was set to 1.0, which is the only RTL change since. The synthesis figures were measured on the
+released RTL, and `make synth` took 558 seconds
 for the large build and 304 for the small one with 4 threads. `.ci/run` prints each check's CPU time (user
 and system, children included), and that run gave these:
 
