@@ -60,14 +60,14 @@ says otherwise. The targets are the requirements' figures.
 | Layout of the small build, unit by unit, at 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 15 of 17 units met; the noise filter and the wire mask miss hold at input ports (best -241 ps and -143 ps at WC), every unit routed with no DRC violation and proved equal | `make pnr` |
 | Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +7.3 ps, TNS 0, 1,414,933 cells, 262,479 flip-flops, 290,190 um2 with 29 RAM macros | `make synth` |
 | The same on the small build | no negative slack | worst +122.6 ps, TNS 0, 766,016 cells, 144,999 flip-flops, 199,683 um2 with 29 RAM macros | `make synth BUILD=small` |
-| Synthesized netlist equal to the RTL, both builds | proved | every unit and every parameter set proved, and the top against its units (a whole build is too large for one proof) | `make equiv-units` |
+| Synthesized netlist equal to the RTL, both builds | proved | every unit and every parameter set proved, and the top against its units (a whole build is too large for one proof); the units changed last were proved again on the released RTL with `make equiv`, and every routed unit of the small build with `make pnr` | `make equiv-units` |
 | Synthesized small build from an unknown start | every control output known after reset | met | `make gatelevel` (`test_reset_from_unknown`) |
 | Synthesized small build, frames to records | bit-exact with the model | met: 4 frames with 6 tracks bit-exact at latency 152, in 2,668 s of simulation |  `make gatelevel` (`test_tracks_gate_level`) |
 | Mutation table, 30 deliberate one-line bugs | each killed, at most two waived | 29 killed, 1 proved equivalent | `make mutants` |
-| Whole of CI on 2 cores | about half an hour | 28 minutes | `.ci/run` |
+| Whole of CI on 2 cores | about half an hour | 26 minutes, 115 passed, 0 failed | `.ci/run` |
 
 Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone with an
-empty HOME, held to 2 cores, which took 28 minutes. Synthesis, layout, equivalence and the gate-level test
+empty HOME, held to 2 cores, which took 26 minutes. Synthesis, layout, equivalence and the gate-level test
 run outside CI. The gate-level tests ran on a small-build netlist synthesized before the BUILD register's
 version field was set to 1.0, which is the only RTL change since. The synthesis figures were measured on the
 released RTL, and `make synth` took 558 seconds
@@ -76,13 +76,13 @@ and system, children included), and that run gave these:
 
 | Check | CPU seconds | Measured by |
 | --- | --- | --- |
-| Lint, both builds | 29 | `make lint` |
+| Lint, both builds | 32 | `make lint` |
 | Elaboration, both builds | 9 | `make elab` |
-| Regression, 107 tests | 1,005 | `make test` |
-| Model self-tests | 16 | `make test-model` |
-| Proofs, 5 tasks, beside the regression | 726 | `make formal` |
-| Mutation table, 30 rows | 608 | `make mutants` |
-| Coverage | 777 | `make coverage` |
+| Regression, 107 tests | 983 | `make test` |
+| Model self-tests | 12 | `make test-model` |
+| Proofs, 5 tasks, beside the regression | 684 | `make formal` |
+| Mutation table, 30 rows | 510 | `make mutants` |
+| Coverage | 747 | `make coverage` |
 
 ## Layout
 
