@@ -16,13 +16,11 @@ set driving_pin Y
 set output_load 4
 
 # Create the clock
-# A unit without a clock port, such as a SECDED coder, is timed against a
-# virtual clock of the same period.
+# A unit without a clock port, such as a SECDED coder, has its ports timed
+# against the port clock alone.
 set clock_ports [get_ports -quiet $clock_port_name]
 if {[llength $clock_ports] > 0} {
   create_clock -name clk -period $clock_period $clock_ports
-} else {
-  create_clock -name clk -period $clock_period
 }
 
 # Create the port clock
@@ -65,6 +63,7 @@ set_max_fanout 16 [current_design]
 # The reset net is not buffered until placement, so its recovery and removal
 # checks mean nothing before then. Set FSY_TIME_RESET in the environment from
 # placement on to time them.
-if {![info exists ::env(FSY_TIME_RESET)]} {
-  set_false_path -to [all_registers -async_pins]
+set reset_pins [all_registers -async_pins]
+if {![info exists ::env(FSY_TIME_RESET)] && [llength $reset_pins] > 0} {
+  set_false_path -to $reset_pins
 }
