@@ -155,8 +155,9 @@ Lane input
 Lane frame format
 ~~~~~~~~~~~~~~~~~
 
-A lane frame is a header beat, HB hit beats and a trailer beat. ``lane_valid_i`` may drop between any two
-beats.
+A lane frame is a header beat, HB hit beats, T time beats and a trailer beat, so it is HB + T + 2 beats
+long. ``lane_valid_i`` may drop between any two beats. T is 0 to 6 in both builds. While
+``DRIFT_CTRL.TIME_EN`` is clear, T is 0 and the flag bits are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -172,13 +173,17 @@ beats.
      - Lane id, 0 to 5 (must equal the lane it arrives on)
    * -
      - 39:32
-     - Flags, carried in the CRC and otherwise ignored
+     - Flags. With ``TIME_EN`` set, bits 34:32 hold T and bits 38:36 its complement. Bits 35 and 39, and
+       every flag bit while ``TIME_EN`` is clear, are carried in the CRC and otherwise ignored
    * -
      - 31:0
      - Frame number
    * - Hit beat b (0 to HB-1)
      - 63:0
      - Bit i is wire 64 (b mod (W/64)) + i of layer b div (W/64)
+   * - Time beat j (0 to T-1)
+     - 63:0
+     - Entry places 4j to 4j+3, place 4j+e in bits 16e+15 to 16e
    * - Trailer
      - 63:48
      - Trailer marker ``0xF5AE``
@@ -190,11 +195,31 @@ beats.
      - Ignored, not in the CRC
    * -
      - 31:0
-     - CRC-32 of the header and the hit beats
+     - CRC-32 of the header, the hit beats and the time beats
 
 The CRC is the Ethernet CRC-32 (reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) over
-the bytes of the header and the hit beats, each beat taken least significant byte first. In Python it is
-``zlib.crc32(b"".join(beat.to_bytes(8, "little") for beat in [header] + hits))``.
+the bytes of the header, the hit beats and the time beats, each beat taken least significant byte first. In
+Python it is ``zlib.crc32(b"".join(beat.to_bytes(8, "little") for beat in [header] + hits + times))``.
+
+Each entry of a time beat gives the drift time of one hit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15
+     - Valid
+   * - 14:12
+     - Layer, 0 to 5. An entry with layer 6 or 7 names no hit
+   * - 11:4
+     - Wire. The small build sends bit 11 as zero, and an entry with a wire of W or more names no hit
+   * - 3:0
+     - Drift-time bin
+
+A lane frame therefore has 4T entry places, at most 24. The places from 4T to 23 hold no entry, whatever an
+earlier frame left in the receiver. An entry matters only when it names a hit that a segment uses, and when
+two valid entries of one lane frame name the same layer and wire, the one at the lower place counts.
 
 Input contract
 ~~~~~~~~~~~~~~
@@ -216,10 +241,10 @@ Each lane receiver is in one of three states. A lane is *locked* while it is in 
      - Beat accepted
      - Outcome
    * - HUNT
-     - A good header (marker and this lane's id)
+     - A good header
      - RECEIVE. Every other beat is ignored.
    * - RECEIVE
-     - HB hit beats, then the trailer beat
+     - HB hit beats, T time beats, then the trailer beat
      - At the trailer the lane *completes* the frame. A trailer with the trailer marker, this lane's id and
        the right CRC is a good completion and the lane goes to IDLE. Any other beat in the trailer position is a completion
        with a CRC error and the lane goes to HUNT.
@@ -227,6 +252,11 @@ Each lane receiver is in one of three states. A lane is *locked* while it is in 
      - A good header
      - RECEIVE. Any other beat is a framing error: the lane counts a CRC error, notes a pending CRC code and
        goes to HUNT.
+
+A good header carries the header marker and this lane's id. While ``DRIFT_CTRL.TIME_EN`` is set it must
+also carry a T of 0 to 6 with its complement in flag bits 38:36, so a single-bit error in T costs only that lane
+frame. Each header is judged under the ``TIME_EN`` value of the cycle it is sampled in, and the frame keeps
+that header's T to its trailer. A change of ``TIME_EN`` therefore applies from the next header on.
 
 A locked lane that receives no beat for ``LANE_TIMEOUT`` consecutive cycles (default 32) times out and goes
 to HUNT; it is not locked from the last of those cycles on. A time-out in RECEIVE discards the partial frame,
@@ -301,6 +331,10 @@ lane. With no such completion the sector number is the expected number. The expe
 released sector number plus 1. After reset it is unknown, and a window with neither a good completion nor an
 expected number releases nothing: its completions are taken, the frame is counted as discarded and no record
 is written.
+
+The frame's *entry lists* are handed to the refinement with its data. Lane l's list holds the 24 entry places
+of its completion when its code is OK. Places from 4T up, and every place of a lane with any other code, are
+empty (all 16 bits zero).
 
 The anchor cycle ``t_anchor`` of the frame is the latest completion cycle among the completions it took that
 are not SKEWED. Output timing is measured from it.
@@ -432,6 +466,97 @@ The region segments of a region are taken in ascending ``wa`` and the first 8 ar
 the number found, saturating at 15, and the region overflow flag is set when more than 8 were found. The
 position of a kept segment is ``wa div 2``.
 
+Drift-time refinement
+~~~~~~~~~~~~~~~~~~~~~
+
+Each kept region segment gives two superlayer segments: the axial one at cell ``wa`` of superlayer 2r with
+pattern ``lo_a`` and the axial layer-hit vector, and the stereo one at cell ``wa + p - 8`` of superlayer 2r+1
+with pattern ``lo_s`` and the stereo vector. Each gets a correction c in 1/16 cell and a refined bit, from the
+entry list of its superlayer's lane and from the frame's mask bank (``MASK_BANK`` of its status record).
+
+For a segment at cell w with pattern k, the hit wire of layer l is ``w + o[k][l]``. A layer is *timed* when
+its bit is set in the layer-hit vector and a valid entry of the list names that layer and hit wire (the lowest
+such place counts). The reference layer is the first timed layer in the order 2, 3, 1, 4, 0, 5. With t the
+drift-time bin of the reference layer's entry,
+
+``c = s * Dist[t] - N[k][l]``, with s = +1 when ``N[k][l] >= 0`` and s = -1 otherwise,
+
+where ``Dist`` is the distance table and ``N[k][l]`` the nominal crossing of layer l in pattern k, a signed
+5-bit value in 1/16 cell relative to the hit wire. The segment is then refined. A segment with no timed layer,
+and every segment of a frame whose ``DRIFT_CTRL.REFINE_EN`` snapshot is clear, has c = 0 and is not refined.
+``REFINE_EN`` is a datapath register, taken at release like the thresholds.
+
+The distance table has 16 unsigned 4-bit entries in 1/16 cell. The defaults are set by reset in both banks:
+``Dist[t] = floor(8 t / 15 + 1/2)``, rising from 0 at bin 0 to half a cell at bin 15, and ``N[k][l]`` the
+mean crossing of layer l over the straight tracks that give pattern k, with the track positions and slopes of
+the build's track generator (slopes -0.29 to 0.10 cells per layer in the large build, -0.26 to -0.17 in the
+small build), rounded to 1/16 cell. A track at layer-0 wire coordinate x with slope m crosses layer l at
+``x + m l - 0.5 (l mod 2)`` in that layer's wire coordinate, and the crossing relative to the hit wire lies in
+-1/2 to +1/2 cell.
+
+.. list-table:: Default nominal crossings in 1/16 cell, layers 0 to 5
+   :header-rows: 1
+
+   * - Pattern
+     - Large build
+     - Small build
+   * - 0
+     - 5, -7, -4, 0, 4, 7
+     - 4, -8, -4, 0, 4, 8
+   * - 1
+     - -7, -4, 0, 4, 7, -5
+     - -8, -4, 0, 4, 8, -4
+   * - 2
+     - 1, 5, -6, -2, 2, 6
+     - 1, 5, -7, -2, 2, 6
+   * - 3
+     - -6, -2, 2, 6, -5, -1
+     - -6, -2, 2, 7, -5, -1
+   * - 4
+     - 6, -6, -2, 2, 6, -6
+     - 5, -7, -2, 2, 7, -5
+   * - 5
+     - -4, 1, 6, -6, -1, 4
+     - -3, 1, 6, -6, -1, 3
+   * - 6
+     - -1, 4, -6, 0, 6, -4
+     - 1, 6, -5, 0, 5, -6
+   * - 7
+     - 4, -6, 0, 6, -4, 1
+     - 6, -5, 0, 5, -6, -1
+   * - 8
+     - 5, -4, 2, -7, 0, 6
+     -
+   * - 9
+     - -6, 0, 7, -2, 4, -5
+     -
+   * - 10
+     - -3, 5, -4, 4, -5, 3
+     -
+   * - 11
+     - 4, -4, 4, -4, 4, -4
+     -
+   * - 12
+     - -4, 5, -2, 7, 0, -7
+     -
+   * - 13
+     - 5, -2, 7, 0, -7, 2
+     -
+   * - 14
+     - -2, 7, 0, -7, 2, -5
+     -
+   * - 15
+     - 7, 0, -7, 2, -5, 4
+     - 
+
+For a refined segment, ``w + (N[k][0] + c) / 16`` estimates the cell coordinate of the track in layer 0,
+where the unrefined estimate is w. The test sender gives every hit of a generated track the bin t whose
+``Dist[t]`` is nearest to the track's distance from the wire in 1/16 cell (the lower bin on a tie), and gives
+noise hits random bins. It fills the entry places of a lane frame with the track hits in track order and layer
+order, then with noise hits in wire order, and stops at 24. T is the smallest number of beats that holds the
+entries. With a time on every hit of 1,000 generated tracks, the RMS of the refined estimate's error must be
+at most half the RMS of the unrefined estimate's error.
+
 Road linker
 ~~~~~~~~~~~
 
@@ -451,8 +576,9 @@ frame reads sets ``road_ded``, whether or not the entry is valid.
 Track fitter
 ~~~~~~~~~~~~
 
-Each track reads the 21 coefficients of its class from the frame's table bank. The offsets are 9-bit signed
-values measured from references that all roads share:
+Each track reads the 21 coefficients of its class from the frame's table bank. The offsets are 14-bit signed
+values in 1/16 cell, measured from references that all roads share. ``c_ra`` and ``c_rs`` are the corrections
+of the axial and stereo segments of the track's region segment in region r (in, mid, out):
 
 .. list-table::
    :header-rows: 1
@@ -460,21 +586,23 @@ values measured from references that all roads share:
    * - Offset
      - Value
    * - x0
-     - ``wa_in - W/2``
+     - ``16 (wa_in - W/2) + c_in_a``
    * - x1
-     - ``p_in - 8``
+     - ``16 (p_in - 8) + c_in_s - c_in_a``
    * - x2
-     - ``wa_mid - wa_in``
+     - ``16 (wa_mid - wa_in) + c_mid_a - c_in_a``
    * - x3
-     - ``p_mid - 8``
+     - ``16 (p_mid - 8) + c_mid_s - c_mid_a``
    * - x4
-     - ``wa_out - wa_in``
+     - ``16 (wa_out - wa_in) + c_out_a - c_in_a``
    * - x5
-     - ``p_out - 8``
+     - ``16 (p_out - 8) + c_out_s - c_out_a``
 
 For each code c (momentum, polar, azimuth) with signed 16-bit base ``B_c`` and coefficients ``K_c,i``,
-``acc = B_c * 256 + sum of K_c,i * x_i``, and the code is ``(acc + 128) >> 8`` (arithmetic shift), saturated
-to the signed 16-bit range. The saturation bit of the track is set when any of the three codes saturated. A
+``acc = B_c * 4096 + sum of K_c,i * x_i``, and the code is ``(acc + 2048) >> 12`` (arithmetic shift),
+saturated to the signed 16-bit range. With every correction zero the codes are those of a fit of the cell
+offsets with 8 fractional bits, so coefficient tables keep their meaning with refinement off. Every track of a
+frame uses that frame's own corrections. The saturation bit of the track is set when any of the three codes saturated. A
 double-bit error in any of the class's eleven words sets the track's three codes to zero, sets its
 ``coef_error`` bit (with the saturation bit clear) and sets ``coef_ded`` in the status record.
 
@@ -588,7 +716,7 @@ Track beat
    * - 62
      - ``coef_error``
    * - 63
-     - Zero
+     - Refined: all six superlayer segments of the track were refined
 
 Gap beat
 ~~~~~~~~
@@ -771,6 +899,12 @@ Register map
      - WO
      -
      - Any write removes the oldest entry (no effect when empty). Reads as zero
+   * - 0x050
+     - DRIFT_CTRL
+     - RW
+     - 0
+     - 0 TIME_EN, time beats in lane frames, taken by each receiver at each header. 1 REFINE_EN,
+       drift-time refinement, taken by each frame at its release
    * - 0x100
      - Lane counters
      - RO
@@ -963,6 +1097,12 @@ Windows
    * - Shift table
      - 0x01000 + 0x100 bank + 4 k, k below S
      - Six 3-bit signed offsets, layer l in bits 3l+2 to 3l
+   * - Nominal crossings
+     - 0x01040 + 0x100 bank + 4 k, k below S
+     - Six 5-bit signed crossings ``N[k][l]``, layer l in bits 5l+4 to 5l
+   * - Distance table
+     - 0x01080 + 0x100 bank + 4 j, j below 2
+     - ``Dist[8j + i]`` in bits 4i+3 to 4i
    * - Masks
      - 0x04000 + 0x4000 bank + 0x2000 type + 4 (48 s + 8 l + j), type 0 dead, 1 hot, j below W/32
      - Bit i is wire 32j + i of layer l of superlayer s
@@ -984,6 +1124,9 @@ Windows
    * - Spy status
      - 0x83000 + 4 k, k below 4
      - Status beat 0 bits 31:0, 63:32, status beat 1 bits 31:0, 63:32
+   * - Spy entries
+     - 0x84000 + 0x40 lane + 4 j, j below 12
+     - Entry places 2j (bits 15:0) and 2j+1 (bits 31:16) of the lane's entry list
 
 Road entry: bit 0 valid, 7:1 middle low position, 10:8 middle length minus 1, 17:11 outer low position,
 20:18 outer length minus 1, 30:21 class, 31 zero.
@@ -994,14 +1137,15 @@ coefficients, 14 azimuth base, 15 to 20 azimuth coefficients.
 Banks and swaps
 ~~~~~~~~~~~~~~~
 
-Roads and coefficients form one table bank pair and swap together. Masks and shift tables form the other
-pair. Each pair has an active bank, which new frames use, and a shadow bank, which you write.
+Roads and coefficients form one table bank pair and swap together. Masks, shift tables, nominal crossings and
+distance tables form the other pair. Each pair has an active bank, which new frames use, and a shadow bank, which you write.
 
 Writing ``CTRL.TABLE_SWAP`` (or ``MASK_SWAP``) makes the swap pending. The shadow bank becomes active for
 the first frame that the swap reaches by the rule for register writes (Sector frame assembly), and that frame
 and all later ones use it. Frames released before keep their bank to the end.
 The swap completes, and the pending bit clears, when the last frame on the old bank has left the track fitter
-(tables) or the segment finder (masks). Without a release the swap stays pending.
+(tables) or the drift-time refinement (masks), which every frame passes through also with ``REFINE_EN``
+clear. Without a release the swap stays pending.
 
 A table write to the active bank, or to either bank of a pair while its swap is pending, gets SLVERR and has
 no effect. Reads of either bank are always allowed. The status record names the banks each frame used.
@@ -1045,8 +1189,8 @@ Spy buffer
 ~~~~~~~~~~
 
 Writing ``CTRL.SPY_ARM`` arms the spy buffer and unfreezes it. While armed it captures every released frame:
-the raw hit beats after zero-fill and before the masks, the superlayer segment bitmaps, the kept region lists
-and the status beats. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
+the raw hit beats after zero-fill and before the masks, the entry lists, the superlayer segment bitmaps, the
+kept region lists and the status beats. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
 first frame that ``CTRL.SPY_REQUEST`` reaches, is frozen. ``SPY_REQUEST`` also arms the buffer when it is
 not armed. Both commands and SPY_TRIGGER reach frames by the rule for register writes (Sector frame
 assembly), so an arm, a request or a trigger answered after a window has closed applies from the next frame
@@ -1075,8 +1219,9 @@ Error cases
    * - All lanes of a frame with CRC errors
      - The frame is released under the expected number with six CRC codes (or discarded when the expected
        number is unknown).
-   * - Non-header beat where a header is expected
-     - CRC error counted, pending CRC code, hunt.
+   * - Non-header beat where a header is expected, including a header whose T and complement disagree or
+       give T = 7 while ``TIME_EN`` is set
+     - CRC error counted, pending CRC code, hunt (ignored in HUNT).
    * - Lane silent past its time-out in a frame
      - Partial frame discarded, time-out counted, pending TIMEOUT code, hunt.
    * - Trailers less than 26 cycles apart
