@@ -21,6 +21,7 @@ module fsy_aligner
     output frame_ctl_t                                 ctl_o,
     output frame_info_t                                info_o,
     output sl_plane_t   [ LANES-1:0]                   raw_o,
+    output entry_list_t [ LANES-1:0]                   entries_o,
     output logic        [ LANES-1:0]                   late_o,
     output logic        [ LANES-1:0]                   skewed_o,
     output logic        [ LANES-1:0]                   misaligned_o,
@@ -437,6 +438,8 @@ module fsy_aligner
   assign discarded_o = discarded_q;
 
   // Ignore the receiver state the aligner does not need
+  assign entries_o = '0;
+
   logic unused_state;
   always_comb begin
     unused_state = 1'b0;

@@ -13,6 +13,7 @@ module fsy_lane_rx
     input  logic        [   BEAT_BITS-1:0] data_i,
     input  logic        [      TIME_W-1:0] now_i,
     input  logic        [             5:0] timeout_i,
+    input  logic                           time_enable_i,
     input  logic        [LANE_BUFFERS-1:0] buffer_taken_i,
     input  logic        [LANE_BUFFERS-1:0] buffer_free_i,
     output lane_write_t                    write_o,
@@ -278,6 +279,9 @@ module fsy_lane_rx
       .data_i (data_q),
       .crc_o  (crc)
   );
+
+  logic unused_time_enable;
+  assign unused_time_enable = time_enable_i;
 
   assign write_o = write_q;
   assign event_o = event_q;

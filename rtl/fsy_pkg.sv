@@ -37,6 +37,20 @@ package fsy_pkg;
   localparam int unsigned FIT_TERMS = 6;
   localparam int unsigned FIT_FRAC = 8;
 
+  // Drift-time refinement
+  localparam int unsigned TIME_BEATS_MAX = 6;
+  localparam int unsigned TIME_BEATS_W = 3;
+  localparam int unsigned ENTRIES_PER_BEAT = 4;
+  localparam int unsigned ENTRY_PLACES = TIME_BEATS_MAX * ENTRIES_PER_BEAT;
+  localparam int unsigned DRIFT_BINS = 16;
+  localparam int unsigned DRIFT_BIN_W = 4;
+  localparam int unsigned DISTANCE_W = 4;
+  localparam int unsigned NOMINAL_W = 5;
+  localparam int unsigned CORR_W = 6;
+  localparam int unsigned SUBCELL_BITS = 4;
+  localparam int unsigned FIT_OFFSET_W = 14;
+  localparam int unsigned FIT_SCALE = FIT_FRAC + SUBCELL_BITS;
+
   // Field widths, fixed across builds so record layouts never change
   localparam int unsigned WIRE_W = 8;
   localparam int unsigned POS_W = 7;
@@ -54,6 +68,8 @@ package fsy_pkg;
   localparam int unsigned FRAME_W = 32;
   localparam int unsigned LANE_W = 3;
   localparam int unsigned BEAT_IDX_W = 5;
+  localparam int unsigned SEG_INDEX_W = 3;
+  localparam int unsigned BUFFER_BEATS = HIT_BEATS + TIME_BEATS_MAX;
 
   // Lane frame buffers. A lane holds up to two completions that no window has taken, and a third
   // buffer keeps a taken frame until its release.
@@ -138,6 +154,7 @@ package fsy_pkg;
     logic [COUNT_W-1:0] filter_min;
     logic [SLOPE_W-1:0] slope_tol;
     logic track_on;
+    logic refine_on;
   } cfg_t;
 
   // Frame control that travels with every start strobe
@@ -175,6 +192,7 @@ package fsy_pkg;
     logic seq_error;
     logic cadence_error;
     logic [LANE_BUFFER_W-1:0] buffer;
+    logic [TIME_BEATS_W-1:0] time_beats;
     logic [FRAME_W-1:0] frame;
     logic [TIME_W-1:0] stamp;
   } lane_event_t;
@@ -240,6 +258,30 @@ package fsy_pkg;
 
   typedef rseg_t [SEG_CAP-1:0] rseg_list_t;
 
+  // Time entry of a lane frame
+  typedef struct packed {
+    logic valid;
+    logic [2:0] layer;
+    logic [WIRE_W-1:0] wire_number;
+    logic [DRIFT_BIN_W-1:0] bin;
+  } time_entry_t;
+
+  typedef time_entry_t [ENTRY_PLACES-1:0] entry_list_t;
+
+  // Refinement tables, one of each per mask bank
+  typedef logic [LAYERS-1:0][NOMINAL_W-1:0] nominal_pattern_t;
+  typedef nominal_pattern_t [SLOPES-1:0] nominal_table_t;
+  typedef logic [DRIFT_BINS-1:0][DISTANCE_W-1:0] distance_table_t;
+
+  // Correction of one superlayer segment, 1/16 cell
+  typedef struct packed {
+    logic refined;
+    logic [CORR_W-1:0] value;
+  } corr_t;
+
+  // Corrections of one region segment, axial in 0 and stereo in 1
+  typedef corr_t [1:0] rseg_corr_t;
+
   // Road store entry
   typedef struct packed {
     logic reserved;
@@ -261,12 +303,14 @@ package fsy_pkg;
   // Linker to fitter
   typedef struct packed {
     logic [FIT_TERMS-1:0][OFFSET_W-1:0] offset;
+    logic [REGIONS-1:0][SEG_INDEX_W-1:0] rseg_index;
     logic [CLASS_W-1:0] class_id;
     road_addr_t road;
   } match_t;
 
   // Fitter output
   typedef struct packed {
+    logic refined;
     logic coef_error;
     logic saturated;
     road_addr_t road;
@@ -309,10 +353,7 @@ package fsy_pkg;
     logic [FRAME_W-1:0] first;
   } gap_record_t;
 
-  typedef struct packed {
-    logic   reserved;
-    track_t track;
-  } track_record_t;
+  typedef track_t track_record_t;
 
   // Per-frame flags reported by the units
   typedef struct packed {logic [SUPERLAYERS-1:0][6:0] sl_count;} seg_flags_t;
@@ -498,6 +539,7 @@ package fsy_pkg;
     cfg.filter_min = FILTER_MIN_DEFAULT;
     cfg.slope_tol = SLOPE_TOL_DEFAULT;
     cfg.track_on = 1'b0;
+    cfg.refine_on = 1'b0;
     return cfg;
   endfunction
 

@@ -303,7 +303,7 @@ module fsy_record_fmt
       beat = '{
           last: index_q == total_q - 1'b1,
           user: '{ecc_error: 1'b0, merged: 1'b0, kind: REC_TRACK},
-          data: track_record_t'{reserved: 1'b0, track: tracks_q[slot_q][track_number[3:0]]}
+          data: track_record_t'(tracks_q[slot_q][track_number[3:0]])
       };
     end
   end

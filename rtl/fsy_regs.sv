@@ -22,14 +22,15 @@ module fsy_regs
     // Datapath registers
     output cfg_t       cfg_o,
     output logic [5:0] timeout_o,
+    output logic       time_enable_o,
 
     // Banks and swaps
     output logic       table_bank_next_o,
     output logic       mask_bank_next_o,
     input  logic       release_i,
     input  frame_ctl_t release_ctl_i,
-    input  logic       finder_done_i,
-    input  frame_ctl_t finder_ctl_i,
+    input  logic       refine_done_i,
+    input  frame_ctl_t refine_ctl_i,
     input  logic       fit_done_i,
     input  frame_ctl_t fit_ctl_i,
 
@@ -524,8 +525,8 @@ module fsy_regs
       .release_i     (release_i),
       .release_bank_i(release_ctl_i.mask_bank),
       .release_slot_i(release_ctl_i.slot),
-      .done_i        (finder_done_i),
-      .done_slot_i   (finder_ctl_i.slot),
+      .done_i        (refine_done_i),
+      .done_slot_i   (refine_ctl_i.slot),
       .bank_o        (mask_bank_q),
       .bank_next_o   (mask_bank_next_o),
       .busy_o        (mask_swap_busy)
@@ -746,6 +747,7 @@ module fsy_regs
   end
 
   assign timeout_o = timeout_q;
+  assign time_enable_o = 1'b0;
   assign spy_arm_o = spy_arm_q;
   assign spy_request_o = spy_request_q;
   assign spy_trigger_o = spy_trigger_q;
@@ -755,7 +757,7 @@ module fsy_regs
 
   // Only the slot and banks of a frame's control are needed
   logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
-  assign unused_ctl = {release_ctl_i, finder_ctl_i, fit_ctl_i};
+  assign unused_ctl = {release_ctl_i, refine_ctl_i, fit_ctl_i};
 
   // The slave sends one request at a time
   `FSY_ASSERT(OneRequest, req_valid_i |-> !forward_q && !held_q, clk_i, rst_ni)

@@ -10,6 +10,8 @@ module fsy_road_linker
     input  logic                                start_i,
     input  frame_ctl_t                          ctl_i,
     input  rseg_list_t  [          REGIONS-1:0] list_i,
+    input  logic                                refine_done_i,
+    input  frame_ctl_t                          refine_ctl_i,
     output logic                                match_valid_o,
     output match_t                              match_o,
     output logic        [$clog2(TRACK_CAP)-1:0] match_index_o,
@@ -325,6 +327,7 @@ module fsy_road_linker
       entry_out[e].offset[3] = slot_fit_q[e].middle_phi;
       entry_out[e].offset[4] = slot_fit_q[e].outer_wire;
       entry_out[e].offset[5] = slot_fit_q[e].outer_phi;
+      entry_out[e].rseg_index = '0;
       entry_out[e].class_id = slot_fit_q[e].class_id;
       entry_out[e].road = '{pos: slot_token_q.pos, bin: slot_token_q.bin, entry: ENTRY_W'(e)};
     end
@@ -441,6 +444,9 @@ module fsy_road_linker
 
   assign match_valid_o = match_valid_q;
   assign match_o = match_q;
+
+  logic unused_refine;
+  assign unused_refine = ^{refine_done_i, refine_ctl_i};
   assign match_index_o = match_index_q;
   assign done_o = done_q;
   assign ctl_o = ctl_q;

@@ -10,11 +10,13 @@ module fsy_shift_table
     localparam int unsigned INDEX_W = 6,
     localparam int unsigned SLOPE_INDEX_W = $clog2(SLOPES)
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  cfg_req_t                 cfg_req_i,
-    output cfg_rsp_t                 cfg_rsp_o,
-    output shift_table_t [BANKS-1:0] table_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  cfg_req_t                    cfg_req_i,
+    output cfg_rsp_t                    cfg_rsp_o,
+    output shift_table_t    [BANKS-1:0] table_o,
+    output nominal_table_t  [BANKS-1:0] nominal_o,
+    output distance_table_t [BANKS-1:0] distance_o
 );
 
   // Window layout
@@ -72,7 +74,9 @@ module fsy_shift_table
     end
   end
 
-  assign table_o   = table_q;
+  assign table_o = table_q;
+  assign nominal_o = {BANKS{fsy_drift_pkg::default_nominal_table()}};
+  assign distance_o = {BANKS{fsy_drift_pkg::DISTANCE_DEFAULT}};
   assign cfg_rsp_o = rsp_q;
 
   `FSY_ASSERT_KNOWN(RequestKnown, cfg_req_i.valid, clk_i, rst_ni)

@@ -1,6 +1,7 @@
 +define+FSY_SMALL
 +incdir+rtl
 rtl/fsy_pkg.sv
+rtl/fsy_drift_pkg.sv
 rtl/fsy_secded_pkg.sv
 rtl/fsy_reset_sync.sv
 rtl/fsy_crc32_64.sv
@@ -15,6 +16,7 @@ rtl/fsy_compactor.sv
 rtl/fsy_table_store.sv
 rtl/fsy_road_store.sv
 rtl/fsy_coef_store.sv
+rtl/fsy_drift_refine.sv
 rtl/fsy_road_linker.sv
 rtl/fsy_track_fitter.sv
 rtl/fsy_lane_rx.sv

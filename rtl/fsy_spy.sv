@@ -17,9 +17,10 @@ module fsy_spy
     input logic     close_i,
 
     // Raw frame at release
-    input logic                         release_i,
-    input frame_ctl_t                   release_ctl_i,
-    input sl_plane_t  [SUPERLAYERS-1:0] raw_i,
+    input logic                          release_i,
+    input frame_ctl_t                    release_ctl_i,
+    input sl_plane_t   [SUPERLAYERS-1:0] raw_i,
+    input entry_list_t [      LANES-1:0] entries_i,
 
     // Superlayer segments
     input logic                                    seg_done_i,
@@ -617,6 +618,9 @@ module fsy_spy
   // Unused inputs
   logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
   assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i};
+
+  logic unused_entries;
+  assign unused_entries = ^entries_i;
 
   `FSY_ASSERT(CopyInTime, release_i |-> !copy_q, clk_i, rst_ni)
   `FSY_ASSERT(CopyAfterInit, copy_write |-> init_done_q, clk_i, rst_ni)

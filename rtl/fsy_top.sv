@@ -62,6 +62,7 @@ module fsy_top
 
   // Register outputs used across the pipeline
   cfg_t cfg;
+  logic time_enable;
   logic [5:0] lane_timeout;
   logic table_bank_next;
   logic mask_bank_next;
@@ -84,6 +85,7 @@ module fsy_top
         .data_i        (lane_data_i[lane]),
         .now_i         (now_q),
         .timeout_i     (lane_timeout),
+        .time_enable_i (time_enable),
         .buffer_taken_i(buffer_taken[lane]),
         .buffer_free_i (buffer_free[lane]),
         .write_o       (lane_write[lane]),
@@ -100,6 +102,7 @@ module fsy_top
   frame_ctl_t release_ctl;
   frame_info_t release_info;
   sl_plane_t [LANES-1:0] raw_frame;
+  entry_list_t [LANES-1:0] raw_entries;
   logic [LANES-1:0] lane_late;
   logic [LANES-1:0] lane_skewed;
   logic [LANES-1:0] lane_misaligned;
@@ -122,6 +125,7 @@ module fsy_top
       .ctl_o         (release_ctl),
       .info_o        (release_info),
       .raw_o         (raw_frame),
+      .entries_o     (raw_entries),
       .late_o        (lane_late),
       .skewed_o      (lane_skewed),
       .misaligned_o  (lane_misaligned),
@@ -172,13 +176,17 @@ module fsy_top
   cfg_req_t shift_req;
   cfg_rsp_t shift_rsp;
   shift_table_t [1:0] shift_table;
+  nominal_table_t [1:0] nominal_table;
+  distance_table_t [1:0] distance_table;
 
   fsy_shift_table u_shift_table (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .cfg_req_i(shift_req),
-      .cfg_rsp_o(shift_rsp),
-      .table_o  (shift_table)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .cfg_req_i (shift_req),
+      .cfg_rsp_o (shift_rsp),
+      .table_o   (shift_table),
+      .nominal_o (nominal_table),
+      .distance_o(distance_table)
   );
 
   // Segment finders and suppressors
@@ -269,6 +277,34 @@ module fsy_top
       .flags_o(region_flags)
   );
 
+  // Drift-time refinement
+  logic refine_done;
+  frame_ctl_t refine_ctl;
+  logic corr_read;
+  logic [SLOT_W-1:0] corr_slot;
+  logic [REGIONS-1:0][SEG_INDEX_W-1:0] corr_index;
+  rseg_corr_t [REGIONS-1:0] corr;
+
+  fsy_drift_refine u_drift_refine (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .release_i    (release_pulse),
+      .release_ctl_i(release_ctl),
+      .entries_i    (raw_entries),
+      .list_done_i  (list_done),
+      .list_ctl_i   (list_ctl),
+      .list_i       (region_lists),
+      .shift_i      (shift_table),
+      .nominal_i    (nominal_table),
+      .distance_i   (distance_table),
+      .done_o       (refine_done),
+      .ctl_o        (refine_ctl),
+      .corr_read_i  (corr_read),
+      .corr_slot_i  (corr_slot),
+      .corr_index_i (corr_index),
+      .corr_o       (corr)
+  );
+
   // Road linker
   cfg_req_t road_req;
   cfg_rsp_t road_rsp;
@@ -291,6 +327,8 @@ module fsy_top
       .start_i      (list_done),
       .ctl_i        (list_ctl),
       .list_i       (region_lists),
+      .refine_done_i(refine_done),
+      .refine_ctl_i (refine_ctl),
       .match_valid_o(match_valid),
       .match_o      (match),
       .match_index_o(match_index),
@@ -332,6 +370,10 @@ module fsy_top
       .match_index_i(match_index),
       .link_done_i  (link_done),
       .link_ctl_i   (link_ctl),
+      .corr_read_o  (corr_read),
+      .corr_slot_o  (corr_slot),
+      .corr_index_o (corr_index),
+      .corr_i       (corr),
       .track_valid_o(track_valid),
       .track_index_o(track_index),
       .track_o      (track),
@@ -477,6 +519,7 @@ module fsy_top
       .release_i      (release_pulse),
       .release_ctl_i  (release_ctl),
       .raw_i          (raw_frame),
+      .entries_i      (raw_entries),
       .seg_done_i     (seg_done[0]),
       .seg_ctl_i      (seg_ctl[0]),
       .seg_i          (seg_bitmap),
@@ -603,12 +646,13 @@ module fsy_top
       .rsp_rdata_o      (rsp_rdata),
       .cfg_o            (cfg),
       .timeout_o        (lane_timeout),
+      .time_enable_o    (time_enable),
       .table_bank_next_o(table_bank_next),
       .mask_bank_next_o (mask_bank_next),
       .release_i        (release_pulse),
       .release_ctl_i    (release_ctl),
-      .finder_done_i    (pattern_valid[0] && pattern_last[0]),
-      .finder_ctl_i     (finder_ctl[0]),
+      .refine_done_i    (refine_done),
+      .refine_ctl_i     (refine_ctl),
       .fit_done_i       (fit_done),
       .fit_ctl_i        (fit_ctl),
       .road_init_done_i (road_init_done),

@@ -5,28 +5,32 @@
 module fsy_track_fitter
   import fsy_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               match_valid_i,
-    input  match_t                             match_i,
-    input  logic       [$clog2(TRACK_CAP)-1:0] match_index_i,
-    input  logic                               link_done_i,
-    input  frame_ctl_t                         link_ctl_i,
-    output logic                               track_valid_o,
-    output logic       [$clog2(TRACK_CAP)-1:0] track_index_o,
-    output track_t                             track_o,
-    output frame_ctl_t                         track_ctl_o,
-    output logic                               done_o,
-    output frame_ctl_t                         ctl_o,
-    output fit_flags_t                         flags_o,
-    input  cfg_req_t                           cfg_req_i,
-    output cfg_rsp_t                           cfg_rsp_o,
-    input  scrub_req_t                         scrub_req_i,
-    output logic                               scrub_ready_o,
-    output scrub_rsp_t                         scrub_rsp_o,
-    output logic                               init_done_o,
-    output logic       [                  3:0] sec_count_o,
-    output logic       [                  3:0] ded_count_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                match_valid_i,
+    input  match_t                                              match_i,
+    input  logic       [$clog2(TRACK_CAP)-1:0]                  match_index_i,
+    input  logic                                                link_done_i,
+    input  frame_ctl_t                                          link_ctl_i,
+    output logic                                                corr_read_o,
+    output logic       [           SLOT_W-1:0]                  corr_slot_o,
+    output logic       [          REGIONS-1:0][SEG_INDEX_W-1:0] corr_index_o,
+    input  rseg_corr_t [          REGIONS-1:0]                  corr_i,
+    output logic                                                track_valid_o,
+    output logic       [$clog2(TRACK_CAP)-1:0]                  track_index_o,
+    output track_t                                              track_o,
+    output frame_ctl_t                                          track_ctl_o,
+    output logic                                                done_o,
+    output frame_ctl_t                                          ctl_o,
+    output fit_flags_t                                          flags_o,
+    input  cfg_req_t                                            cfg_req_i,
+    output cfg_rsp_t                                            cfg_rsp_o,
+    input  scrub_req_t                                          scrub_req_i,
+    output logic                                                scrub_ready_o,
+    output scrub_rsp_t                                          scrub_rsp_o,
+    output logic                                                init_done_o,
+    output logic       [                  3:0]                  sec_count_o,
+    output logic       [                  3:0]                  ded_count_o
 );
 
   // A link done strobe travels down the pipeline behind the frame's last match, so done_o
@@ -243,6 +247,13 @@ module fsy_track_fitter
   track_t                             track;
 
   assign result_token = token_q[STAGES];
+
+  assign corr_read_o  = 1'b0;
+  assign corr_slot_o  = '0;
+  assign corr_index_o = '0;
+
+  logic unused_corr;
+  assign unused_corr = ^{corr_i, match_i.rseg_index};
 
   always_comb begin
     for (int unsigned c = 0; c < CODES; c++) begin
