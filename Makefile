@@ -129,8 +129,15 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --timeout $(MUTANT_TIMEOUT) \
 		--jobs $(MUTANT_JOBS) --units $(UNITS) -- $(MAKE) --no-print-directory test
 
+# MUTANT_SINCE limits a draw to the lines new or changed since that commit,
+# and MUTANT_DRAW to other units than the table's
+MUTANT_SINCE ?=
+MUTANT_DRAW ?= $(MUTANT_UNITS)
+MUTANT_COUNT ?= 30
+
 mutants-draw:
-	@$(PYTHON) scripts/mutants.py draw --table doc/mutants.rst $(MUTANT_UNITS)
+	@$(PYTHON) scripts/mutants.py draw --table doc/mutants.rst --count $(MUTANT_COUNT) \
+		$(if $(MUTANT_SINCE),--since $(MUTANT_SINCE)) $(MUTANT_DRAW)
 
 # Coverage
 # Run every test module under Verilator with line coverage, whose points also

@@ -25,6 +25,9 @@ register's reset value does not matter while its valid bit is low.
 
 The draw reads the files as committed. A later draw keeps the rows already in
 the table and only adds new ones, on lines that the table does not yet hold.
+For a new feature you draw only the lines that it added or changed, with
+``make mutants-draw MUTANT_SINCE=<commit> MUTANT_DRAW="<units>"``, where each
+unit is written ``UNIT:TEST:FILE[,FILE]`` as in the Makefile's list.
 
 Running the rows
 ----------------

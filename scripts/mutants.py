@@ -185,6 +185,17 @@ def candidates(name):
     return control, datapath
 
 
+def changed_lines(name, since):
+    """Return the line numbers of a file that differ at HEAD from commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "HEAD", "--", name], cwd=REPO, capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def shuffle(items, count, seed_file):
     """Pick count items with shuf, seeded by the committed file."""
     if not items or count <= 0:
@@ -269,6 +280,10 @@ def draw(args):
         for name in files:
             lines = committed_text(name).splitlines()
             more_control, more_datapath = candidates(name)
+            if args.since:
+                fresh = changed_lines(name, args.since)
+                more_control = [n for n in more_control if n in fresh]
+                more_datapath = [n for n in more_datapath if n in fresh]
             control += [f"{name}:{n}" for n in more_control if (name, lines[n - 1].strip()) not in taken]
             datapath += [f"{name}:{n}" for n in more_datapath if (name, lines[n - 1].strip()) not in taken]
         half = per_unit // 2
@@ -494,6 +509,7 @@ def main():
     draw_parser = commands.add_parser("draw", help="draw the mutants into the table")
     draw_parser.add_argument("units", nargs="+", help="UNIT:TEST:FILE[,FILE], files relative to the repository")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--since", help="draw only lines new or changed since this commit")
     draw_parser.add_argument("--seed-file", default=str(REPO / "scripts" / "mutants.seed"))
     draw_parser.add_argument("--table", default=str(REPO / "doc" / "mutants.rst"))
 
