@@ -44,8 +44,7 @@ def render():
     out.append("  // Drift distance by time bin, 1/16 cell, bin 15 first")
     out.append("  localparam distance_table_t DISTANCE_DEFAULT = {")
     values = [f"4'd{int(v)}" for v in reversed(distance)]
-    out.append("      " + ", ".join(values[:8]) + ",")
-    out.append("      " + ", ".join(values[8:]))
+    out.append("    " + ", ".join(values))
     out.append("  };")
     out.append("")
     out.append("  function automatic nominal_table_t default_nominal_table();")

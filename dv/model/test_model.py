@@ -6,6 +6,7 @@ import numpy as np
 import pytest
 
 from fsymodel import banks as B
+from fsymodel import drift as DR
 from fsymodel import frame as F
 from fsymodel import lanes as L
 from fsymodel import output as O
@@ -385,7 +386,7 @@ def test_register_reset_values_and_access():
                 RG.FILTER: 0x22, RG.SLOPE_TOL: 7, RG.LANE_TIMEOUT: 32,
                 RG.SCRUB_CTRL: 0x101, RG.IRQ_STATUS: 0, RG.IRQ_ENABLE: 0,
                 RG.SPY_TRIGGER: 0, RG.SPY_FRAME: 0, RG.LOG_STATUS: 0,
-                RG.LOG_HEAD0: 0, RG.LOG_HEAD1: 0,
+                RG.LOG_HEAD0: 0, RG.LOG_HEAD1: 0, RG.DRIFT_CTRL: 0,
                 RG.sector_counter_address(20): 0,
                 RG.lane_counter_address(5, 7): 0}
     for address, value in expected.items():
@@ -393,7 +394,7 @@ def test_register_reset_values_and_access():
     small = RG.RegisterFile(P.SMALL)
     assert small.read(RG.BUILD)[0] == 0x10080080
     assert small.read(RG.SIZES)[0] == 0x04000800
-    for address in (0x050, 0x0FC, RG.lane_counter_address(6, 0),
+    for address in (0x054, 0x0FC, RG.lane_counter_address(6, 0),
                     0x1FC, RG.sector_counter_address(21), 0x800):
         assert rf.read(address) == (0, RG.SLVERR), hex(address)
         assert rf.write(address, 1) == RG.SLVERR
@@ -790,3 +791,282 @@ def test_stereo_images_pair_at_the_default_tolerance():
     assert narrow.efficiency < 0.8
     print(f"pairing {run.efficiency:.4f} at tolerance 7, "
           f"{narrow.efficiency:.4f} at 1")
+
+
+# Time beats and drift-time refinement
+
+def timed_stream(build, frames, entries, flags=None, start=0):
+    """Lanes of frames with the given entry lists (None for the old format)."""
+    lanes = [[] for _ in range(P.LANES)]
+    for index, (number, hits) in enumerate(frames):
+        for lane in range(P.LANES):
+            beats = L.lane_frame(number, lane, hits[lane],
+                                 flags=None if flags is None else flags[index],
+                                 entries=entries[index][lane])
+            first = start + 32 * index
+            lanes[lane].extend([first + i, beat] for i, beat in enumerate(beats))
+    return lanes
+
+
+def test_header_flags_carry_time_beats_and_complement():
+    good = {flags: L.flags_time_beats(flags) for flags in range(256)}
+    assert {f: t for f, t in good.items() if t is not None} == {
+        t | (7 - t) << 4 | spare: t for t in range(7)
+        for spare in (0, 0x08, 0x80, 0x88)}
+    assert L.time_flags(3) == 0x43 and L.time_flags(0) == 0x70
+    assert L.flags_time_beats(0x03) is None and L.flags_time_beats(0x07) is None
+    words = [L.entry_word(l, 10 * l, l) for l in range(6)]
+    beats = L.time_beats(words)
+    assert len(beats) == 2 and beats[1] >> 32 == 0
+    assert L.entries_of_beats(beats) == words + [0] * 18
+    assert L.split_entry(L.entry_word(5, 255, 15)) == (True, 5, 255, 15)
+    frame = L.lane_frame(7, 1, np.zeros((6, 256), dtype=bool), entries=words)
+    assert len(frame) == 24 + 2 + 2
+    assert frame[-1] & L.MASK32 == zlib.crc32(b"".join(
+        b.to_bytes(8, "little") for b in frame[:-1]))
+    print("flags with T and complement, entries and CRC over the time beats")
+
+
+@pytest.mark.parametrize("build", [P.LARGE, P.SMALL])
+def test_receiver_takes_time_en_at_each_header(build):
+    rng = np.random.default_rng(21)
+    frames = [(i, T.generate_frame(rng, build, 2)[0]) for i in range(6)]
+    words = [L.entry_word(2, 40 + i, i) for i in range(9)]
+    entries = [[words] * 6 for _ in range(6)]
+
+    # An old-format sender with flags 0x03 keeps working while TIME_EN is clear
+    old = timed_stream(build, frames, [[None] * 6] * 6, flags=[0x03] * 6)
+    released, stats = S.run_lanes(old, build, F.Tables(build),
+                                  P.default_config())
+    assert [r.frame for r, _, _ in released] == list(range(6))
+    assert all(r.lane_code == [R.LANE_OK] * 6 for r, _, _ in released)
+    assert all(r.entries == [[0] * 24] * 6 for r, _, _ in released)
+
+    # With TIME_EN set no header of that sender is good, so the lanes hunt
+    released, stats = S.run_lanes(old, build, F.Tables(build),
+                                  P.default_config(), time_en=True)
+    assert not released and stats["sector"]["discarded"] == 0
+
+    # Time beats with TIME_EN set; a changed TIME_EN applies at the next header
+    lanes = timed_stream(build, frames, entries)
+    released, stats = S.run_lanes(lanes, build, F.Tables(build),
+                                  P.default_config(), time_en=True)
+    assert all(r.lane_code == [R.LANE_OK] * 6 for r, _, _ in released)
+    assert released[0][0].entries[4] == words + [0] * 15
+    switch = S.run_lanes(lanes, build, F.Tables(build), P.default_config(),
+                         time_en=lambda cycle: cycle < 64)
+    assert [r.frame for r, _, _ in switch[0]][:2] == [0, 1]
+    assert switch[1]["lanes"][0]["crc"] >= 1
+
+    # A header whose T and complement disagree costs only that lane frame
+    bad = [list(map(list, items)) for items in lanes]
+    bad[3][32][1] ^= 1 << 33
+    released, stats = S.run_lanes(bad, build, F.Tables(build),
+                                  P.default_config(), time_en=True)
+    codes = [r.lane_code[3] for r, _, _ in released]
+    assert codes[0] == R.LANE_OK and codes[1] == R.LANE_CRC
+    assert codes[2:] == [R.LANE_OK] * 4
+    print(f"{build.name}: old format with flags, T at each header, bad T")
+
+
+def test_entry_places_past_4t_are_empty():
+    build = P.LARGE
+    hits = np.zeros((6, 6, 256), dtype=bool)
+    many = [L.entry_word(2, 100, 12)] * 24
+    few = [L.entry_word(1, 7, 3)] * 8
+    lanes = timed_stream(build, [(0, hits), (1, hits)],
+                         [[many] * 6, [few] * 6])
+    released, _ = S.run_lanes(lanes, build, F.Tables(build),
+                              P.default_config(), time_en=True)
+    assert released[1][0].entries[0] == few + [0] * 16
+    print("places from 4T up are empty after a frame with T = 6")
+
+
+def test_refinement_follows_the_reference_order():
+    build = P.LARGE
+    tables = F.Tables(build)
+    shift, nominal, distance = tables.shift, tables.nominal, tables.distance
+    cell, pattern = 100, 4
+    wires = [cell + int(shift[pattern, l]) for l in range(6)]
+    lookup = {(l, wires[l]): 15 - l for l in range(6)}
+    for vector, layer in ((0b111111, 2), (0b111011, 3), (0b110011, 1),
+                          (0b110001, 4), (0b100001, 0), (0b100000, 5)):
+        got = DR.refine_segment(cell, pattern, vector, lookup, shift,
+                                nominal, distance)
+        crossing = int(nominal[pattern, layer])
+        sign = 1 if crossing >= 0 else -1
+        want = sign * int(distance[15 - layer]) - crossing
+        assert (got.value, got.refined, got.layer) == (want, True, layer)
+    assert DR.refine_segment(cell, pattern, 0b000100, {(2, wires[2] + 1): 3},
+                             shift, nominal, distance) == DR.UNREFINED
+    words = [L.entry_word(2, 50, 1), L.entry_word(2, 50, 9),
+             L.entry_word(2, 51, 4, valid=False)]
+    assert DR.entry_lookup(words) == {(2, 50): 1}
+    assert list(distance) == [0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5, 6, 6, 7, 7, 8]
+    assert nominal.tolist()[4] == [6, -6, -2, 2, 6, -6]
+    assert F.Tables(P.SMALL).nominal.tolist()[7] == [6, -5, 0, 5, -6, -1]
+    print("reference layer in the order 2, 3, 1, 4, 0, 5, lowest place counts")
+
+
+def test_fit_with_corrections(large_tables):
+    rng = np.random.default_rng(4)
+    coefs = rng.integers(-3000, 3000, (P.CLASSES, P.COEFS)).astype(np.int16)
+    match = F.Match((-20, 3, 5, -2, 11, 1), 77, 54, 3, 2)
+    plain = F.fit(match, coefs, np.zeros(P.CLASSES, dtype=bool))
+    row = coefs[77].astype(int)
+    for code, got in enumerate((plain.momentum, plain.polar, plain.azimuth)):
+        acc = (row[7 * code] << 8) + sum(
+            row[7 * code + 1 + i] * match.offsets[i] for i in range(6))
+        assert got == max(-32768, min(32767, (acc + 128) >> 8))
+    pairs = [(DR.Correction(5, True), DR.Correction(-7, True)),
+             (DR.Correction(3, True), DR.Correction(0, True)),
+             (DR.Correction(-2, True), DR.Correction(9, False))]
+    assert DR.fit_corrections(pairs) == (5, -12, -2, -3, -7, 11)
+    match.corrections, match.refined = DR.fit_corrections(pairs), False
+    x = [16 * o + c for o, c in zip(match.offsets, match.corrections)]
+    assert F.fit_offsets(match) == x
+    track = F.fit(match, coefs, np.zeros(P.CLASSES, dtype=bool))
+    acc = (int(row[0]) << 12) + sum(int(row[1 + i]) * x[i] for i in range(6))
+    assert track.momentum == max(-32768, min(32767, (acc + 2048) >> 12))
+    match.refined = True
+    track = F.fit(match, coefs, np.zeros(P.CLASSES, dtype=bool))
+    assert R.unpack_track(R.pack_track(track))["refined"]
+    assert R.pack_track(track) >> 63 == 1
+    print("corrected fit on 14-bit offsets at 2^12, refined bit 63")
+
+
+@pytest.mark.parametrize("build", [P.LARGE, P.SMALL])
+def test_refinement_through_the_stream(build, large_tables):
+    rng = np.random.default_rng(12)
+    timed = [T.generate_timed_frame(rng, build, 3, 0.002) for _ in range(8)]
+    frames = [(i, f.hits) for i, f in enumerate(timed)]
+    lanes = timed_stream(build, frames, [f.entries for f in timed])
+    tables = large_tables if build is P.LARGE else F.Tables(build)
+    cfg = dict(P.default_config(), track_on=True)
+    off, _ = S.run_lanes(lanes, build, tables, cfg, time_en=True)
+    on, _ = S.run_lanes(lanes, build, tables, dict(cfg, refine_on=True),
+                        time_en=True)
+    old, _ = S.run_lanes(L.sector_stream(frames), build, tables, cfg)
+    assert [s.pack() for _, s, _ in off] == [s.pack() for _, s, _ in old]
+    assert [r.tracks for _, _, r in off] == [r.tracks for _, _, r in old]
+    refined = sum(c.refined for _, _, r in on for pairs in r.corrections
+                  for pair in pairs for c in pair)
+    assert refined > 0
+    assert not any(c.refined for _, _, r in off for pairs in r.corrections
+                   for pair in pairs for c in pair)
+    if build is P.LARGE:
+        assert any(t.refined for _, _, r in on for t in r.tracks)
+    print(f"{build.name}: {refined} segments refined, refinement off equals "
+          "the unrefined fit")
+
+
+def test_generator_bins_and_entry_order():
+    distance = [0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5, 6, 6, 7, 7, 8]
+    assert T.drift_bin(0.0, distance) == 0
+    assert T.drift_bin(1 / 16, distance) == 1
+    assert T.drift_bin(-1.5 / 16, distance) == 1
+    assert T.drift_bin(0.5, distance) == 15
+    rng = np.random.default_rng(3)
+    frame = T.generate_timed_frame(rng, P.LARGE, 3, 0.01)
+    for sl in range(6):
+        words = frame.entries[sl]
+        assert len(words) <= 24
+        placed = [L.split_entry(w)[1:] for w in words]
+        assert placed[:len(frame.track_hits[sl])] == frame.track_hits[sl][:24]
+        noise = sorted(frame.noise_hits[sl], key=lambda h: (h[1], h[0]))
+        rest = 24 - len(frame.track_hits[sl])
+        assert placed[len(frame.track_hits[sl]):] == noise[:max(rest, 0)]
+    x0, slope = frame.images[0][0]
+    wires, crossing = T.layer_crossings(x0, slope)
+    assert frame.track_hits[0][0] == (0, int(wires[0]),
+                                      T.drift_bin(crossing[0], distance))
+    print("bins nearest the track distance, entries in the stated order")
+
+
+@pytest.mark.parametrize("build", [P.LARGE, P.SMALL])
+def test_refined_resolution(build):
+    rng = np.random.default_rng(31)
+    tables = F.Tables(build)
+    cfg = dict(P.default_config(), refine_on=True)
+    estimates = []
+    for _ in range(120):
+        frame = T.generate_timed_frame(rng, build, 3)
+        result = F.run_frame(frame.hits, tables, cfg, entries=[
+            words + [0] * (24 - len(words)) for words in frame.entries])
+        estimates += T.layer0_estimates(result, frame.images, tables.nominal)
+    refined = T.rms(e.refined_error for e in estimates)
+    unrefined = T.rms(e.unrefined_error for e in estimates)
+    assert all(e.is_refined for e in estimates)
+    assert refined <= 0.5 * unrefined
+    print(f"{build.name}: RMS layer-0 error {refined:.3f} refined, "
+          f"{unrefined:.3f} unrefined, {len(estimates)} segments")
+
+
+def test_drift_windows_and_bank_rule():
+    banks = B.TableBanks(P.LARGE)
+    rf = RG.RegisterFile(P.LARGE, tables=banks)
+    row = [-16, 15, -1, 0, 7, -8]
+    word = DR.pack_nominal(row)
+    assert rf.write(B.nominal_address(0, 3), word) == RG.SLVERR
+    assert rf.write(B.nominal_address(1, 3), word) == RG.OKAY
+    assert rf.read(B.nominal_address(1, 3)) == (word, RG.OKAY)
+    assert banks.nominal[1][3].tolist() == row
+    assert rf.write(B.distance_address(1, 1), 0xFEDCBA98) == RG.OKAY
+    assert banks.distance[1].tolist()[8:] == list(range(8, 16))
+    assert rf.read(B.distance_address(0, 0))[0] == 0x43322110
+    assert rf.read(B.distance_address(0, 1))[0] == 0x87766554
+    assert rf.read(0x01088) == (0, RG.SLVERR)
+    assert RG.RegisterFile(P.SMALL, tables=B.TableBanks(P.SMALL)).read(
+        B.nominal_address(0, 8)) == (0, RG.SLVERR)
+    rf.write(RG.CTRL, RG.MASK_SWAP)
+    assert rf.write(B.distance_address(1, 0), 0) == RG.SLVERR
+    tables = banks.tables(0, 1)
+    assert tables.nominal[3].tolist() == row
+    assert rf.write(RG.DRIFT_CTRL, 3) == RG.OKAY
+    assert rf.read(RG.DRIFT_CTRL) == (3, RG.OKAY)
+    assert P.config_from_registers({"DRIFT_CTRL": 2})["refine_on"]
+    schedule = B.Schedule(P.LARGE)
+    schedule.write(100, RG.DRIFT_CTRL, RG.TIME_EN)
+    assert not schedule.time_en(95) and schedule.time_en(101)
+    with pytest.raises(B.AmbiguousTiming):
+        schedule.time_en(98)
+    print("nominal and distance windows, bank refusals, DRIFT_CTRL")
+
+
+def test_spy_arm_shows_at_once_and_captures_entries():
+    released, stats = crc_error_run()
+    arm = released[2][0].close - 20
+    seen = {}
+
+    def observe(cycle, registers, spy):
+        seen[cycle] = (spy.armed, spy.frozen)
+    events = [RP.write(0, RG.CTRL, RG.SPY_REQUEST),
+              RP.write(arm, RG.CTRL, RG.SPY_ARM)]
+    state = RP.expected_registers(released, stats, events=events,
+                                  observer=observe)
+    assert state.frozen == 0
+    assert seen[0] == (True, False)
+    assert seen[released[0][0].release] == (False, True)
+    assert seen[arm] == (True, False)
+    assert state.spy.armed and not state.spy.frozen
+    rf = state.registers
+    assert rf.read(SP.entries_address(0, 0)) == (0, RG.OKAY)
+    assert rf.read(SP.entries_address(5, 11)) == (0, RG.OKAY)
+    assert rf.read(SP.entries_address(6, 0)) == (0, RG.SLVERR)
+    assert rf.read(SP.ENTRIES_BASE + 4 * 12) == (0, RG.SLVERR)
+    capture = SP.Capture(1, [[]] * 6, np.zeros((6, 256), dtype=bool),
+                         [[]] * 3, (0, 0), [[0] * 24] * 5 + [
+                             list(range(1, 25))])
+    words = capture.words(P.LARGE)
+    assert words[SP.entries_address(5, 0)] == 1 | 2 << 16
+    assert words[SP.entries_address(5, 11)] == 23 | 24 << 16
+    print("an arm that finds the buffer not armed shows at once")
+
+
+def test_generated_defaults_match_the_package():
+    import subprocess
+    import sys
+    done = subprocess.run([sys.executable, "gen_drift_defaults.py", "--check"],
+                          capture_output=True, text=True)
+    print(done.stdout.strip())
+    assert done.returncode == 0

@@ -4,11 +4,15 @@ import copy
 
 import numpy as np
 
+from . import drift as DR
 from . import frame as F
 from . import params as P
 from . import regs as RG
 
 SHIFT_BASE = 0x01000
+NOMINAL_BASE = 0x01040
+DISTANCE_BASE = 0x01080
+DISTANCE_WORDS = 2
 MASK_BASE = 0x04000
 ROAD_BASE = 0x20000
 COEF_BASE = 0x40000
@@ -18,6 +22,9 @@ PAIRS = ("table", "mask")
 
 # Register writes reach a frame whose window closes 8 or more cycles later
 APPLY_LEAD = 8
+
+# A register takes a write at most this many cycles before its response
+RESPONSE_SPAN = 4
 
 
 class AmbiguousTiming(Exception):
@@ -29,6 +36,19 @@ def applies(response_cycle, close_cycle):
     if close_cycle >= response_cycle + APPLY_LEAD:
         return True
     if close_cycle < response_cycle:
+        return False
+    return None
+
+
+def header_sees(response_cycle, header_cycle):
+    """Whether a header sampled in `header_cycle` sees a register write.
+
+    True, False, or None when the header falls within the cycles in which
+    the write may take effect.
+    """
+    if header_cycle > response_cycle:
+        return True
+    if header_cycle < response_cycle - RESPONSE_SPAN:
         return False
     return None
 
@@ -47,8 +67,12 @@ def decode_window(address, build):
     address &= ~3
     if SHIFT_BASE <= address < SHIFT_BASE + 0x200:
         offset = address - SHIFT_BASE
-        bank, k = offset >> 8, (offset & 0xFF) >> 2
-        return ("mask", bank, "shift", k) if k < build.slopes else None
+        bank, part, k = offset >> 8, (offset & 0xFF) >> 6, (offset & 0x3F) >> 2
+        if part < 2 and k < build.slopes:
+            return ("mask", bank, ("shift", "nominal")[part], k)
+        if part == 2 and k < DISTANCE_WORDS:
+            return ("mask", bank, "distance", k)
+        return None
     if MASK_BASE <= address < MASK_BASE + 0x8000:
         offset = address - MASK_BASE
         bank, kind = offset >> 14, offset >> 13 & 1
@@ -78,6 +102,14 @@ def shift_address(bank, k):
     return SHIFT_BASE + 0x100 * bank + 4 * k
 
 
+def nominal_address(bank, k):
+    return NOMINAL_BASE + 0x100 * bank + 4 * k
+
+
+def distance_address(bank, j):
+    return DISTANCE_BASE + 0x100 * bank + 4 * j
+
+
 def mask_address(bank, kind, sl, layer, j):
     return MASK_BASE + 0x4000 * bank + 0x2000 * kind + 4 * (48 * sl + 8 * layer
                                                             + j)
@@ -105,6 +137,9 @@ class TableBanks:
         plane = (P.SUPERLAYERS, P.LAYERS, build.wires)
         road_shape = (build.positions, build.slope_bins, P.ROAD_ENTRIES)
         self.shift = [build.default_shift_table().copy() for _ in range(2)]
+        nominal, distance = DR.default_tables(build)
+        self.nominal = [nominal.copy() for _ in range(2)]
+        self.distance = [distance.copy() for _ in range(2)]
         self.dead = [np.zeros(plane, dtype=bool) for _ in range(2)]
         self.hot = [np.zeros(plane, dtype=bool) for _ in range(2)]
         self.roads = [np.zeros(road_shape, dtype=np.uint32) for _ in range(2)]
@@ -123,6 +158,8 @@ class TableBanks:
         return F.Tables(self.build, shift=self.shift[mask_bank].copy(),
                         dead=self.dead[mask_bank].copy(),
                         hot=self.hot[mask_bank].copy(),
+                        nominal=self.nominal[mask_bank].copy(),
+                        distance=self.distance[mask_bank].copy(),
                         roads=self.roads[table_bank].copy(),
                         coefs=self.coefs[table_bank].copy(),
                         road_errors=self.road_errors[table_bank].copy(),
@@ -137,6 +174,11 @@ class TableBanks:
         if store == "shift":
             self.shift[bank][index] = [signed3(data >> (3 * l) & 7)
                                        for l in range(P.LAYERS)]
+        elif store == "nominal":
+            self.nominal[bank][index] = DR.unpack_nominal(data)
+        elif store == "distance":
+            self.distance[bank][8 * index: 8 * index + 8] = \
+                DR.unpack_distance(data)
         elif store in ("dead", "hot"):
             sl, layer, j = index
             bits = [(data >> i) & 1 for i in range(32)]
@@ -163,6 +205,10 @@ class TableBanks:
         _, bank, store, index = where
         if store == "shift":
             return P.pack_shift_pattern(self.shift[bank][index])
+        if store == "nominal":
+            return DR.pack_nominal(self.nominal[bank][index])
+        if store == "distance":
+            return DR.pack_distance(self.distance[bank], index)
         if store in ("dead", "hot"):
             sl, layer, j = index
             bits = getattr(self, store)[bank][sl, layer, 32 * j: 32 * j + 32]
@@ -189,12 +235,19 @@ class TableBanks:
         value = self.load(address)
         return (0, RG.SLVERR) if value is None else (value, RG.OKAY)
 
-    def window_writes(self, bank, roads=None, coefs=None, shift=None):
+    def window_writes(self, bank, roads=None, coefs=None, shift=None,
+                      nominal=None, distance=None):
         """Return [(address, word)] that load whole tables into a bank."""
         writes = []
         if shift is not None:
             writes += [(shift_address(bank, k), P.pack_shift_pattern(row))
                        for k, row in enumerate(shift)]
+        if nominal is not None:
+            writes += [(nominal_address(bank, k), DR.pack_nominal(row))
+                       for k, row in enumerate(nominal)]
+        if distance is not None:
+            writes += [(distance_address(bank, j), DR.pack_distance(distance, j))
+                       for j in range(DISTANCE_WORDS)]
         if roads is not None:
             for (position, slope_bin, entry), word in np.ndenumerate(roads):
                 writes.append((road_address(bank, position, slope_bin, entry),
@@ -252,6 +305,25 @@ class Schedule:
         """The test saw the pending bit clear: the shadow bank is active."""
         self.registers.swap_taken(pair)
         self.registers.swap_done(pair)
+
+    def time_en(self, cycle):
+        """DRIFT_CTRL.TIME_EN as a header sampled in `cycle` takes it.
+
+        Pass this method as the time_en of stream.run_lanes. A header within
+        the cycles of a DRIFT_CTRL write raises AmbiguousTiming.
+        """
+        value = bool(RG.register_reset(self.build)["DRIFT_CTRL"] & RG.TIME_EN)
+        for response, address, data, _ in self.history:
+            if address != RG.DRIFT_CTRL:
+                continue
+            seen = header_sees(response, cycle)
+            if seen is None:
+                raise AmbiguousTiming(
+                    f"DRIFT_CTRL answered in cycle {response}, header in "
+                    f"cycle {cycle}")
+            if seen:
+                value = bool(data & RG.TIME_EN)
+        return value
 
     def __call__(self, close):
         while self.applied < len(self.history):

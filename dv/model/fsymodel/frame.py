@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import drift as DR
 from . import params as P
 
 
@@ -208,6 +209,9 @@ class Match:
     position: int
     bin: int
     entry: int
+    indexes: tuple = (0, 0, 0)
+    corrections: tuple = (0,) * P.FIT_TERMS
+    refined: bool = False
 
     @property
     def road_address(self):
@@ -215,20 +219,24 @@ class Match:
 
 
 def lowest_in_window(segments, low, length):
-    """Return the kept segment with the lowest position in the window."""
-    for segment in segments:
+    """Return the index of the kept segment with the lowest position in the window."""
+    for index, segment in enumerate(segments):
         if low <= segment.position < low + length:
-            return segment
+            return index
     return None
 
 
-def link(lists, roads, road_ded, wires):
-    """Road linker. Return (matches, overflow, road double-bit flag)."""
+def link(lists, roads, road_ded, wires, corrections=None):
+    """Road linker. Return (matches, overflow, road double-bit flag).
+
+    corrections, from drift.refine_lists, gives each match its fit offset
+    corrections and refined flag.
+    """
     inner, middle, outer = lists
     matches = []
     overflow = False
     ded_seen = False
-    for segment in inner:
+    for inner_index, segment in enumerate(inner):
         position, slope_bin = segment.position, segment.lo_axial >> 1
         for entry_index in range(P.ROAD_ENTRIES):
             if road_ded[position, slope_bin, entry_index]:
@@ -237,23 +245,30 @@ def link(lists, roads, road_ded, wires):
             entry = decode_road(roads[position, slope_bin, entry_index])
             if not entry["valid"]:
                 continue
-            mid = lowest_in_window(middle, entry["middle_low"],
-                                   entry["middle_len"])
-            out = lowest_in_window(outer, entry["outer_low"],
-                                   entry["outer_len"])
-            if mid is None or out is None:
+            mid_index = lowest_in_window(middle, entry["middle_low"],
+                                         entry["middle_len"])
+            out_index = lowest_in_window(outer, entry["outer_low"],
+                                         entry["outer_len"])
+            if mid_index is None or out_index is None:
                 continue
             if len(matches) == P.TRACK_CAP:
                 overflow = True
                 continue
+            mid, out = middle[mid_index], outer[out_index]
+            indexes = (inner_index, mid_index, out_index)
+            pairs = [corrections[region][index] if corrections else
+                     (DR.UNREFINED, DR.UNREFINED)
+                     for region, index in enumerate(indexes)]
             offsets = (segment.wire - wires // 2,
                        segment.phi - P.PHI_CENTER,
                        mid.wire - segment.wire,
                        mid.phi - P.PHI_CENTER,
                        out.wire - segment.wire,
                        out.phi - P.PHI_CENTER)
-            matches.append(Match(offsets, entry["class_id"], position,
-                                 slope_bin, entry_index))
+            matches.append(Match(
+                offsets, entry["class_id"], position, slope_bin, entry_index,
+                indexes, DR.fit_corrections(pairs),
+                all(a.refined and s.refined for a, s in pairs)))
     return matches, overflow, ded_seen
 
 
@@ -270,25 +285,37 @@ class Track:
     road_address: int
     saturated: bool
     coef_error: bool
+    refined: bool = False
+
+
+def fit_offsets(match):
+    """The six 14-bit fit offsets in 1/16 cell, corrections included."""
+    offsets = []
+    for cells, correction in zip(match.offsets, match.corrections):
+        value = DR.SUBCELL * cells + correction
+        assert -(1 << 13) <= value < 1 << 13, value
+        offsets.append(value)
+    return offsets
 
 
 def fit(match, coefs, coef_ded):
     """Linearized fit of one match against its coefficient class row."""
     if coef_ded[match.class_id]:
-        return Track(0, 0, 0, match.road_address, False, True)
+        return Track(0, 0, 0, match.road_address, False, True, match.refined)
     row = [int(value) for value in coefs[match.class_id]]
+    offsets = fit_offsets(match)
     codes = []
     any_saturated = False
     for code in range(P.CODES):
-        base = row[code * 7]
-        acc = base << P.FIT_FRAC
+        acc = row[code * 7] << P.FIT_SCALE
         for term in range(P.FIT_TERMS):
-            acc += row[code * 7 + 1 + term] * match.offsets[term]
-        value, saturated = saturate((acc + (1 << (P.FIT_FRAC - 1)))
-                                    >> P.FIT_FRAC, P.CODE_BITS)
+            acc += row[code * 7 + 1 + term] * offsets[term]
+        value, saturated = saturate((acc + (1 << (P.FIT_SCALE - 1)))
+                                    >> P.FIT_SCALE, P.CODE_BITS)
         codes.append(value)
         any_saturated |= saturated
-    return Track(*codes, match.road_address, any_saturated, False)
+    return Track(*codes, match.road_address, any_saturated, False,
+                 match.refined)
 
 
 @dataclass
@@ -305,12 +332,19 @@ class Tables:
     coef_ded: np.ndarray = None
     road_errors: np.ndarray = None
     coef_errors: np.ndarray = None
+    nominal: np.ndarray = None
+    distance: np.ndarray = None
 
     def __post_init__(self):
         b = self.build
         plane = (P.SUPERLAYERS, P.LAYERS, b.wires)
         if self.shift is None:
             self.shift = b.default_shift_table()
+        if self.nominal is None or self.distance is None:
+            nominal, distance = DR.default_tables(b)
+            self.nominal = nominal if self.nominal is None else self.nominal
+            self.distance = distance if self.distance is None \
+                else self.distance
         if self.dead is None:
             self.dead = np.zeros(plane, dtype=bool)
         if self.hot is None:
@@ -382,6 +416,7 @@ class FrameResult:
     road_ded_words: int = 0
     coef_sec_words: int = 0
     coef_ded_words: int = 0
+    corrections: list = None
 
     @property
     def road_sec(self):
@@ -414,8 +449,12 @@ def count_reads(result, tables, matches):
         result.coef_sec_words += int((words == 1).sum())
 
 
-def run_frame(hits, tables, cfg, tracking=True):
-    """Run one frame (superlayers, layers, wires) through the whole datapath."""
+def run_frame(hits, tables, cfg, tracking=True, entries=None):
+    """Run one frame (superlayers, layers, wires) through the whole datapath.
+
+    entries holds the six lanes' entry lists handed over at release; the
+    frame is refined when cfg["refine_on"] is set.
+    """
     wires = tables.build.wires
     segments = segment_stage(hits, tables, cfg)
     sl_count = [min(int(n), 127) for n in segments.valid.sum(axis=-1)]
@@ -430,11 +469,15 @@ def run_frame(hits, tables, cfg, tracking=True):
         overflows.append(overflow)
     result = FrameResult(sl_count, lists, counts, overflows,
                          segments=segments, cells=cells)
+    result.corrections = DR.refine_lists(
+        lists, entries, tables.shift, tables.nominal, tables.distance,
+        bool(cfg.get("refine_on", False)) and entries is not None)
     if not (tracking and cfg["track_on"]):
         result.tracking_off = True
         return result
     matches, result.track_overflow, result.road_ded = link(
-        lists, tables.roads, tables.road_uncorrectable(), wires)
+        lists, tables.roads, tables.road_uncorrectable(), wires,
+        result.corrections)
     coef_ded = tables.coef_uncorrectable()
     result.tracks = [fit(m, tables.coefs, coef_ded) for m in matches]
     result.coef_ded = any(t.coef_error for t in result.tracks)

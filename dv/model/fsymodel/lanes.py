@@ -11,6 +11,10 @@ TRAILER_MARKER = 0xF5AE
 FRAME_PERIOD = 32
 MASK32 = 0xFFFFFFFF
 MASK64 = (1 << 64) - 1
+TIME_BEATS_MAX = 6
+ENTRIES_PER_BEAT = 4
+ENTRY_PLACES = TIME_BEATS_MAX * ENTRIES_PER_BEAT
+ENTRY_VALID = 1 << 15
 
 
 def header_beat(frame, lane, flags=0):
@@ -44,11 +48,69 @@ def beats_to_plane(beats, wires):
     return np.array(bits, dtype=bool).reshape(P.LAYERS, wires)
 
 
-def lane_frame(frame, lane, plane, flags=0):
-    """Return the beats of one lane frame: header, hit beats, trailer."""
+def time_flags(time_beats, spare=0):
+    """Header flags that carry T and its complement; spare sets flag bits 3 and 7."""
+    assert 0 <= time_beats <= TIME_BEATS_MAX, time_beats
+    return time_beats | (~time_beats & 7) << 4 | (spare & 0x88)
+
+
+def flags_time_beats(flags):
+    """T of a header's flags under TIME_EN, or None when the header is not good."""
+    time_beats = flags & 7
+    if (flags >> 4 & 7) != (~time_beats & 7) or time_beats == 7:
+        return None
+    return time_beats
+
+
+def entry_word(layer, wire, time_bin, valid=True):
+    """One 16-bit time entry."""
+    return (int(valid) << 15 | (layer & 7) << 12 | (wire & 0xFF) << 4
+            | (time_bin & 0xF))
+
+
+def split_entry(word):
+    """Return (valid, layer, wire, time bin) of a time entry."""
+    return (bool(word >> 15 & 1), word >> 12 & 7, word >> 4 & 0xFF,
+            word & 0xF)
+
+
+def beats_for_entries(count):
+    """Smallest number of time beats that holds `count` entries."""
+    return -(-count // ENTRIES_PER_BEAT)
+
+
+def time_beats(entries, count=None):
+    """Pack entry words into time beats (`count` beats, default the fewest)."""
+    entries = [int(e) & 0xFFFF for e in entries]
+    count = beats_for_entries(len(entries)) if count is None else count
+    assert len(entries) <= ENTRIES_PER_BEAT * count <= ENTRY_PLACES
+    places = entries + [0] * (ENTRIES_PER_BEAT * count - len(entries))
+    return [sum(places[ENTRIES_PER_BEAT * j + e] << (16 * e)
+                for e in range(ENTRIES_PER_BEAT)) for j in range(count)]
+
+
+def entries_of_beats(beats):
+    """Unpack time beats into the 24 entry places (zero past 4T)."""
+    places = [(int(beat) >> (16 * e)) & 0xFFFF
+              for beat in beats for e in range(ENTRIES_PER_BEAT)]
+    return places + [0] * (ENTRY_PLACES - len(places))
+
+
+def lane_frame(frame, lane, plane, flags=None, entries=None, time_count=None):
+    """Return the beats of one lane frame: header, hit beats, time beats, trailer.
+
+    With entries (or time_count) given the frame carries time beats and, unless
+    flags are given, header flags with T and its complement. Without them it is
+    a frame of the old format with the given flags (default 0).
+    """
+    timed = entries is not None or time_count is not None
+    times = time_beats(entries or [], time_count) if timed else []
+    if flags is None:
+        flags = time_flags(len(times)) if timed else 0
     header = header_beat(frame, lane, flags)
     hits = plane_to_beats(plane)
-    return [header] + hits + [trailer_beat(lane, crc32([header] + hits))]
+    body = [header] + hits + times
+    return body + [trailer_beat(lane, crc32(body))]
 
 
 def parse_header(beat):
@@ -56,19 +118,21 @@ def parse_header(beat):
     return beat >> 48, (beat >> 40) & 0xFF, (beat >> 32) & 0xFF, beat & MASK32
 
 
-def sector_stream(frames, start=0, period=FRAME_PERIOD, skew=None):
+def sector_stream(frames, start=0, period=FRAME_PERIOD, skew=None, entries=None):
     """Schedule sector frames on the six lanes.
 
     frames is a list of (frame number, hits (superlayers, layers, wires)).
     Return per-lane lists of [cycle, beat], beats back to back; skew maps a
-    lane to a cycle offset.
+    lane to a cycle offset. entries, when given, holds per frame the six
+    lanes' entry lists (None for a lane of the old format).
     """
     skew = skew or {}
     lanes = [[] for _ in range(P.LANES)]
     for index, (number, hits) in enumerate(frames):
         for lane in range(P.LANES):
             first = start + index * period + skew.get(lane, 0)
-            beats = lane_frame(number, lane, hits[lane])
+            lane_entries = entries[index][lane] if entries is not None else None
+            beats = lane_frame(number, lane, hits[lane], entries=lane_entries)
             lanes[lane].extend([first + i, beat]
                                for i, beat in enumerate(beats))
     return lanes

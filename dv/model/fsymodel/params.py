@@ -20,6 +20,8 @@ COEF_WORDS = 11
 CODES = 3
 FIT_TERMS = 6
 FIT_FRAC = 8
+SUBCELL_BITS = 4
+FIT_SCALE = FIT_FRAC + SUBCELL_BITS
 OFFSET_BITS = 9
 CODE_BITS = 16
 
@@ -94,6 +96,7 @@ def default_config():
         "filter_min": 2,
         "slope_tol": 7,
         "track_on": False,
+        "refine_on": False,
     }
 
 
@@ -115,7 +118,11 @@ def unpack_shift_pattern(word):
 
 
 REGISTER_DEFAULTS = {"SL_MIN": 0x24924, "REGION_MIN": 0x888, "DEAD_CREDIT": 2,
-                     "FILTER": 0x22, "SLOPE_TOL": 7, "CTRL": 0}
+                     "FILTER": 0x22, "SLOPE_TOL": 7, "CTRL": 0, "DRIFT_CTRL": 0}
+
+# DRIFT_CTRL bits
+TIME_EN = 1 << 0
+REFINE_EN = 1 << 1
 
 
 def config_from_registers(registers, init_done=True):
@@ -130,4 +137,5 @@ def config_from_registers(registers, init_done=True):
         "filter_min": values["FILTER"] >> 4 & 7,
         "slope_tol": values["SLOPE_TOL"] & 15,
         "track_on": bool(values["CTRL"] & 1) and init_done,
+        "refine_on": bool(values["DRIFT_CTRL"] & REFINE_EN),
     }

@@ -94,7 +94,8 @@ def pack_track(track):
     """Pack a frame.Track into its 64-bit beat."""
     return ((track.momentum & 0xFFFF) | (track.polar & 0xFFFF) << 16
             | (track.azimuth & 0xFFFF) << 32 | track.road_address << 48
-            | int(track.saturated) << 61 | int(track.coef_error) << 62)
+            | int(track.saturated) << 61 | int(track.coef_error) << 62
+            | int(getattr(track, "refined", False)) << 63)
 
 
 def unpack_track(beat):
@@ -104,7 +105,8 @@ def unpack_track(beat):
             "bin": beat >> 51 & 7, "position": beat >> 54 & 127,
             "road_address": beat >> 48 & 0x1FFF,
             "saturated": bool(beat >> 61 & 1),
-            "coef_error": bool(beat >> 62 & 1)}
+            "coef_error": bool(beat >> 62 & 1),
+            "refined": bool(beat >> 63 & 1)}
 
 
 def pack_gap(first, last):

@@ -128,6 +128,7 @@ class Replay:
                 for bit, name in ((RG.SPY_ARM, "arm"),
                                   (RG.SPY_REQUEST, "request")):
                     if event.data & bit:
+                        self.spy.shown_arm()
                         self.spy_commands.append((cycle, name))
         return action
 

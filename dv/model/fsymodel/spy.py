@@ -12,6 +12,8 @@ HITS_BASE = 0x80000
 SEGMENTS_BASE = 0x81000
 REGIONS_BASE = 0x82000
 STATUS_BASE = 0x83000
+ENTRIES_BASE = 0x84000
+ENTRY_WORDS = LN.ENTRY_PLACES // 2
 ROW_STRIDE = 0x40
 RSEG_BITS = 37
 
@@ -60,6 +62,10 @@ def status_address(k):
     return STATUS_BASE + 4 * k
 
 
+def entries_address(lane, j):
+    return ENTRIES_BASE + ROW_STRIDE * lane + 4 * j
+
+
 def mapped(address, build):
     """True when a spy window address holds a word."""
     address &= ~3
@@ -73,6 +79,8 @@ def mapped(address, build):
         return row < P.REGIONS and within < 8 * P.SEG_CAP
     if base == STATUS_BASE:
         return offset < 16
+    if base == ENTRIES_BASE:
+        return row < P.LANES and within < 4 * ENTRY_WORDS
     return False
 
 
@@ -85,6 +93,7 @@ class Capture:
     segments: np.ndarray
     region_lists: list
     status: tuple
+    entries: list = None
 
     def words(self, build):
         """Return {address: word} for every mapped spy window word."""
@@ -106,6 +115,11 @@ class Capture:
         beat0, beat1 = self.status
         for k, value in enumerate((beat0, beat0 >> 32, beat1, beat1 >> 32)):
             words[status_address(k)] = value & 0xFFFFFFFF
+        entries = self.entries or [[0] * LN.ENTRY_PLACES] * P.LANES
+        for lane, places in enumerate(entries):
+            for j in range(ENTRY_WORDS):
+                words[entries_address(lane, j)] = (places[2 * j]
+                                                   | places[2 * j + 1] << 16)
         return words
 
 
@@ -113,49 +127,70 @@ def capture(released, status, result):
     """Build the capture of a released frame from the model's results."""
     hit_beats = [LN.plane_to_beats(released.hits[lane])
                  for lane in range(P.LANES)]
+    entries = released.entries or [[0] * LN.ENTRY_PLACES] * P.LANES
     return Capture(released.frame, hit_beats,
                    np.asarray(result.segments.valid, dtype=bool),
                    [list(kept) for kept in result.region_lists],
-                   status.pack())
+                   status.pack(), [list(places) for places in entries])
 
 
 class Spy:
     """Arm, request, trigger and freeze, frame by frame in release order.
 
-    Call arm() and request() for the CTRL command bits and offer() for every
-    released frame in release order. A request made while the buffer is not
-    armed arms it first.
+    Call arm() and request() for the CTRL command bits as the frames reach
+    them, and offer() for every released frame in release order. A request
+    made while the buffer is not armed arms it first. Call shown_arm() when
+    the bus answers an arm or a request: if the buffer is not armed then,
+    STATUS shows it armed and not frozen at once, while the frames closed
+    before the command are still judged unarmed. `armed` and `frozen` are
+    what STATUS shows, `capturing` and `holding` the state frames are judged
+    under.
     """
 
     def __init__(self, build=P.LARGE):
         self.build = build
-        self.armed = False
-        self.frozen = False
+        self.capturing = False
+        self.holding = False
+        self.early = False
         self.requested = False
         self.frame = 0
         self.capture = None
         self.words = {}
 
+    @property
+    def armed(self):
+        return self.capturing or self.early
+
+    @property
+    def frozen(self):
+        return self.holding and not self.early
+
+    def shown_arm(self):
+        """An arm or request answered on the bus: show it at once."""
+        if not self.armed:
+            self.early = True
+
     def arm(self):
-        self.armed = True
-        self.frozen = False
+        self.capturing = True
+        self.holding = False
+        self.early = False
         self.requested = False
         self.capture = None
         self.words = {}
 
     def request(self):
-        if not self.armed:
+        if not self.capturing:
             self.arm()
         self.requested = True
 
     def offer(self, released, status, result, summary, trigger):
         """Capture a released frame; return True when it froze."""
-        if not self.armed:
+        if not self.capturing:
             return False
         if not (summary & trigger or self.requested):
             return False
-        self.armed = False
-        self.frozen = True
+        self.capturing = False
+        self.holding = True
         self.requested = False
         self.frame = released.frame
         self.capture = capture(released, status, result)

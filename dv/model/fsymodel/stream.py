@@ -32,17 +32,20 @@ class Completion:
     frame: int = 0
     beats: list = None
     seq_error: bool = False
+    entries: list = None
 
 
 class LaneReceiver:
     """One lane's HUNT / RECEIVE / IDLE machine."""
 
-    def __init__(self, lane, hit_beats, timeout):
+    def __init__(self, lane, hit_beats, timeout, time_en=None):
         self.lane = lane
         self.hit_beats = hit_beats
         self.timeout = timeout
+        self.time_en = time_en or (lambda cycle: False)
         self.state = HUNT
         self.beats = []
+        self.time_beats = 0
         self.last_beat = None
         self.held = deque()
         self.pending = None
@@ -68,9 +71,14 @@ class LaneReceiver:
         if code is not None:
             self.pending = code
 
-    def good_header(self, beat):
-        marker, lane_id, _, _ = LN.parse_header(beat)
-        return marker == LN.HEADER_MARKER and lane_id == self.lane
+    def good_header(self, beat, cycle):
+        """T of a good header under the cycle's TIME_EN, or None."""
+        marker, lane_id, flags, _ = LN.parse_header(beat)
+        if marker != LN.HEADER_MARKER or lane_id != self.lane:
+            return None
+        if not self.time_en(cycle):
+            return 0
+        return LN.flags_time_beats(flags)
 
     def step(self, cycle, beat):
         """Apply one cycle: a beat (or None), then the time-out check."""
@@ -87,25 +95,29 @@ class LaneReceiver:
     def accept(self, cycle, beat):
         if self.state == RECEIVE:
             self.beats.append(beat)
-            if len(self.beats) == self.hit_beats + 2:
+            if len(self.beats) == self.hit_beats + self.time_beats + 2:
                 self.complete(cycle)
             return
-        if self.good_header(beat):
+        time_beats = self.good_header(beat, cycle)
+        if time_beats is not None:
             if len(self.held) == 2:
                 self.count("overrun", cycle)
                 self.hunt(R.LANE_OVERRUN)
             else:
                 self.state = RECEIVE
+                self.time_beats = time_beats
                 self.beats = [beat]
         elif self.state == IDLE:
             self.count("crc", cycle)
             self.hunt(R.LANE_CRC)
 
     def complete(self, cycle):
-        header, hits, trailer = self.beats[0], self.beats[1:-1], self.beats[-1]
+        header, trailer = self.beats[0], self.beats[-1]
+        hits = self.beats[1:1 + self.hit_beats]
+        times = self.beats[1 + self.hit_beats:-1]
         good = (trailer >> 48 == LN.TRAILER_MARKER
                 and (trailer >> 40) & 0xFF == self.lane
-                and trailer & LN.MASK32 == LN.crc32([header] + hits))
+                and trailer & LN.MASK32 == LN.crc32(self.beats[:-1]))
         if (self.previous_trailer is not None
                 and cycle - self.previous_trailer < CADENCE_MIN):
             self.count("cadence", cycle)
@@ -114,6 +126,7 @@ class LaneReceiver:
         if good:
             completion.frame = header & LN.MASK32
             completion.beats = hits
+            completion.entries = LN.entries_of_beats(times)
             if (self.previous_good is not None
                     and completion.frame != (self.previous_good + 1)
                     & LN.MASK32):
@@ -150,6 +163,7 @@ class Released:
     hits: np.ndarray
     late: bool = False
     late_unspecified: bool = False
+    entries: list = None
 
 
 class Aligner:
@@ -249,10 +263,12 @@ class Aligner:
 
         hits = np.zeros((P.SUPERLAYERS, P.LAYERS, self.build.wires),
                         dtype=bool)
+        entries = [[0] * LN.ENTRY_PLACES for _ in range(P.LANES)]
         for lane, code in enumerate(codes):
             if code == R.LANE_OK:
                 hits[lane] = LN.beats_to_plane(taken[lane].beats,
                                                self.build.wires)
+                entries[lane] = list(taken[lane].entries)
         anchor = max(c.cycle for l, c in taken.items() if l not in skewed)
         self.last_release = release
         self.count("released", release)
@@ -260,7 +276,7 @@ class Aligner:
         if late:
             self.count("late_frames", release)
         return Released(number, cycle, anchor, release, codes, seq, restart,
-                        gap, hits, late)
+                        gap, hits, late, entries=entries)
 
     def sector_number(self, numbers):
         if not numbers:
@@ -280,15 +296,18 @@ def entry_cycle(anchor, beats):
     return anchor + LATENCY - beats + 1 - ENTRY_LEAD
 
 
-def run_lanes(lanes, build, tables, cfg, timeout=32, until=None):
+def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
+              time_en=False):
     """Receive and align; return (released frames with their results, stats).
 
     lanes holds per-lane lists of [cycle, beat]. cfg may be a dict or a
     callable taking the close cycle and returning (cfg, tables, table bank,
-    mask bank) for frames whose register snapshot changes mid-run.
+    mask bank) for frames whose register snapshot changes mid-run. time_en
+    is DRIFT_CTRL.TIME_EN, a bool or a function of the header's cycle.
     """
     by_cycle = LN.merge_cycles(lanes)
-    receivers = [LaneReceiver(l, build.hit_beats, timeout)
+    enable = time_en if callable(time_en) else (lambda cycle: bool(time_en))
+    receivers = [LaneReceiver(l, build.hit_beats, timeout, enable)
                  for l in range(P.LANES)]
     aligner = Aligner(receivers, build)
     last = max(by_cycle) if by_cycle else 0
@@ -305,7 +324,8 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None):
             frame_cfg, frame_tables, table_bank, mask_bank = cfg(cycle)
         else:
             frame_cfg, frame_tables, table_bank, mask_bank = cfg, tables, 0, 0
-        result = F.run_frame(released.hits, frame_tables, frame_cfg)
+        result = F.run_frame(released.hits, frame_tables, frame_cfg,
+                             entries=released.entries)
         status = R.Status(
             released.frame, released.lane_code, released.lane_seq,
             result.region_overflow, result.track_overflow, result.road_ded,

@@ -219,3 +219,159 @@ def spaced_region_frames(rng, build, frames, per_region, inefficiency=0.0,
               inefficiency)
     add_noise(rng, hits, occupancy)
     return hits, images
+
+
+# Drift times of generated hits
+
+def drift_bin(crossing, distance):
+    """Time bin whose distance is nearest to |crossing| cells, lower bin on a tie."""
+    sixteenths = abs(float(crossing)) * 16
+    gaps = np.abs(np.asarray(distance, dtype=float) - sixteenths)
+    return int(np.argmin(gaps))
+
+
+def layer_crossings(x0, slope):
+    """Return (wires, crossing relative to the wire in cells) per layer."""
+    layer = np.arange(P.LAYERS)
+    position = float(x0) + float(slope) * layer - 0.5 * (layer % 2)
+    wires = np.floor(position + 0.5).astype(int)
+    return wires, position - wires
+
+
+@dataclass
+class TimedFrame:
+    """A generated frame with drift times.
+
+    images[s] lists the (x0, slope) of every track in superlayer s, in
+    track order, and entries[s] the lane's entry words in place order.
+    """
+
+    hits: np.ndarray
+    tracks: list
+    images: list
+    entries: list
+    track_hits: list
+    noise_hits: list
+
+    @property
+    def time_beats(self):
+        from .lanes import beats_for_entries
+        return [beats_for_entries(len(words)) for words in self.entries]
+
+
+def superlayer_images(track):
+    """(x0, slope) of a region track in each of the six superlayers."""
+    images = []
+    for region in range(P.REGIONS):
+        images.append((float(track.axial[region]), float(track.slope[region])))
+        images.append((float(track.stereo[region]),
+                       float(track.stereo_slope[region])))
+    return images
+
+
+def fill_entries(track_hits, noise_hits, limit=24):
+    """Entry words: track hits as given, then noise hits in wire order, at most `limit`."""
+    from .lanes import entry_word
+    ordered = list(track_hits) + sorted(noise_hits, key=lambda h: (h[1], h[0]))
+    return [entry_word(layer, wire, time_bin)
+            for layer, wire, time_bin in ordered[:limit]]
+
+
+def generate_timed_frame(rng, build, tracks=3, occupancy=0.0,
+                         inefficiency=0.0, distance=None, timed=True,
+                         drawn=None):
+    """Return a TimedFrame of region tracks, noise and drift times.
+
+    Every hit of a track gets the bin nearest to its distance from the wire,
+    and noise hits get random bins. Each lane's entries hold the track hits
+    in track order and layer order, then the noise hits in wire order, and
+    stop at 24. With timed False no lane carries entries.
+    """
+    if distance is None:
+        from .drift import default_tables
+        distance = default_tables(build)[1]
+    drawn = drawn if drawn is not None else [
+        draw_region_track(rng, build) for _ in range(tracks)]
+    hits = np.zeros((P.SUPERLAYERS, P.LAYERS, build.wires), dtype=bool)
+    images = [[] for _ in range(P.SUPERLAYERS)]
+    track_hits = [[] for _ in range(P.SUPERLAYERS)]
+    for track in drawn:
+        for sl, (x0, slope) in enumerate(superlayer_images(track)):
+            images[sl].append((x0, slope))
+            wires, crossing = layer_crossings(x0, slope)
+            keep = np.ones(P.LAYERS, dtype=bool)
+            if inefficiency > 0:
+                keep = rng.random(P.LAYERS) >= inefficiency
+            for layer in range(P.LAYERS):
+                wire = int(wires[layer])
+                if keep[layer] and 0 <= wire < build.wires:
+                    hits[sl, layer, wire] = True
+                    track_hits[sl].append(
+                        (layer, wire, drift_bin(crossing[layer], distance)))
+    noise = np.zeros_like(hits)
+    if occupancy > 0:
+        noise = (rng.random(hits.shape) < occupancy) & ~hits
+        hits |= noise
+    noise_hits = []
+    for sl in range(P.SUPERLAYERS):
+        layer, wire = np.nonzero(noise[sl])
+        bins = rng.integers(0, 16, layer.size)
+        noise_hits.append([(int(l), int(w), int(b))
+                           for l, w, b in zip(layer, wire, bins)])
+    entries = [fill_entries(track_hits[sl], noise_hits[sl]) if timed else None
+               for sl in range(P.SUPERLAYERS)]
+    return TimedFrame(hits, drawn, images, entries, track_hits, noise_hits)
+
+
+@dataclass
+class Layer0Estimate:
+    """One refined-or-not superlayer segment against its generated track."""
+
+    superlayer: int
+    cell: int
+    pattern: int
+    true: float
+    refined: float
+    unrefined: float
+    is_refined: bool
+
+    @property
+    def refined_error(self):
+        return self.refined - self.true
+
+    @property
+    def unrefined_error(self):
+        return self.unrefined - self.true
+
+
+def layer0_estimates(result, images, nominal, refined_only=False):
+    """Layer-0 estimates of every superlayer segment of the kept region segments.
+
+    images[s] lists the generated (x0, slope) of superlayer s. A segment is
+    matched to the track whose layer-0 wire lies within one cell of it, the
+    nearest one when several do; a segment with no such track is left out.
+    """
+    from .drift import layer0_estimate
+    estimates = []
+    for region, kept in enumerate(result.region_lists):
+        pairs = result.corrections[region]
+        for segment, (axial, stereo) in zip(kept, pairs):
+            stereo_cell = segment.wire + segment.phi - P.PHI_CENTER
+            for sl, cell, pattern, correction in (
+                    (2 * region, segment.wire, segment.lo_axial, axial),
+                    (2 * region + 1, stereo_cell, segment.lo_stereo, stereo)):
+                near = [x0 for x0, _ in images[sl]
+                        if abs(int(np.floor(x0 + 0.5)) - cell) <= 1]
+                if not near or (refined_only and not correction.refined):
+                    continue
+                true = min(near, key=lambda x0: abs(x0 - cell))
+                estimates.append(Layer0Estimate(
+                    sl, cell, pattern, true,
+                    layer0_estimate(cell, pattern, correction, nominal),
+                    float(cell), correction.refined))
+    return estimates
+
+
+def rms(values):
+    values = np.asarray(list(values), dtype=float)
+    return float(np.sqrt(np.mean(values ** 2))) if values.size else float("nan")
