@@ -31,7 +31,9 @@ module fsy_road_linker
   // Every frame sends eight row tokens, one a cycle from start_i, whether or not a road row is
   // read for it. A token reaches the slot stage a fixed time later, so the frame's end is known
   // without counting reads. Matches go into one of two 16-slot buffers (by frame parity), because
-  // a frame's last matches may still leave when the next frame's first rows arrive.
+  // a frame's last matches may still leave when the next frame's first rows arrive. A frame's
+  // matches leave only after its refinement done, since the fitter reads the frame's corrections
+  // with its first track.
 
   localparam int unsigned INDEX_W = $clog2(SEG_CAP);
   localparam int unsigned TRACK_W = $clog2(TRACK_CAP);
@@ -53,6 +55,7 @@ module fsy_road_linker
     logic last;
     logic read;
     logic [ROW_W-1:0] row;
+    logic [INDEX_W-1:0] index;
     logic [WIRE_W-1:0] axial_wire;
     logic [PHI_W-1:0] phi;
     logic [POS_W-1:0] pos;
@@ -65,6 +68,8 @@ module fsy_road_linker
     logic [OFFSET_W-1:0] middle_phi;
     logic [OFFSET_W-1:0] outer_wire;
     logic [OFFSET_W-1:0] outer_phi;
+    logic [INDEX_W-1:0]  middle_index;
+    logic [INDEX_W-1:0]  outer_index;
     logic [CLASS_W-1:0]  class_id;
   } entry_fit_t;
 
@@ -91,6 +96,7 @@ module fsy_road_linker
     issue_token.first = start_i;
     issue_token.last = issue_index == INDEX_W'(SEG_CAP - 1);
     issue_token.read = issuing && issue_track_on && issue_segment.valid;
+    issue_token.index = issue_index;
     issue_token.axial_wire = issue_segment.axial_wire;
     issue_token.phi = issue_segment.phi;
     issue_token.pos = issue_segment.axial_wire[WIRE_W-1:1];
@@ -231,6 +237,8 @@ module fsy_road_linker
       logic [  PHI_W-1:0] middle_phi;
       logic [ WIRE_W-1:0] outer_wire;
       logic [  PHI_W-1:0] outer_phi;
+      logic [INDEX_W-1:0] middle_index;
+      logic [INDEX_W-1:0] outer_index;
 
       entry_match[e] = usable_q[e] && |middle_hit_q[e] && |outer_hit_q[e];
 
@@ -241,11 +249,15 @@ module fsy_road_linker
       middle_phi = '0;
       outer_wire = '0;
       outer_phi = '0;
+      middle_index = '0;
+      outer_index = '0;
       for (int unsigned j = 0; j < SEG_CAP; j++) begin
         middle_wire |= list_i[MIDDLE][j].axial_wire & {WIRE_W{middle_pick[j]}};
         middle_phi |= list_i[MIDDLE][j].phi & {PHI_W{middle_pick[j]}};
+        middle_index |= INDEX_W'(j) & {INDEX_W{middle_pick[j]}};
         outer_wire |= list_i[OUTER][j].axial_wire & {WIRE_W{outer_pick[j]}};
         outer_phi |= list_i[OUTER][j].phi & {PHI_W{outer_pick[j]}};
+        outer_index |= INDEX_W'(j) & {INDEX_W{outer_pick[j]}};
       end
 
       // Form the offsets from the common references
@@ -253,6 +265,8 @@ module fsy_road_linker
       entry_fit[e].middle_phi = phi_offset(middle_phi);
       entry_fit[e].outer_wire = OFFSET_W'(outer_wire) - OFFSET_W'(select_token_q.axial_wire);
       entry_fit[e].outer_phi = phi_offset(outer_phi);
+      entry_fit[e].middle_index = middle_index;
+      entry_fit[e].outer_index = outer_index;
       entry_fit[e].class_id = class_q[e];
     end
 
@@ -327,7 +341,9 @@ module fsy_road_linker
       entry_out[e].offset[3] = slot_fit_q[e].middle_phi;
       entry_out[e].offset[4] = slot_fit_q[e].outer_wire;
       entry_out[e].offset[5] = slot_fit_q[e].outer_phi;
-      entry_out[e].rseg_index = '0;
+      entry_out[e].rseg_index[INNER] = slot_token_q.index;
+      entry_out[e].rseg_index[MIDDLE] = slot_fit_q[e].middle_index;
+      entry_out[e].rseg_index[OUTER] = slot_fit_q[e].outer_index;
       entry_out[e].class_id = slot_fit_q[e].class_id;
       entry_out[e].road = '{pos: slot_token_q.pos, bin: slot_token_q.bin, entry: ENTRY_W'(e)};
     end
@@ -350,14 +366,41 @@ module fsy_road_linker
     end
   end
 
+  // Track the frames whose refinement is still running, by slot
+  logic [SLOTS-1:0] pending_q;
+  logic [SLOTS-1:0] pending_d;
+
+  always_comb begin
+    pending_d = pending_q;
+    if (start_i) begin
+      pending_d[ctl_i.slot] = 1'b1;
+    end
+    if (refine_done_i) begin
+      pending_d[refine_ctl_i.slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_d;
+    end
+  end
+
   // Emission state
   logic               emit_buffer_q;
   logic [TOTAL_W-1:0] emit_pointer_q;
+  logic [ SLOT_W-1:0] emit_slot;
+  logic               emit_refined;
   logic               emit_match;
   logic               emit_done;
 
-  assign emit_match = emit_pointer_q < filled_q[emit_buffer_q];
-  assign emit_done  = closed_q[emit_buffer_q] && emit_pointer_q == filled_q[emit_buffer_q];
+  // Let a held frame go in the cycle of its refinement done, which saves a cycle on a full frame
+  assign emit_slot = buffer_ctl_q[emit_buffer_q].slot;
+  assign emit_refined = !pending_q[emit_slot] || refine_done_i && refine_ctl_i.slot == emit_slot;
+  assign emit_match = emit_pointer_q < filled_q[emit_buffer_q] && emit_refined;
+  assign emit_done = closed_q[emit_buffer_q] && emit_pointer_q == filled_q[emit_buffer_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,8 +488,6 @@ module fsy_road_linker
   assign match_valid_o = match_valid_q;
   assign match_o = match_q;
 
-  logic unused_refine;
-  assign unused_refine = ^{refine_done_i, refine_ctl_i};
   assign match_index_o = match_index_q;
   assign done_o = done_q;
   assign ctl_o = ctl_q;
@@ -456,7 +497,8 @@ module fsy_road_linker
   logic unused_fields;
 
   always_comb begin
-    unused_fields = ^{issue_segment, slot_token_q.read, slot_token_q.row};
+    unused_fields = ^{issue_segment, slot_token_q.read, slot_token_q.row, refine_ctl_i.mask_bank,
+                     refine_ctl_i.table_bank, refine_ctl_i.cfg};
     for (int unsigned r = 0; r < REGIONS; r++) begin
       for (int unsigned j = 0; j < SEG_CAP; j++) begin
         unused_fields ^= ^{list_i[r][j].sum, list_i[r][j].lo_stereo, list_i[r][j].hits_axial,
@@ -489,5 +531,14 @@ module fsy_road_linker
   `FSY_ASSERT_NEVER(MatchAndDone, emit_match && emit_done, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {match_valid_o, done_o}, clk_i, rst_ni)
+
+  // Refinement checks
+  `FSY_ASSERT(MatchAfterRefine, match_valid_q |-> !pending_q[ctl_q.slot], clk_i, rst_ni)
+  `FSY_ASSERT(
+      RefineOfLinkedFrame,
+      refine_done_i |-> pending_q[refine_ctl_i.slot] || start_i && ctl_i.slot == refine_ctl_i.slot,
+      clk_i, rst_ni)
+  `FSY_ASSERT(RefineBeforeNextFrame, start_i |-> pending_q == '0, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(RefineKnown, refine_done_i, clk_i, rst_ni)
 
 endmodule

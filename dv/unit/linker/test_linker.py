@@ -31,7 +31,14 @@ DATA_W = 32
 CHECK_W = 7
 RSEG_W = 37
 LIST_W = P.SEG_CAP * RSEG_W
-MATCH_OFFSET_LSB = 23
+MATCH_INDEX_LSB = 23
+MATCH_OFFSET_LSB = 32
+CFG_W = 44
+CTL_TABLE_BANK_LSB = CFG_W
+CTL_SLOT_LSB = CFG_W + 2
+TRACK_ON_BIT = 1
+# Refinement done at most this many cycles after start keeps a full frame's last match on time
+REFINE_BUDGET = 13
 
 
 def hsiao_columns(data_w=DATA_W, check_w=CHECK_W):
@@ -163,7 +170,11 @@ def pack_lists(rng, lists):
 
 
 def pack_ctl(slot, bank, track_on):
-    return (slot << 45) | (bank << 43) | int(track_on)
+    return (slot << CTL_SLOT_LSB) | (bank << CTL_TABLE_BANK_LSB) | (int(track_on) << TRACK_ON_BIT)
+
+
+def ctl_slot(ctl):
+    return (ctl >> CTL_SLOT_LSB) & 7
 
 
 def random_road(rng, middle, outer, hit_rate):
@@ -184,17 +195,34 @@ def random_road(rng, middle, outer, hit_rate):
     return word
 
 
+def match_fields(match):
+    """The fields of a model match that the linker itself forms."""
+    return (tuple(match.offsets), match.class_id, match.position, match.bin, match.entry)
+
+
 def unpack_match(value):
+    """Return the match fields and the inner, middle and outer list indexes."""
     value = int(value)
     entry = value & 7
     slope_bin = (value >> 3) & 7
     position = (value >> 6) & 0x7F
     class_id = (value >> 13) & 0x3FF
+    indexes = tuple((value >> (MATCH_INDEX_LSB + 3 * region)) & 7 for region in range(P.REGIONS))
     offsets = []
     for index in range(P.FIT_TERMS):
         field = (value >> (MATCH_OFFSET_LSB + 9 * index)) & 0x1FF
         offsets.append(field - 512 if field & 0x100 else field)
-    return model.Match(tuple(offsets), class_id, position, slope_bin, entry)
+    return (tuple(offsets), class_id, position, slope_bin, entry), indexes
+
+
+def list_indexes(lists, match):
+    """List indexes of the inner segment and of the matched middle and outer segments."""
+    inner, middle, outer = lists
+    inner_index = next(i for i, s in enumerate(inner) if s.position == match.position)
+    wire = inner[inner_index].wire
+    middle_index = next(i for i, s in enumerate(middle) if s.wire == wire + match.offsets[2])
+    outer_index = next(i for i, s in enumerate(outer) if s.wire == wire + match.offsets[4])
+    return inner_index, middle_index, outer_index
 
 
 def unpack_flags(value):
@@ -213,6 +241,16 @@ class Bench:
         self.cycle = 0
         self.starts = []
         self.latency = []
+        self.refine_delay = lambda number: 0
+        self.refine_seen = {}
+        self.early = []
+
+    def clear(self):
+        """Forget the frames seen so far, before another run on the same bench."""
+        self.frames = []
+        self.starts = []
+        self.latency = []
+        self.early = []
 
     async def start(self):
         dut = self.dut
@@ -226,6 +264,8 @@ class Bench:
         dut.start_i.value = 0
         dut.ctl_i.value = 0
         dut.list_i.value = 0
+        dut.refine_done_i.value = 0
+        dut.refine_ctl_i.value = 0
         dut.cfg_req_i.value = 0
         dut.scrub_req_i.value = 0
         await ClockCycles(dut.clk_i, 3)
@@ -246,19 +286,35 @@ class Bench:
     async def monitor(self):
         dut = self.dut
         current = []
+        first_match = None
         last_match = None
         while True:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
             self.sec_total += int(dut.sec_count_o.value)
             self.ded_total += int(dut.ded_count_o.value)
+            if int(dut.refine_done_i.value):
+                self.refine_seen[ctl_slot(int(dut.refine_ctl_i.value))] = self.cycle
             if int(dut.match_valid_o.value):
-                current.append((int(dut.match_index_o.value), unpack_match(dut.match_o.value),
-                                int(dut.ctl_o.value)))
+                ctl = int(dut.ctl_o.value)
+                match, indexes = unpack_match(dut.match_o.value)
+                current.append((int(dut.match_index_o.value), match, ctl, indexes))
+                start = self.starts[len(self.frames)]
+                # An input is sampled here in the cycle after the design took it, so a match
+                # that left on the refinement done is seen together with it
+                refined = self.refine_seen.get(ctl_slot(ctl), -1)
+                if not start <= refined <= self.cycle:
+                    self.early.append((len(self.frames), self.cycle - start))
+                if len(current) == 1:
+                    first_match = self.cycle
                 last_match = self.cycle
             if int(dut.done_o.value):
                 start = self.starts[len(self.frames)]
-                self.latency.append((last_match - start if current else None, self.cycle - start))
+                if current:
+                    self.latency.append((first_match - start, last_match - start,
+                                         self.cycle - start))
+                else:
+                    self.latency.append((None, None, self.cycle - start))
                 self.frames.append((current, unpack_flags(dut.flags_o.value),
                                     int(dut.ctl_o.value)))
                 current = []
@@ -270,9 +326,21 @@ class Bench:
         dut.ctl_i.value = ctl
         dut.list_i.value = lists_value
         self.starts.append(self.cycle)
+        cocotb.start_soon(self.refine(ctl, self.refine_delay(len(self.starts) - 1)))
         await FallingEdge(dut.clk_i)
         dut.start_i.value = 0
         await ClockCycles(dut.clk_i, gap - 1)
+
+    async def refine(self, ctl, delay):
+        """Pulse the frame's refinement done `delay` cycles after its start."""
+        dut = self.dut
+        if delay:
+            await ClockCycles(dut.clk_i, delay)
+            await FallingEdge(dut.clk_i)
+        dut.refine_done_i.value = 1
+        dut.refine_ctl_i.value = ctl
+        await FallingEdge(dut.clk_i)
+        dut.refine_done_i.value = 0
 
     async def drain(self, frames):
         for _ in range(200):
@@ -316,22 +384,27 @@ class Bench:
 
 
 def check_frame(log, number, got, expected):
-    """Compare one frame's matches, order, flags and control with the model's."""
+    """Compare one frame's matches, order, list indexes, flags and control with the model's."""
     matches, flags, ctl = got
-    model_matches, overflow, road_ded, road_sec, frame_ctl = expected
+    model_matches, overflow, road_ded, road_sec, frame_ctl, lists = expected
     assert ctl == frame_ctl, f"frame {number}: ctl {ctl:#x}, expected {frame_ctl:#x}"
     assert [m[0] for m in matches] == list(range(len(matches))), \
         f"frame {number}: match indexes {[m[0] for m in matches]}"
-    for index, (_, match, match_ctl) in enumerate(matches):
+    for index, (_, _, match_ctl, _) in enumerate(matches):
         assert match_ctl == frame_ctl, f"frame {number}: match {index} ctl {match_ctl:#x}"
     got_matches = [m[1] for m in matches]
-    if got_matches != model_matches:
-        for index in range(max(len(got_matches), len(model_matches))):
+    want_matches = [match_fields(m) for m in model_matches]
+    if got_matches != want_matches:
+        for index in range(max(len(got_matches), len(want_matches))):
             left = got_matches[index] if index < len(got_matches) else None
-            right = model_matches[index] if index < len(model_matches) else None
+            right = want_matches[index] if index < len(want_matches) else None
             if left != right:
                 log.error("frame %d match %d: got %s, model %s", number, index, left, right)
         raise AssertionError(f"frame {number}: matches differ from the model")
+    for index, (_, _, _, indexes) in enumerate(matches):
+        want = list_indexes(lists, model_matches[index])
+        assert indexes == want, \
+            f"frame {number}: match {index} list indexes {indexes}, expected {want}"
     assert flags["count"] == len(model_matches), f"frame {number}: count {flags['count']}"
     assert flags["overflow"] == overflow, f"frame {number}: overflow {flags['overflow']}"
     assert flags["road_ded"] == road_ded, f"frame {number}: road_ded {flags['road_ded']}"
@@ -365,7 +438,7 @@ async def run_frames(bench, tables, rng, frames, make_frame, gaps):
         else:
             matches, overflow, ded_seen = [], False, False
         ctl = pack_ctl(number % 8, bank, track_on)
-        expected.append((matches, overflow, ded_seen, road_sec, ctl))
+        expected.append((matches, overflow, ded_seen, road_sec, ctl, lists))
         await bench.send_frame(pack_lists(rng, lists), ctl, gaps(number))
         if number % 10 == 9:
             bench.dut._log.info("sent %d of %d frames", number + 1, frames)
@@ -375,18 +448,26 @@ async def run_frames(bench, tables, rng, frames, make_frame, gaps):
     total = sum(len(want[0]) for want in expected)
     bench.dut._log.info("%d frames, %d matches, %d overflows agree with the model", frames, total,
                         sum(want[1] for want in expected))
-    last_match = max((m for m, _ in bench.latency if m is not None), default=None)
-    bench.dut._log.info("latest last match %s cycles and latest done %d cycles after start",
-                        last_match, max(d for _, d in bench.latency))
+    first_match = max((f for f, _, _ in bench.latency if f is not None), default=None)
+    last_match = max((m for _, m, _ in bench.latency if m is not None), default=None)
+    bench.dut._log.info("latest first match %s, latest last match %s and latest done %d cycles "
+                        "after start", first_match, last_match, max(d for _, _, d in bench.latency))
+    assert not bench.early, f"matches before their frame's refinement done: {bench.early[:5]}"
     assert bench.sec_total == sec_expected, f"SEC count {bench.sec_total}, expected {sec_expected}"
     assert bench.ded_total == ded_expected, f"DED count {bench.ded_total}, expected {ded_expected}"
 
 
 @cocotb.test()
 async def random_frames(dut):
-    """Random kept lists and roads, both banks, SEC and DED upsets, tracking off now and then."""
+    """Random kept lists and roads, both banks, SEC and DED upsets, tracking off now and then.
+
+    Each frame's refinement done comes 0 to 20 cycles after its start, and no match may leave
+    before it.
+    """
     rng = random.Random(101)
+    refine_rng = random.Random(102)
     bench = Bench(dut)
+    bench.refine_delay = lambda number: refine_rng.randrange(REFINE_BUDGET + 8)
     await bench.start()
     tables = RoadTables(dut)
 
@@ -407,19 +488,16 @@ async def random_frames(dut):
                      lambda number: rng.choice((24, 24, 25, 28, 32, 40)))
 
 
-@cocotb.test()
-async def overflow_at_sixteen(dut):
-    """Frames with 16 matches, with more, and with all 16 in the last two rows, 24 cycles apart."""
-    rng = random.Random(202)
-    bench = Bench(dut)
-    await bench.start()
-    tables = RoadTables(dut)
+# Matching entries of each inner row; the last plan puts all 16 matches in the last two rows
+SIXTEEN_PLAN = [[8, 8], [6, 6, 6], [8] * 8, [8], [4] * 4, [2] * 8, [0] * 6 + [8, 8]]
+
+
+def sixteen_frames(rng, tables):
+    """Frame maker for SIXTEEN_PLAN, every match through one wide road."""
     wide = model.encode_road(0, 8, 0, 8, 5)
-    # Matching entries of each inner row; the last plan puts all 16 matches in the last two rows
-    plan = [[8, 8], [6, 6, 6], [8] * 8, [8], [4] * 4, [2] * 8, [0] * 6 + [8, 8]]
 
     def make_frame(number):
-        row_entries = plan[number % len(plan)]
+        row_entries = SIXTEEN_PLAN[number % len(SIXTEEN_PLAN)]
         inner = random_list(rng, len(row_entries))
         middle = [model.RegionSegment(2 * rng.randrange(8), rng.randrange(16), 8, 0, 0, 0, 0)]
         outer = [model.RegionSegment(2 * rng.randrange(8) + 1, rng.randrange(16), 8, 0, 0, 0, 0)]
@@ -428,8 +506,20 @@ async def overflow_at_sixteen(dut):
             words = [wide if entry < entries else 0 for entry in range(P.ROAD_ENTRIES)]
             tables.write_row(*key, words)
         return [inner, middle, outer], 0, True, lambda inner: []
+    return make_frame
 
-    await run_frames(bench, tables, rng, 2 * len(plan), make_frame, lambda number: 24)
+
+@cocotb.test()
+async def overflow_at_sixteen(dut):
+    """Frames with 16 matches, with more, and with all 16 in the last two rows, 24 cycles apart."""
+    rng = random.Random(202)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    plan = SIXTEEN_PLAN
+
+    await run_frames(bench, tables, rng, 2 * len(plan), sixteen_frames(rng, tables),
+                     lambda number: 24)
     overflows = [flags["overflow"] for _, flags, _ in bench.frames]
     counts = [flags["count"] for _, flags, _ in bench.frames]
     dut._log.info("counts %s, overflows %s", counts, overflows)
@@ -516,3 +606,33 @@ async def bus_and_scrub(dut):
         tables.refresh(*key)
         assert tables.stored[key] == encode(data), f"round {round_index}: stored word differs"
     dut._log.info("bus writes survive concurrent scrubs")
+
+
+@cocotb.test()
+async def refine_hold_sixteen(dut):
+    """The frames of the sixteen plan with refinement done at start and at the budget.
+
+    A frame's matches wait for its refinement done. With the done REFINE_BUDGET cycles after
+    start, the last match of every frame must leave no later than the latest last match with
+    the done at start, which is the frame with all 16 matches in its last two rows.
+    """
+    rng = random.Random(404)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    frames = 2 * len(SIXTEEN_PLAN)
+    latest = {}
+    for delay in (0, REFINE_BUDGET):
+        bench.clear()
+        bench.refine_delay = lambda number, delay=delay: delay
+        dut._log.info("refinement done %d cycles after start", delay)
+        await run_frames(bench, tables, rng, frames, sixteen_frames(rng, tables), lambda number: 24)
+        firsts = [first for first, _, _ in bench.latency if first is not None]
+        lasts = [last for _, last, _ in bench.latency if last is not None]
+        latest[delay] = max(lasts)
+        dut._log.info("first match %d to %d and last match %d to %d cycles after start",
+                      min(firsts), max(firsts), min(lasts), max(lasts))
+        assert min(firsts) > delay, f"a match left {min(firsts)} cycles after start"
+        await ClockCycles(dut.clk_i, 40)
+    assert latest[REFINE_BUDGET] <= latest[0], \
+        f"latest last match {latest[REFINE_BUDGET]} with the hold, {latest[0]} without"
