@@ -155,3 +155,47 @@ architecture, and they were not reviewed in the same way. Tests are named as ``m
      - Low
      - TUSER and TLAST are held low while TVALID is low.
      - ``test_gatelevel::test_reset_from_unknown``
+
+Drift-time refinement
+---------------------
+
+The plan for drift-time refinement was reviewed in the same way by one reader, who had the requirements and
+the specification as built. Rows D1 to D3 are the failing cases that the reader showed, each with the fix
+now in the design and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Every region keeps 8 segments and the first road of inner segment 0 holds only middle and outer
+       segment 7. Its match reaches the fitter about 5 cycles after the compactor is done, before the
+       refinement has written the corrections of segment 7, so track 0 takes the corrections that an
+       earlier frame left in the slot, or unwritten flops after reset.
+     - High
+     - The refinement ends within 8 cycles plus a short pipeline of the compactor's done, and the fitter
+       takes no track of a frame until that frame's refinement is done. Sixteen matches need two inner
+       segments, so the last track of a full frame comes no later than before.
+     - ``test_drift_cases::test_first_track_last_segments``
+   * - D2
+     - A sender of the old format sends flag bits 0x03 on 26-beat frames. The receiver takes T = 3, reads
+       the trailer and the next header as time beats and finds its trailer 9 cycles late, and this repeats
+       on every frame. A single-bit error in T of a good lane frame costs the next frame in the same way.
+     - High
+     - Time beats are off after reset behind ``DRIFT_CTRL.TIME_EN``. With it set the header carries T and
+       its complement, and a header whose two fields disagree, or with T = 7, is not a good header, so an
+       error costs only that lane frame.
+     - ``test_drift_cases::test_time_header_bit_error``
+   * - D3
+     - Lane buffer 0 holds a frame with T = 6 whose entry 9 is (layer 2, wire 100, bin 12). A later frame
+       with T = 2 reuses the buffer and has a segment at cell 100 with every layer hit but no entry of its
+       own. The refinement finds the stale entry and gives c = +2 where the model gives 0.
+     - Medium
+     - Entry places from 4T up hold no entry in any frame, because T travels with the completion or the
+       receiver clears the places.
+     - ``test_drift_cases::test_short_frame_after_long``
