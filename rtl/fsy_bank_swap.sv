@@ -83,6 +83,7 @@ module fsy_bank_swap
 
   `FSY_ASSERT(BankFromSwap, release_i && release_bank_i != bank_q |-> state_q == SWAP_PENDING,
               clk_i, rst_ni)
+  `FSY_ASSERT(DoneOfBusySlot, done_i |-> slot_busy_q[done_slot_i], clk_i, rst_ni)
   `FSY_ASSERT(NextBankStable, state_q != SWAP_PENDING |-> bank_next_o == bank_q, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {bank_o, bank_next_o, busy_o}, clk_i, rst_ni)
 

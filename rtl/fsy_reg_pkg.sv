@@ -25,6 +25,8 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOG_HEAD0 = 20'h00044;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOG_HEAD1 = 20'h00048;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOG_POP = 20'h0004C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DRIFT_CTRL = 20'h00050;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LAST = REG_DRIFT_CTRL;
 
   // Register values
   localparam logic [AXIL_DATA_W-1:0] BUILD_VALUE = {VERSION, 8'(SLOPES), 16'(WIRES)};
@@ -49,6 +51,10 @@ package fsy_reg_pkg;
   localparam int unsigned STATUS_LANES_LOCKED = 8;
   localparam int unsigned STATUS_FIFO_FRAMES = 16;
   localparam int unsigned STATUS_FIFO_FRAMES_W = 7;
+
+  // DRIFT_CTRL fields
+  localparam int unsigned DRIFT_TIME_EN = 0;
+  localparam int unsigned DRIFT_REFINE_EN = 1;
 
   // Threshold fields and ranges
   localparam int unsigned SL_MIN_FIELD_W = 3;
@@ -134,6 +140,10 @@ package fsy_reg_pkg;
 
   // Table windows
   localparam logic [AXIL_ADDR_W-1:0] SHIFT_BASE = 20'h01000;
+  localparam logic [1:0] SHIFT_PART_PATTERNS = 2'd0;
+  localparam logic [1:0] SHIFT_PART_NOMINAL = 2'd1;
+  localparam logic [1:0] SHIFT_PART_DISTANCE = 2'd2;
+  localparam int unsigned DISTANCE_WORDS = 2;
   localparam logic [AXIL_ADDR_W-1:0] MASK_BASE = 20'h04000;
   localparam int unsigned MASK_SL_WORDS = 48;
   localparam logic [AXIL_ADDR_W-1:0] ROAD_BASE = 20'h20000;
@@ -143,7 +153,10 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] SPY_HITS_BASE = 20'h80000;
   localparam logic [AXIL_ADDR_W-1:0] SPY_SEGMENTS_BASE = 20'h81000;
   localparam logic [AXIL_ADDR_W-1:0] SPY_LISTS_BASE = 20'h82000;
+  localparam logic [AXIL_ADDR_W-1:0] SPY_STATUS_BASE = 20'h83000;
+  localparam logic [AXIL_ADDR_W-1:0] SPY_ENTRIES_BASE = 20'h84000;
   localparam int unsigned SPY_STATUS_WORDS = 4;
+  localparam int unsigned SPY_ENTRY_WORDS = ENTRY_PLACES * $bits(time_entry_t) / AXIL_DATA_W;
 
   // Window word counts in this build
   localparam int unsigned MASK_WORDS_PER_LAYER = WIRES / 32;

@@ -126,6 +126,8 @@ module fsy_regs
 
   // Registers
   logic                                                    track_en_q;
+  logic                                                    time_en_q;
+  logic                                                    refine_en_q;
   logic          [       SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
   logic          [           REGIONS-1:0][      SUM_W-1:0] region_min_q;
   logic          [           COUNT_W-1:0]                  dead_credit_q;
@@ -233,7 +235,7 @@ module fsy_regs
 
     if (request_addr[1:0] == 2'b00) begin
       // Registers
-      if (request_addr <= REG_LOG_POP) begin
+      if (request_addr <= REG_LAST) begin
         is_register = 1'b1;
       end
 
@@ -251,11 +253,15 @@ module fsy_regs
         counter_index = COUNTER_INDEX_W'(SECTOR_FIRST + 32'(request_addr[7:2]));
       end
 
-      // Shift table window
+      // Shift table window with its nominal crossings and distance table
       if (request_addr[AXIL_ADDR_W-1:9] == SHIFT_BASE[AXIL_ADDR_W-1:9]) begin
         window_target = CFG_SHIFT;
         window_bank   = request_addr[8];
-        window_mapped = 32'(request_addr[7:2]) < SLOPES;
+        case (request_addr[7:6])
+          SHIFT_PART_PATTERNS, SHIFT_PART_NOMINAL: window_mapped = 32'(request_addr[5:2]) < SLOPES;
+          SHIFT_PART_DISTANCE: window_mapped = 32'(request_addr[5:2]) < DISTANCE_WORDS;
+          default: window_mapped = 1'b0;
+        endcase
       end
 
       // Mask window
@@ -282,16 +288,20 @@ module fsy_regs
       end
 
       // Spy windows
-      if (request_addr[AXIL_ADDR_W-1:14] == SPY_HITS_BASE[AXIL_ADDR_W-1:14]) begin
+      if (request_addr[AXIL_ADDR_W-1:15] == SPY_HITS_BASE[AXIL_ADDR_W-1:15]) begin
         window_target = CFG_SPY;
-        case (request_addr[13:12])
-          2'd0:
+        case (request_addr[14:12])
+          SPY_HITS_BASE[14:12]:
           window_mapped = 32'(request_addr[11:6]) < HIT_BEATS && 32'(request_addr[5:3]) < LANES;
-          2'd1:
+          SPY_SEGMENTS_BASE[14:12]:
           window_mapped = 32'(request_addr[11:6]) < SUPERLAYERS &&
               32'(request_addr[5:2]) < SEGMENT_WORDS;
-          2'd2: window_mapped = 32'(request_addr[11:6]) < REGIONS;
-          default: window_mapped = 32'(request_addr[11:2]) < SPY_STATUS_WORDS;
+          SPY_LISTS_BASE[14:12]: window_mapped = 32'(request_addr[11:6]) < REGIONS;
+          SPY_STATUS_BASE[14:12]: window_mapped = 32'(request_addr[11:2]) < SPY_STATUS_WORDS;
+          SPY_ENTRIES_BASE[14:12]:
+          window_mapped = 32'(request_addr[11:6]) < LANES &&
+              32'(request_addr[5:2]) < SPY_ENTRY_WORDS;
+          default: window_mapped = 1'b0;
         endcase
       end
       is_window = window_mapped;
@@ -376,6 +386,11 @@ module fsy_regs
         register_rdata[LOG_SUMMARY_W-1:0] = log_head.summary;
       end
       REG_LOG_POP: register_writable = 1'b1;
+      REG_DRIFT_CTRL: begin
+        register_writable = 1'b1;
+        register_rdata[DRIFT_TIME_EN] = time_en_q;
+        register_rdata[DRIFT_REFINE_EN] = refine_en_q;
+      end
       default: register_mapped = 1'b0;
     endcase
   end
@@ -448,6 +463,8 @@ module fsy_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_en_q <= 1'b0;
+      time_en_q <= 1'b0;
+      refine_en_q <= 1'b0;
       sl_min_q <= {SUPERLAYERS{SL_MIN_DEFAULT}};
       region_min_q <= {REGIONS{REGION_MIN_DEFAULT}};
       dead_credit_q <= DEAD_CREDIT_DEFAULT;
@@ -488,6 +505,10 @@ module fsy_regs
           end
           REG_IRQ_ENABLE: irq_enable_q <= request_wdata[IRQ_CAUSES-1:0];
           REG_SPY_TRIGGER: spy_trigger_q <= request_wdata[SUMMARY_W-1:0];
+          REG_DRIFT_CTRL: begin
+            time_en_q   <= request_wdata[DRIFT_TIME_EN];
+            refine_en_q <= request_wdata[DRIFT_REFINE_EN];
+          end
           default: ;
         endcase
       end
@@ -744,10 +765,11 @@ module fsy_regs
     cfg_o.filter_min = filter_min_q;
     cfg_o.slope_tol = slope_tol_q;
     cfg_o.track_on = track_en_q && init_done_q;
+    cfg_o.refine_on = refine_en_q;
   end
 
   assign timeout_o = timeout_q;
-  assign time_enable_o = 1'b0;
+  assign time_enable_o = time_en_q;
   assign spy_arm_o = spy_arm_q;
   assign spy_request_o = spy_request_q;
   assign spy_trigger_o = spy_trigger_q;
