@@ -34,19 +34,29 @@ module fsy_track_fitter
 );
 
   // A link done strobe travels down the pipeline behind the frame's last match, so done_o
-  // follows the frame's last track.
+  // follows the frame's last track. The corrections are read with the class row and the offsets
+  // are formed while the row is still in the store pipeline, so they cost no stage.
 
   localparam int unsigned TRACK_W = $clog2(TRACK_CAP);
   localparam int unsigned STORE_DELAY = 3;
   localparam int unsigned STAGES = STORE_DELAY + 3;
   localparam int unsigned TERMS_PER_CODE = FIT_TERMS + 1;
-  localparam int unsigned PRODUCT_W = COEF_W + OFFSET_W;
-  localparam int unsigned OFFSET_LOW_W = OFFSET_W / 2 + 1;
-  localparam int unsigned LOW_PRODUCT_W = COEF_W + OFFSET_LOW_W + 1;
-  localparam int unsigned HIGH_PRODUCT_W = COEF_W + OFFSET_W - OFFSET_LOW_W;
+  localparam int unsigned WIDE_OFFSET_W = FIT_OFFSET_W + 1;
+  localparam int unsigned PRODUCT_W = COEF_W + FIT_OFFSET_W;
+  localparam int unsigned PIECES = 3;
+  localparam int unsigned PIECE_W = 5;
+  localparam int unsigned TOP_PIECE_W = FIT_OFFSET_W - (PIECES - 1) * PIECE_W;
+  localparam int unsigned PIECE_PRODUCT_W = COEF_W + PIECE_W + 1;
   localparam int unsigned ACC_W = PRODUCT_W + 3;
-  localparam int unsigned SHIFTED_W = ACC_W - FIT_FRAC;
-  localparam logic [FIT_FRAC-1:0] ROUND_HALF = FIT_FRAC'(1) << (FIT_FRAC - 1);
+  localparam int unsigned SHIFTED_W = ACC_W - FIT_SCALE;
+  localparam logic [FIT_SCALE-1:0] ROUND_HALF = FIT_SCALE'(1) << (FIT_SCALE - 1);
+  localparam int unsigned AXIAL = 0;
+  localparam int unsigned STEREO = 1;
+  localparam int unsigned INNER = 0;
+  localparam int unsigned MIDDLE = 1;
+  localparam int unsigned OUTER = 2;
+  localparam int CORR_MIN = -((1 << DISTANCE_W) - 1);
+  localparam int CORR_MAX = 1 << (NOMINAL_W - 1);
   localparam logic signed [SHIFTED_W-1:0] CODE_MAX = SHIFTED_W'((1 << (CODE_W - 1)) - 1);
   localparam logic signed [SHIFTED_W-1:0] CODE_MIN = -SHIFTED_W'(1 << (CODE_W - 1));
 
@@ -60,9 +70,11 @@ module fsy_track_fitter
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic signed [CORR_W-1:0] corr_value_t;
+  typedef logic signed [WIDE_OFFSET_W-1:0] wide_offset_t;
+  typedef logic signed [FIT_OFFSET_W-1:0] fit_offset_t;
+  typedef logic signed [PIECE_PRODUCT_W-1:0] piece_product_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [LOW_PRODUCT_W-1:0] low_product_t;
-  typedef logic signed [HIGH_PRODUCT_W-1:0] high_product_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // Read the class row of each match
@@ -100,9 +112,15 @@ module fsy_track_fitter
       .init_done_o  (init_done_o)
   );
 
-  // Carry the tokens and offsets over the store read
+  // Read the corrections of the match's three region segments
+  assign corr_read_o  = match_valid_i;
+  assign corr_slot_o  = link_ctl_i.slot;
+  assign corr_index_o = match_i.rseg_index;
+
+  // Carry the tokens and cell offsets over the store read
   fit_token_t [STAGES:0] token_q;
-  offset_t [STORE_DELAY-1:0][FIT_TERMS-1:0] offset_q;
+  offset_t [1:0][FIT_TERMS-1:0] offset_q;
+  rseg_corr_t [REGIONS-1:0] corr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,7 +131,64 @@ module fsy_track_fitter
   end
 
   always_ff @(posedge clk_i) begin
-    offset_q <= {offset_q[STORE_DELAY-2:0], match_i.offset};
+    offset_q <= {offset_q[0], match_i.offset};
+    if (token_q[0].valid) begin
+      corr_q <= corr_i;
+    end
+  end
+
+  // Form the offsets in 1/16 cell from the cell offsets and the corrections
+  function automatic wide_offset_t fit_term(input offset_t cells, input corr_value_t plus,
+                                            input corr_value_t minus);
+    return (wide_offset_t'(cells) <<< SUBCELL_BITS) + wide_offset_t'(plus) - wide_offset_t'(minus);
+  endfunction
+
+  wide_offset_t [FIT_TERMS-1:0] wide_offset;
+  fit_offset_t  [FIT_TERMS-1:0] fit_offset;
+  logic         [FIT_TERMS-1:0] offset_overflow;
+  logic                         all_refined;
+
+  always_comb begin
+    corr_value_t inner_axial;
+    corr_value_t inner_stereo;
+    corr_value_t middle_axial;
+    corr_value_t middle_stereo;
+    corr_value_t outer_axial;
+    corr_value_t outer_stereo;
+
+    inner_axial = $signed(corr_q[INNER][AXIAL].value);
+    inner_stereo = $signed(corr_q[INNER][STEREO].value);
+    middle_axial = $signed(corr_q[MIDDLE][AXIAL].value);
+    middle_stereo = $signed(corr_q[MIDDLE][STEREO].value);
+    outer_axial = $signed(corr_q[OUTER][AXIAL].value);
+    outer_stereo = $signed(corr_q[OUTER][STEREO].value);
+
+    wide_offset[0] = fit_term(offset_q[1][0], inner_axial, '0);
+    wide_offset[1] = fit_term(offset_q[1][1], inner_stereo, inner_axial);
+    wide_offset[2] = fit_term(offset_q[1][2], middle_axial, inner_axial);
+    wide_offset[3] = fit_term(offset_q[1][3], middle_stereo, middle_axial);
+    wide_offset[4] = fit_term(offset_q[1][4], outer_axial, inner_axial);
+    wide_offset[5] = fit_term(offset_q[1][5], outer_stereo, outer_axial);
+
+    for (int unsigned t = 0; t < FIT_TERMS; t++) begin
+      fit_offset[t] = fit_offset_t'(wide_offset[t]);
+      offset_overflow[t] = wide_offset[t][FIT_OFFSET_W] != wide_offset[t][FIT_OFFSET_W-1];
+    end
+
+    all_refined = 1'b1;
+    for (int unsigned r = 0; r < REGIONS; r++) begin
+      all_refined &= corr_q[r][AXIAL].refined && corr_q[r][STEREO].refined;
+    end
+  end
+
+  fit_offset_t [FIT_TERMS-1:0] fit_offset_q;
+  logic [STAGES:STORE_DELAY-1] refined_q;
+
+  always_ff @(posedge clk_i) begin
+    if (token_q[1].valid) begin
+      fit_offset_q <= fit_offset;
+    end
+    refined_q <= {refined_q[STAGES-1:STORE_DELAY-1], all_refined};
   end
 
   // Split the words into coefficients
@@ -128,25 +203,24 @@ module fsy_track_fitter
   end
 
   // Multiply stage
-  // Each product is taken in two halves, the offset's unsigned low bits and its
-  // signed high bits, and the halves are added in the next stage. A whole
-  // 16 x 9 product with its carry chain does not fit one cycle at the slow corner.
-  coef_t         [CODES-1:0]                base_split_q;
-  low_product_t  [CODES-1:0][FIT_TERMS-1:0] low_q;
-  high_product_t [CODES-1:0][FIT_TERMS-1:0] high_q;
-  logic                                     split_sec_q;
-  logic                                     split_ded_q;
+  // Each 16 x 14 product is taken in three pieces of the offset, two unsigned 5-bit pieces
+  // and the signed top 4 bits, and the pieces are added in the next stage. A whole 16 x 9
+  // product with its carry chain already missed 480 MHz at the slow corner.
+  coef_t          [CODES-1:0]                            base_split_q;
+  piece_product_t [CODES-1:0][FIT_TERMS-1:0][PIECES-1:0] piece_q;
+  logic                                                  split_sec_q;
+  logic                                                  split_ded_q;
 
   always_ff @(posedge clk_i) begin
     if (coef_valid) begin
       for (int unsigned c = 0; c < CODES; c++) begin
         base_split_q[c] <= coef[c][0];
         for (int unsigned t = 0; t < FIT_TERMS; t++) begin
-          low_q[c][t] <= coef[c][t+1] * $signed(
-              {1'b0, offset_q[STORE_DELAY-1][t][OFFSET_LOW_W-1:0]}
-          );
-          high_q[c][t] <= coef[c][t+1] * $signed(
-              offset_q[STORE_DELAY-1][t][OFFSET_W-1:OFFSET_LOW_W]
+          for (int unsigned k = 0; k < PIECES - 1; k++) begin
+            piece_q[c][t][k] <= coef[c][t+1] * $signed({1'b0, fit_offset_q[t][k*PIECE_W+:PIECE_W]});
+          end
+          piece_q[c][t][PIECES-1] <= coef[c][t+1] * $signed(
+              fit_offset_q[t][FIT_OFFSET_W-1-:TOP_PIECE_W]
           );
         end
       end
@@ -174,7 +248,8 @@ module fsy_track_fitter
       for (int unsigned c = 0; c < CODES; c++) begin
         base_q[c] <= base_split_q[c];
         for (int unsigned t = 0; t < FIT_TERMS; t++) begin
-          product_q[c][t] <= (product_t'(high_q[c][t]) <<< OFFSET_LOW_W) + product_t'(low_q[c][t]);
+          product_q[c][t] <= (product_t'(piece_q[c][t][2]) <<< (2 * PIECE_W)) +
+              (product_t'(piece_q[c][t][1]) <<< PIECE_W) + product_t'(piece_q[c][t][0]);
         end
       end
     end
@@ -248,17 +323,10 @@ module fsy_track_fitter
 
   assign result_token = token_q[STAGES];
 
-  assign corr_read_o  = 1'b0;
-  assign corr_slot_o  = '0;
-  assign corr_index_o = '0;
-
-  logic unused_corr;
-  assign unused_corr = ^{corr_i, match_i.rseg_index};
-
   always_comb begin
     for (int unsigned c = 0; c < CODES; c++) begin
       logic signed [SHIFTED_W-1:0] shifted;
-      shifted = SHIFTED_W'(acc_q[c] >>> FIT_FRAC);
+      shifted = SHIFTED_W'(acc_q[c] >>> FIT_SCALE);
       saturated[c] = shifted > CODE_MAX || shifted < CODE_MIN;
       if (shifted > CODE_MAX) begin
         code[c] = CODE_W'(CODE_MAX);
@@ -271,6 +339,7 @@ module fsy_track_fitter
     track = '0;
     track.road = result_token.road;
     track.coef_error = acc_ded_q;
+    track.refined = refined_q[STAGES];
     if (!acc_ded_q) begin
       track.momentum = code[0];
       track.polar = code[1];
@@ -345,6 +414,22 @@ module fsy_track_fitter
   `FSY_ASSERT(CtlSteadyInFrame, match_valid_i && $past(match_valid_i) |-> link_ctl_i == $past
                                 (link_ctl_i), clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(InputsKnown, {match_valid_i, link_done_i}, clk_i, rst_ni)
+
+  // Correction and offset checks
+  logic [REGIONS-1:0][1:0] corr_legal;
+
+  always_comb begin
+    for (int unsigned r = 0; r < REGIONS; r++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        corr_legal[r][k] = corr_i[r][k].refined ? int'($signed(corr_i[r][k].value))
+            inside {[CORR_MIN : CORR_MAX]} : corr_i[r][k].value == '0;
+      end
+    end
+  end
+
+  `FSY_ASSERT(CorrectionsInRange, token_q[0].valid |-> &corr_legal, clk_i, rst_ni)
+  `FSY_ASSERT(OffsetsInRange, token_q[1].valid |-> offset_overflow == '0, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(CorrectionsKnown, token_q[0].valid ? corr_i : '0, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {track_valid_o, done_o}, clk_i, rst_ni)
 
 endmodule
