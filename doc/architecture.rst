@@ -211,15 +211,27 @@ Road linker (``fsy_road_linker``) and track fitter (``fsy_track_fitter``)
    * - ``start_i``, ``ctl_i``, ``list_i`` (linker)
      - 1, ``frame_ctl_t``, 3 x ``rseg_list_t``
      - Compactor done
+   * - ``refine_done_i``, ``refine_ctl_i`` (linker)
+     - 1, ``frame_ctl_t``
+     - Refinement done, one pulse per frame, at most 13 cycles after the compactor's done. The
+       frame's first match waits for it
    * - ``match_valid_o``, ``match_o``, ``match_index_o`` (linker)
      - 1, ``match_t``, 4
-     - Matches in order, at most one per cycle
+     - Matches in order, at most one per cycle, each with the list indexes of its inner, middle and
+       outer region segments
    * - ``done_o``, ``ctl_o``, ``flags_o`` (linker)
      - 1, ``frame_ctl_t``, ``link_flags_t``
      - After the last match of the frame, every frame (tracking off gives zero matches)
    * - ``match_*_i``, ``link_done_i``, ``link_ctl_i`` (fitter)
      -
      - From the linker
+   * - ``corr_read_o``, ``corr_slot_o``, ``corr_index_o`` (fitter)
+     - 1, 3, 3 x 3
+     - Correction read with the class row, by frame slot and region-segment index per region
+   * - ``corr_i`` (fitter)
+     - 3 x ``rseg_corr_t``
+     - Corrections of the three region segments, axial in 0 and stereo in 1, in the cycle after
+       the read
    * - ``track_valid_o``, ``track_index_o``, ``track_o``, ``track_ctl_o`` (fitter)
      - 1, 4, ``track_t``, ``frame_ctl_t``
      - Fitted tracks
@@ -329,14 +341,14 @@ Planned budget from the anchor trailer at the port:
      - 6
    * - Compactor
      - 3
-   * - Linker, 8 reads, RAM, SECDED, window test
+   * - Linker, 8 reads, RAM, SECDED, window test, first match held until the refinement done
      - 14
-   * - Fitter, 16 tracks, 7 stages (each product in two halves)
-     - 23
+   * - Fitter, 16 tracks, 8 cycles from a match to its track (each product in three pieces)
+     - 24
    * - Formatter and FIFO
      - 24
    * - Total, L = 152
-     - 141 planned
+     - 142 planned
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
 
