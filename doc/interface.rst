@@ -995,8 +995,16 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
      - 20
      - TRACKS_SENT (track records transferred)
 
-``CTRL.COUNTER_CLEAR`` zeroes every counter. An event in the cycle the clear takes effect is not counted. The
-clear leaves the error log and its lost count alone.
+An event passes two register stages in the register block before its counter counts it. FRAMES_SENT counts a
+frame packet when its last beat is transferred and TRACKS_SENT counts each track beat transferred. A beat
+transferred at edge t is counted at edge t + 4, so a read whose address is accepted at edge t + 3 or later
+includes it.
+
+``CTRL.COUNTER_CLEAR`` zeroes every counter at the edge at which ``s_axil_bvalid_o`` rises for its write. The
+clear wins over an event that a counter would count at that same edge, and that event is lost. For FRAMES_SENT
+and TRACKS_SENT it is a beat transferred 4 cycles before that edge. Beats transferred earlier are counted
+before the clear and later ones after it. A read whose address is accepted after the write's response sees
+no event from before the clear. The clear leaves the error log and its lost count alone.
 
 Frame summary and error log
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

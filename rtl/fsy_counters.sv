@@ -19,6 +19,7 @@ module fsy_counters
   localparam int unsigned INC_W = 4;
 
   logic [COUNTERS-1:0][INC_W-1:0] counter_inc;
+  logic [COUNTERS-1:0][INC_W-1:0] inc_q;
 
   // Map the events to counters
   always_comb begin
@@ -56,19 +57,34 @@ module fsy_counters
     counter_inc[SECTOR_FIRST+CNT_TRACKS_SENT] = INC_W'(events_i.track_sent);
   end
 
-  // Count, saturating, with the clear winning
-  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    logic [AXIL_DATA_W:0] sum;
+  // Register the increments beside the counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_q <= '0;
+    end else begin
+      inc_q <= counter_inc;
+    end
+  end
 
-    assign sum = {1'b0, counters_o[index]} + (AXIL_DATA_W + 1)'(counter_inc[index]);
+  // Count, saturating, with the clear winning
+  // The increment is at most 15, so only a counter within 15 of the top can saturate. Split the add
+  // at the increment's width so that the saturation test waits on a 4-bit carry, not a 32-bit one.
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    logic [INC_W:0] low_sum;
+    logic [AXIL_DATA_W-INC_W-1:0] high_sum;
+    logic near_top;
+
+    assign low_sum = {1'b0, counters_o[index][INC_W-1:0]} + {1'b0, inc_q[index]};
+    assign high_sum = counters_o[index][AXIL_DATA_W-1:INC_W] + (AXIL_DATA_W - INC_W)'(low_sum[INC_W]);
+    assign near_top = &counters_o[index][AXIL_DATA_W-1:INC_W];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         counters_o[index] <= '0;
       end else if (clear_i) begin
         counters_o[index] <= '0;
-      end else if (counter_inc[index] != '0) begin
-        counters_o[index] <= sum[AXIL_DATA_W] ? '1 : sum[AXIL_DATA_W-1:0];
+      end else if (inc_q[index] != '0) begin
+        counters_o[index] <= near_top && low_sum[INC_W] ? '1 : {high_sum, low_sum[INC_W-1:0]};
       end
     end
 
