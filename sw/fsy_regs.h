@@ -47,6 +47,7 @@
 #define FSY_LOG_HEAD0 0x044u
 #define FSY_LOG_HEAD1 0x048u
 #define FSY_LOG_POP 0x04Cu
+#define FSY_DRIFT_CTRL 0x050u
 
 /* Register values */
 #define FSY_ID_VALUE 0x46535954u
@@ -83,6 +84,11 @@
 #define FSY_STATUS_LANES_LOCKED_MASK 0x00003F00u
 #define FSY_STATUS_FIFO_FRAMES_SHIFT 16u
 #define FSY_STATUS_FIFO_FRAMES_MASK 0x007F0000u
+
+/* DRIFT_CTRL: time beats are taken at each header, refinement at each release */
+#define FSY_DRIFT_CTRL_TIME_EN (1u << 0)
+#define FSY_DRIFT_CTRL_REFINE_EN (1u << 1)
+#define FSY_DRIFT_CTRL_RESET 0u
 
 /* SL_MIN: superlayer s in bits 3s+2 to 3s, 4 to 6 */
 #define FSY_SL_MIN_SHIFT(s) (3u * (s))
@@ -218,6 +224,13 @@
 #define FSY_SHIFT_WORD(bank, k) (0x01000u + 0x100u * (bank) + 4u * (k))
 #define FSY_SHIFT_OFFSET_SHIFT(l) (3u * (l))
 #define FSY_SHIFT_OFFSET_MASK(l) (0x7u << FSY_SHIFT_OFFSET_SHIFT(l))
+#define FSY_NOMINAL_WORD(bank, k) (0x01040u + 0x100u * (bank) + 4u * (k))
+#define FSY_NOMINAL_SHIFT(l) (5u * (l))
+#define FSY_NOMINAL_MASK(l) (0x1Fu << FSY_NOMINAL_SHIFT(l))
+#define FSY_DISTANCE_WORDS 2u
+#define FSY_DISTANCE_WORD(bank, j) (0x01080u + 0x100u * (bank) + 4u * (j))
+#define FSY_DISTANCE_SHIFT(i) (4u * (i))
+#define FSY_DISTANCE_MASK(i) (0xFu << FSY_DISTANCE_SHIFT(i))
 #define FSY_MASK_DEAD 0u
 #define FSY_MASK_HOT 1u
 #define FSY_MASK_WORD(bank, type, s, l, j) \
@@ -249,5 +262,17 @@
 #define FSY_SPY_LIST_WORD(region, entry, half) \
   (0x82000u + 0x40u * (region) + 8u * (entry) + 4u * (half))
 #define FSY_SPY_STATUS_WORD(k) (0x83000u + 4u * (k))
+#define FSY_SPY_ENTRY_WORDS 12u
+#define FSY_SPY_ENTRY_WORD(lane, j) (0x84000u + 0x40u * (lane) + 4u * (j))
+#define FSY_SPY_ENTRY_LOW_MASK 0x0000FFFFu
+#define FSY_SPY_ENTRY_HIGH_SHIFT 16u
+
+/* Time entry, as sent in a time beat and read from the spy entries window */
+#define FSY_ENTRY_VALID (1u << 15)
+#define FSY_ENTRY_LAYER_SHIFT 12u
+#define FSY_ENTRY_LAYER_MASK 0x00007000u
+#define FSY_ENTRY_WIRE_SHIFT 4u
+#define FSY_ENTRY_WIRE_MASK 0x00000FF0u
+#define FSY_ENTRY_BIN_MASK 0x0000000Fu
 
 #endif
