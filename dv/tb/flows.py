@@ -37,14 +37,17 @@ async def drive(test, plan, tail=250):
 
 
 def check(test, lanes, cfg=None, timeout=32, exact=True, drops=False, beats=None, tables=None,
-          ready=None, label=""):
-    """Check the collected stream against the model; return (expected, packets)."""
+          ready=None, label="", time_en=False):
+    """Check the collected stream against the model; return (expected, packets).
+
+    time_en is DRIFT_CTRL.TIME_EN as the receivers take it, a bool or a function of the cycle.
+    """
     board = Scoreboard(test.build, test.logger)
     cfg = cfg if cfg is not None else P.default_config()
     if ready is None:
         ready = test.bench.ready_function() if test.bench.ready_mode[0] in ("always", "windows") \
             else None
-    expected = board.expect(lanes, tables, cfg, timeout, ready)
+    expected = board.expect(lanes, tables, cfg, timeout, ready, time_en=time_en)
     packets, partial = split_packets(test.bench.beats if beats is None else beats)
     if partial:
         board.fail(f"{label}{len(partial)} beats left without TLAST")
@@ -55,6 +58,26 @@ def check(test, lanes, cfg=None, timeout=32, exact=True, drops=False, beats=None
         board.check_exact(packets, expected, label=label)
     board.assert_clean()
     return expected, packets
+
+
+async def set_drift(test, time_en=False, refine_en=False):
+    """Write DRIFT_CTRL; return the cycle of the response."""
+    value = (RG.TIME_EN if time_en else 0) | (RG.REFINE_EN if refine_en else 0)
+    await test.bus.write_ok(RG.DRIFT_CTRL, value)
+    return test.bench.cycle
+
+
+def step_function(changes, initial=False):
+    """A function of the cycle from [(first cycle, value)]: the value of the latest change."""
+    changes = sorted(changes)
+
+    def value(cycle):
+        chosen = initial
+        for first, setting in changes:
+            if cycle >= first:
+                chosen = setting
+        return chosen
+    return value
 
 
 def statuses(expected):

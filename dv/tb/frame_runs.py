@@ -29,16 +29,21 @@ class FrameRun:
     def bench(self):
         return self.test.bench
 
-    def send(self, frames_hits, start=None, period=32, offsets=None, edit=None):
+    def send(self, frames_hits, start=None, period=32, offsets=None, edit=None, entries=None,
+             time_counts=None, flags=None):
         """Schedule frames `period` cycles apart from `start`; return their frame numbers.
 
-        `edit` gets the schedule before it is driven, to corrupt or move lane frames.
+        `edit` gets the schedule before it is driven, to corrupt or move lane frames. entries
+        and time_counts give each frame's six lane entry lists and T (see Schedule.add_frame).
         """
         start = self.bench.cycle + LEAD if start is None else start
         plan = Schedule(self.build)
         numbers = []
         for index, hits in enumerate(frames_hits):
-            plan.add_frame(self.number, hits, start + index * period, offsets)
+            plan.add_frame(self.number, hits, start + index * period, offsets,
+                           entries=entries[index] if entries is not None else None,
+                           time_counts=time_counts[index] if time_counts is not None else None,
+                           flags=flags)
             numbers.append(self.number)
             self.number = (self.number + 1) & LN.MASK32
         if edit is not None:
@@ -56,10 +61,10 @@ class FrameRun:
         await self.bench.wait_until(last + 1 + tail)
         return numbers
 
-    def check(self, cfg, tables=None, ready=None, label=""):
+    def check(self, cfg, tables=None, ready=None, label="", time_en=False):
         """Model every driven beat and check the stream bit-exact with latency; return expected."""
         board = Scoreboard(self.build, self.test.logger)
-        expected = board.expect(self.lanes, tables, cfg, ready=ready)
+        expected = board.expect(self.lanes, tables, cfg, ready=ready, time_en=time_en)
         packets, partial = split_packets(self.bench.beats)
         if partial:
             board.fail(f"{label}{len(partial)} beats left without TLAST")
@@ -95,8 +100,8 @@ class RunTest(FsyTest):
         self.problems = []
         self.initialized = False
 
-    def check_stream(self, cfg, tables=None, frames=None):
-        expected, packets, on_time = self.run.check(cfg, tables)
+    def check_stream(self, cfg, tables=None, frames=None, time_en=False):
+        expected, packets, on_time = self.run.check(cfg, tables, time_en=time_en)
         if frames is not None:
             assert on_time == frames, f"{on_time} of {frames} frames left at the latency"
         return expected, packets

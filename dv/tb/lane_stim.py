@@ -71,12 +71,21 @@ class Schedule:
         self.frames = []
         self.extra = [[] for _ in range(P.LANES)]
 
-    def add_frame(self, number, hits, start, offsets=None):
-        """Add one sector frame whose lanes start at `start` plus a per-lane offset."""
+    def add_frame(self, number, hits, start, offsets=None, entries=None, flags=None,
+                  time_counts=None):
+        """Add one sector frame whose lanes start at `start` plus a per-lane offset.
+
+        entries holds each lane's entry words (None for a lane without time beats), and
+        time_counts each lane's T when it should exceed what the entries need. flags gives
+        the header flags of every lane, for a sender of the old format.
+        """
         offsets = offsets or [0] * P.LANES
         lane_frames = []
         for lane in range(P.LANES):
-            beats = LN.lane_frame(number, lane, hits[lane])
+            lane_entries = entries[lane] if entries is not None else None
+            count = time_counts[lane] if time_counts is not None else None
+            beats = LN.lane_frame(number, lane, hits[lane], flags=flags, entries=lane_entries,
+                                  time_count=count)
             first = start + offsets[lane]
             lane_frames.append(LaneFrame(lane, number & LN.MASK32, beats,
                                          [first + i for i in range(len(beats))]))
@@ -113,14 +122,64 @@ def random_hits(rng, build, tracks=(0, 4), occupancy=0.002, inefficiency=0.05):
 
 
 def regular_schedule(rng, build, count, start, first_number=0, period=PERIOD, jitter=0,
-                     hits=None, **hit_options):
-    """Frames at a steady period, each lane jittered by up to `jitter` cycles."""
+                     hits=None, entries=None, flags=None, **hit_options):
+    """Frames at a steady period, each lane jittered by up to `jitter` cycles.
+
+    entries, when given, holds each frame's six lane entry lists.
+    """
     schedule = Schedule(build)
     for index in range(count):
         plane = hits[index] if hits is not None else random_hits(rng, build, **hit_options)
         offsets = [int(v) for v in rng.integers(0, jitter + 1, P.LANES)] if jitter else None
-        schedule.add_frame(first_number + index, plane, start + index * period, offsets)
+        schedule.add_frame(first_number + index, plane, start + index * period, offsets,
+                           entries=entries[index] if entries is not None else None, flags=flags)
     return schedule
+
+
+# Time beats
+
+def mixed_entries(rng, build, frame, time_counts=None, spoil=0.2):
+    """Cut a TimedFrame's entry lists to a T per lane, drawn from 0 to 6 unless given.
+
+    A lane keeps the first 4T of its entries. Free places are filled with words that name no
+    hit (invalid, layer 6 or 7, or, in the small build, no wire at all) or repeat an earlier
+    hit with another bin, each with probability `spoil`, so that the rules on such entries
+    are exercised. Return (entries, time counts).
+    """
+    counts = list(time_counts) if time_counts is not None else [
+        int(v) for v in rng.integers(0, LN.TIME_BEATS_MAX + 1, P.LANES)]
+    lists = []
+    for lane in range(P.LANES):
+        words = list(frame.entries[lane] or [])[:LN.ENTRIES_PER_BEAT * counts[lane]]
+        while len(words) < LN.ENTRIES_PER_BEAT * counts[lane]:
+            choice = rng.random()
+            layer = int(rng.integers(0, P.LAYERS))
+            wire = int(rng.integers(0, build.wires))
+            time_bin = int(rng.integers(0, 16))
+            if choice >= 4 * spoil:
+                words.append(0)
+            elif choice < spoil:
+                words.append(LN.entry_word(layer, wire, time_bin, valid=False))
+            elif choice < 2 * spoil:
+                words.append(LN.entry_word(int(rng.integers(6, 8)), wire, time_bin))
+            elif choice < 3 * spoil and words:
+                repeat = words[int(rng.integers(0, len(words)))]
+                words.append((repeat & ~0xF) | time_bin)
+            else:
+                words.append(LN.entry_word(layer, wire, time_bin))
+        lists.append(words)
+    return lists, counts
+
+
+def plane_entries(rng, hits, limit=LN.ENTRY_PLACES):
+    """Entries of the first `limit` hits of each lane in wire order, with random bins."""
+    lists = []
+    for lane in range(P.LANES):
+        layer, wire = np.nonzero(hits[lane])
+        order = np.lexsort((layer, wire))[:limit]
+        lists.append([LN.entry_word(int(layer[i]), int(wire[i]), int(rng.integers(0, 16)))
+                      for i in order])
+    return lists
 
 
 def empty_hits(build):

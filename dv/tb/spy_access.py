@@ -3,6 +3,7 @@
 import numpy as np
 
 from fsymodel import params as P
+from fsymodel import spy as MS
 
 import fsy_regs as RG
 import track_stimulus as TS
@@ -101,6 +102,15 @@ class Spy:
     async def status_beats(self):
         words = [await self.bus.read_ok(self.macro("FSY_SPY_STATUS_WORD", k)) for k in range(4)]
         return words[0] | words[1] << 32, words[2] | words[3] << 32
+
+    async def entries(self, lanes=range(P.LANES)):
+        """Captured entry lists, entries[lane] as 24 entry words."""
+        captured = {}
+        for lane in lanes:
+            words = [await self.bus.read_ok(MS.entries_address(lane, j))
+                     for j in range(MS.ENTRY_WORDS)]
+            captured[lane] = [half for word in words for half in (word & 0xFFFF, word >> 16)]
+        return captured
 
     async def hit_beats(self, lanes=range(P.LANES)):
         """Captured hit beats, hits[lane][row]."""

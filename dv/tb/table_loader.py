@@ -3,6 +3,8 @@
 import numpy as np
 from cocotb.triggers import Timer
 
+from fsymodel import banks as MB
+from fsymodel import drift as DR
 from fsymodel import frame as F
 from fsymodel import params as P
 from fsymodel import tables as TB
@@ -90,6 +92,24 @@ class TableLoader:
                         if value:
                             await self.write(self.mask_address(bank, kind, superlayer, layer, word),
                                              value)
+
+    async def load_drift(self, bank, nominal=None, distance=None):
+        """Write the nominal crossings and the distance table of a mask bank."""
+        if nominal is not None:
+            for pattern, row in enumerate(nominal):
+                await self.write(MB.nominal_address(bank, pattern), DR.pack_nominal(row))
+        if distance is not None:
+            for word in range(MB.DISTANCE_WORDS):
+                await self.write(MB.distance_address(bank, word), DR.pack_distance(distance, word))
+
+    async def read_drift(self, bank):
+        """Read back the nominal crossings and the distance table of a mask bank."""
+        nominal = [DR.unpack_nominal(await self.bus.read_ok(MB.nominal_address(bank, pattern)))
+                   for pattern in range(self.test.build.slopes)]
+        distance = []
+        for word in range(MB.DISTANCE_WORDS):
+            distance += DR.unpack_distance(await self.bus.read_ok(MB.distance_address(bank, word)))
+        return nominal, distance
 
     async def swap(self, command, ctrl=0):
         """Write a swap command; return the cycle after its response."""
