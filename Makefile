@@ -224,8 +224,8 @@ EQUIV_BOXES ?=
 # design.
 EQUIV_UNITS ?= fsy_reset_sync fsy_lane_rx fsy_aligner fsy_wire_mask fsy_noise_filter \
 	fsy_shift_table fsy_seg_finder fsy_suppressor fsy_region_pairer fsy_compactor \
-	fsy_road_linker fsy_track_fitter fsy_record_fmt fsy_out_fifo fsy_scrubber fsy_spy \
-	fsy_axil_slave fsy_regs
+	fsy_drift_refine fsy_road_linker fsy_track_fitter fsy_record_fmt fsy_out_fifo fsy_scrubber \
+	fsy_spy fsy_axil_slave fsy_regs
 EQUIV_VARIANTS ?= $(foreach lane,1 2 3 4 5,fsy_lane_rx:LANE=$(lane)) \
 	$(foreach superlayer,1 2 3 4 5,fsy_suppressor:SUPERLAYER=$(superlayer)) \
 	$(foreach region,1 2,fsy_region_pairer:REGION=$(region))
@@ -305,8 +305,9 @@ gatelevel:
 # one unit. Units past 40,000 cells are laid out whole, since none of them has
 # sub-units or size parameters that would take it below that.
 PNR_UNITS ?= fsy_lane_rx fsy_out_fifo fsy_track_fitter fsy_axil_slave fsy_scrubber \
-	fsy_shift_table fsy_spy fsy_seg_finder fsy_suppressor fsy_road_linker fsy_regs \
-	fsy_record_fmt fsy_compactor fsy_aligner fsy_noise_filter fsy_region_pairer fsy_wire_mask
+	fsy_shift_table fsy_spy fsy_seg_finder fsy_suppressor fsy_drift_refine fsy_road_linker \
+	fsy_regs fsy_record_fmt fsy_compactor fsy_aligner fsy_noise_filter fsy_region_pairer \
+	fsy_wire_mask
 PNR_UNIT ?=
 PNR_CORES ?= 4
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr
