@@ -93,9 +93,6 @@ Weaknesses
      - Bus writes and frame reads against a scrub are raced on the road store. The coefficient store shares the
        arbiter design but is not raced. The full pass is run at interval 1, not at the reset interval of 16,
        which would take about 12 ms of simulated time.
-   * - Cover points lack store and scrub bins
-     - The ECC cover point names only the output FIFO, so single and double errors in the road, coefficient
-       and spy stores and in the scrubber are checked by tests but not counted as cover points.
    * - The stress run's limits
      - FIFO_SEC and SPY_SEC are checked within bounds, and counters read during traffic are checked within a
        window of 160 cycles behind to 8 cycles ahead of the model. The scrubber is off, only single-bit upsets

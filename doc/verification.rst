@@ -247,6 +247,40 @@ random initial state. It runs outside CI, because the netlist simulates at about
 Cover points
 ------------
 
-Each lane code, both window close reasons, the release floor wait, each record kind, the merged flag, a drop,
-track counts 0, 16 and overflow, region overflow in each region, single and double errors in each store, a
-swap pending with a frame in flight, and each interrupt cause.
+The top-level tests sample the cover points below with cocotb-coverage, and each test prints the bins it
+reached at its end. Frame bins are sampled from the model's frames once the records have been checked
+against them, and counter bins from the counters read at the end of a run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Sampled by
+   * - ``top.lane.code``
+     - Each of the eight lane codes
+     - Every checked frame
+   * - ``top.window.close``
+     - All lanes arrived, closed at the bound, released after a floor wait
+     - Every checked frame
+   * - ``top.record.kind``, ``top.record.merged``, ``top.record.ecc_error``, ``top.fifo.drop``
+     - Each record kind, a merged gap record, a beat with ``ecc_error``, a FIFO-overflow gap
+     - Every received packet
+   * - ``top.frame.track_count``, ``top.frame.region_overflow``
+     - Track counts 0 and 16 and track overflow, region overflow in each region
+     - Every checked frame
+   * - ``top.frame.restart``, ``top.frame.late``, ``top.frame.lane_seq``
+     - A restart, a late frame, a ``lane_seq`` bit
+     - Every checked frame
+   * - ``top.ecc.store``
+     - Single and double errors of the road store, the coefficient store, the output FIFO, the spy buffer
+       and the scrubber (ten bins)
+     - Road and coefficient errors read by checked frames, the FIFO upset tests of ``test_output``, and the
+       ECC counters read at the end of ``test_scrub`` and ``test_stress``
+   * - ``top.irq.cause``
+     - Each interrupt cause
+     - IRQ_STATUS read at the end of a run
+   * - ``top.stress.upset``, ``top.stress.caps``, ``top.stress.fault``
+     - Single-bit errors counted in each store, a full region list, 16 tracks, a full FIFO, an overrun, a
+       late frame, a merged gap record and a release after a floor wait
+     - ``test_stress``

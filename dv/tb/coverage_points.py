@@ -68,8 +68,16 @@ def lane_seq(flag):
     pass
 
 
+ECC_STORES = ("road", "coefficient", "FIFO", "spy", "scrubber")
+ECC_COUNTERS = {"ROAD_SEC": ("road", "single"), "ROAD_DED": ("road", "double"),
+                "COEF_SEC": ("coefficient", "single"), "COEF_DED": ("coefficient", "double"),
+                "FIFO_SEC": ("FIFO", "single"), "FIFO_DED": ("FIFO", "double"),
+                "SPY_SEC": ("spy", "single"), "SPY_DED": ("spy", "double"),
+                "SCRUB_SEC": ("scrubber", "single"), "SCRUB_DED": ("scrubber", "double")}
+
+
 @CoverPoint("top.ecc.store", xf=lambda store, kind: f"{store} {kind}",
-            bins=["FIFO single", "FIFO double"])
+            bins=[f"{store} {kind}" for store in ECC_STORES for kind in ("single", "double")])
 def ecc_event(store, kind):
     pass
 
@@ -94,6 +102,11 @@ def sample_frames(frames):
             late_frame(True)
         if any(status.lane_seq):
             lane_seq(True)
+        for name, store, kind in (("road_sec_words", "road", "single"), ("road_ded_words", "road", "double"),
+                                  ("coef_sec_words", "coefficient", "single"),
+                                  ("coef_ded_words", "coefficient", "double")):
+            if getattr(result, name, 0):
+                ecc_event(store, kind)
         if released.release > released.close:
             window_close("released after floor wait")
         elif released.close > released.anchor or any(
@@ -101,6 +114,13 @@ def sample_frames(frames):
             window_close("bound")
         else:
             window_close("all arrived")
+
+
+def sample_ecc_counters(counters):
+    """Sample the ECC counters by name, as read from the block after the model agreed."""
+    for name, (store, kind) in ECC_COUNTERS.items():
+        if counters.get(name):
+            ecc_event(store, kind)
 
 
 def sample_packets(packets):
