@@ -80,7 +80,15 @@ module fsy_spy
   localparam int unsigned ENTRIES_PER_ROW = SEG_WORDS / 2;
   localparam int unsigned BURST_W = 3;
 
-  localparam int unsigned INIT_ROWS = HIT_ROWS > SEG_ROWS ? HIT_ROWS : SEG_ROWS;
+  // Entry RAM: one row per lane's entry list
+  localparam int unsigned ENTRY_WORDS = SPY_ENTRY_WORDS;
+  localparam int unsigned ENTRY_WORD_W = $clog2(ENTRY_WORDS);
+  localparam int unsigned ENTRY_ROW_W = $clog2(LANES);
+  localparam int unsigned ENTRY_ROWS = SLOTS * (2 ** ENTRY_ROW_W);
+  localparam int unsigned ENTRY_ADDR_W = $clog2(ENTRY_ROWS);
+
+  localparam int unsigned LARGER_ROWS = HIT_ROWS > SEG_ROWS ? HIT_ROWS : SEG_ROWS;
+  localparam int unsigned INIT_ROWS = LARGER_ROWS > ENTRY_ROWS ? LARGER_ROWS : ENTRY_ROWS;
   localparam int unsigned INIT_W = $clog2(INIT_ROWS + 1);
   localparam logic [15:0] LOG_DOUBLE = 16'h0002;
   localparam int unsigned COMMAND_DELAY = 4;
@@ -91,97 +99,115 @@ module fsy_spy
     BUS_DONE
   } bus_state_e;
 
+  typedef enum logic [1:0] {
+    SPY_RAM_HITS,
+    SPY_RAM_SEGMENTS,
+    SPY_RAM_ENTRIES
+  } spy_ram_e;
+
   // Arming and freezing
-  logic                                                           armed_q;
-  logic                                                           frozen_q;
-  logic                                                           freeze_q;
-  logic                                                           frame_armed_q;
-  logic       [COMMAND_DELAY-1:0]                                 arm_pipe_q;
-  logic       [COMMAND_DELAY-1:0]                                 request_pipe_q;
-  summary_t   [COMMAND_DELAY-1:0]                                 trigger_pipe_q;
-  logic                                                           arm_wait_q;
-  logic                                                           request_wait_q;
-  summary_t                                                       trigger_wait_q;
-  logic                                                           arm_due_q;
-  logic                                                           request_due_q;
-  summary_t                                                       trigger_due_q;
-  logic                                                           wake;
-  logic       [        SLOTS-1:0]                                 captured_q;
-  logic       [        SLOTS-1:0]                                 requested_q;
-  logic       [        SLOTS-1:0]                                 rearmed_q;
-  summary_t   [        SLOTS-1:0]                                 trigger_q;
-  logic       [       SLOT_W-1:0]                                 frozen_slot_q;
-  logic       [      FRAME_W-1:0]                                 frame_q;
-  logic                                                           summary_arms;
-  logic                                                           summary_armed;
-  logic                                                           freeze;
-  logic                                                           capture;
-  logic                                                           overwrite;
+  logic                                                            armed_q;
+  logic                                                            frozen_q;
+  logic                                                            freeze_q;
+  logic                                                            frame_armed_q;
+  logic       [ COMMAND_DELAY-1:0]                                 arm_pipe_q;
+  logic       [ COMMAND_DELAY-1:0]                                 request_pipe_q;
+  summary_t   [ COMMAND_DELAY-1:0]                                 trigger_pipe_q;
+  logic                                                            arm_wait_q;
+  logic                                                            request_wait_q;
+  summary_t                                                        trigger_wait_q;
+  logic                                                            arm_due_q;
+  logic                                                            request_due_q;
+  summary_t                                                        trigger_due_q;
+  logic                                                            wake;
+  logic       [         SLOTS-1:0]                                 captured_q;
+  logic       [         SLOTS-1:0]                                 requested_q;
+  logic       [         SLOTS-1:0]                                 rearmed_q;
+  summary_t   [         SLOTS-1:0]                                 trigger_q;
+  logic       [        SLOT_W-1:0]                                 frozen_slot_q;
+  logic       [       FRAME_W-1:0]                                 frame_q;
+  logic                                                            summary_arms;
+  logic                                                            summary_armed;
+  logic                                                            freeze;
+  logic                                                            capture;
+  logic                                                            overwrite;
 
   // Initialization
-  logic       [       INIT_W-1:0]                                 init_row_q;
-  logic                                                           init_done_q;
+  logic       [        INIT_W-1:0]                                 init_row_q;
+  logic                                                            init_done_q;
 
   // Hit copy
-  logic                                                           copy_q;
-  logic       [       SLOT_W-1:0]                                 copy_slot_q;
-  logic       [    HIT_ROW_W-1:0]                                 copy_beat_q;
-  logic                                                           copy_write;
-  logic       [       SLOT_W-1:0]                                 copy_slot;
-  logic       [    HIT_ROW_W-1:0]                                 copy_beat;
-  logic       [        LANES-1:0][  BEAT_BITS-1:0]                copy_data;
+  logic                                                            copy_q;
+  logic       [        SLOT_W-1:0]                                 copy_slot_q;
+  logic       [     HIT_ROW_W-1:0]                                 copy_beat_q;
+  logic                                                            copy_write;
+  logic       [        SLOT_W-1:0]                                 copy_slot;
+  logic       [     HIT_ROW_W-1:0]                                 copy_beat;
+  logic       [         LANES-1:0][  BEAT_BITS-1:0]                copy_data;
+  logic                                                            entry_copy;
 
   // Segment RAM writers
-  logic                                                           seg_burst_q;
-  logic       [       SLOT_W-1:0]                                 seg_slot_q;
-  logic       [      BURST_W-1:0]                                 seg_row_q;
-  logic                                                           list_burst_q;
-  logic       [       SLOT_W-1:0]                                 list_slot_q;
-  logic       [      BURST_W-1:0]                                 list_row_q;
-  logic                                                           status_pending_q;
-  logic       [       SLOT_W-1:0]                                 status_slot_q;
-  logic       [ STATUS_BEATS-1:0][  BEAT_BITS-1:0]                status_q;
+  logic                                                            seg_burst_q;
+  logic       [        SLOT_W-1:0]                                 seg_slot_q;
+  logic       [       BURST_W-1:0]                                 seg_row_q;
+  logic                                                            list_burst_q;
+  logic       [        SLOT_W-1:0]                                 list_slot_q;
+  logic       [       BURST_W-1:0]                                 list_row_q;
+  logic                                                            status_pending_q;
+  logic       [        SLOT_W-1:0]                                 status_slot_q;
+  logic       [  STATUS_BEATS-1:0][  BEAT_BITS-1:0]                status_q;
 
   // Bus reads
-  bus_state_e                                                     bus_state_q;
-  logic                                                           bus_hits_q;
-  logic       [   HIT_WORD_W-1:0]                                 bus_word_q;
-  cfg_rsp_t                                                       rsp_q;
-  logic                                                           hit_bus_start;
-  logic                                                           seg_bus_start;
-  logic                                                           bus_start;
-  logic                                                           bus_hits;
-  logic       [    HIT_ROW_W-1:0]                                 bus_hit_row;
-  logic       [   HIT_WORD_W-1:0]                                 bus_hit_word;
-  logic       [    SEG_ROW_W-1:0]                                 bus_seg_row;
-  logic       [   SEG_WORD_W-1:0]                                 bus_seg_word;
-  logic                                                           sec_q;
-  logic                                                           ded_q;
-  logic                                                           log_valid_q;
-  log_entry_t                                                     log_q;
+  bus_state_e                                                      bus_state_q;
+  spy_ram_e                                                        bus_ram_q;
+  logic       [    HIT_WORD_W-1:0]                                 bus_word_q;
+  cfg_rsp_t                                                        rsp_q;
+  logic                                                            hit_bus_start;
+  logic                                                            seg_bus_start;
+  logic                                                            entry_bus_start;
+  logic                                                            bus_start;
+  logic                                                            bus_read;
+  spy_ram_e                                                        bus_ram;
+  logic       [    HIT_WORD_W-1:0]                                 bus_word;
+  logic       [     HIT_ROW_W-1:0]                                 bus_hit_row;
+  logic       [    HIT_WORD_W-1:0]                                 bus_hit_word;
+  logic       [     SEG_ROW_W-1:0]                                 bus_seg_row;
+  logic       [    SEG_WORD_W-1:0]                                 bus_seg_word;
+  logic                                                            sec_q;
+  logic                                                            ded_q;
+  logic                                                            log_valid_q;
+  log_entry_t                                                      log_q;
 
   // RAM ports
-  logic                                                           hit_req;
-  logic                                                           hit_we;
-  logic       [   HIT_ADDR_W-1:0]                                 hit_addr;
-  logic       [    HIT_WORDS-1:0][     WORD_W-1:0]                hit_wdata;
-  logic       [    HIT_WORDS-1:0][WORD_CODE_W-1:0]                hit_wcode;
-  logic       [    HIT_WORDS-1:0][WORD_CODE_W-1:0]                hit_rcode;
-  logic                                                           seg_req;
-  logic                                                           seg_we;
-  logic       [   SEG_ADDR_W-1:0]                                 seg_addr;
-  logic       [    SEG_WORDS-1:0][     WORD_W-1:0]                seg_wdata;
-  rseg_t                                                          list_entry;
-  logic       [   2**BURST_W-1:0][  SEG_WORDS-1:0][   WORD_W-1:0] list_rows;
-  logic       [   2**BURST_W-1:0][  SEG_WORDS-1:0][   WORD_W-1:0] bitmap_rows;
-  logic       [ 2**HIT_ROW_W-1:0][      LANES-1:0][BEAT_BITS-1:0] hit_rows;
-  logic       [2**HIT_WORD_W-1:0][WORD_CODE_W-1:0]                hit_rcode_padded;
-  logic       [    SEG_WORDS-1:0][WORD_CODE_W-1:0]                seg_wcode;
-  logic       [    SEG_WORDS-1:0][WORD_CODE_W-1:0]                seg_rcode;
-  logic       [  WORD_CODE_W-1:0]                                 read_code;
-  logic       [       WORD_W-1:0]                                 read_data;
-  logic                                                           read_single;
-  logic                                                           read_double;
+  logic                                                            hit_req;
+  logic                                                            hit_we;
+  logic       [    HIT_ADDR_W-1:0]                                 hit_addr;
+  logic       [     HIT_WORDS-1:0][     WORD_W-1:0]                hit_wdata;
+  logic       [     HIT_WORDS-1:0][WORD_CODE_W-1:0]                hit_wcode;
+  logic       [     HIT_WORDS-1:0][WORD_CODE_W-1:0]                hit_rcode;
+  logic                                                            seg_req;
+  logic                                                            seg_we;
+  logic       [    SEG_ADDR_W-1:0]                                 seg_addr;
+  logic       [     SEG_WORDS-1:0][     WORD_W-1:0]                seg_wdata;
+  rseg_t                                                           list_entry;
+  logic       [    2**BURST_W-1:0][  SEG_WORDS-1:0][   WORD_W-1:0] list_rows;
+  logic       [    2**BURST_W-1:0][  SEG_WORDS-1:0][   WORD_W-1:0] bitmap_rows;
+  logic       [  2**HIT_ROW_W-1:0][      LANES-1:0][BEAT_BITS-1:0] hit_rows;
+  logic       [ 2**HIT_WORD_W-1:0][WORD_CODE_W-1:0]                hit_rcode_padded;
+  logic       [     SEG_WORDS-1:0][WORD_CODE_W-1:0]                seg_wcode;
+  logic       [     SEG_WORDS-1:0][WORD_CODE_W-1:0]                seg_rcode;
+  logic                                                            entry_req;
+  logic                                                            entry_we;
+  logic       [  ENTRY_ADDR_W-1:0]                                 entry_addr;
+  logic       [   ENTRY_WORDS-1:0][     WORD_W-1:0]                entry_wdata;
+  logic       [   ENTRY_WORDS-1:0][WORD_CODE_W-1:0]                entry_wcode;
+  logic       [   ENTRY_WORDS-1:0][WORD_CODE_W-1:0]                entry_rcode;
+  logic       [2**ENTRY_ROW_W-1:0][ENTRY_WORDS-1:0][   WORD_W-1:0] entry_rows;
+  logic       [ 2**HIT_WORD_W-1:0][WORD_CODE_W-1:0]                entry_rcode_padded;
+  logic       [   WORD_CODE_W-1:0]                                 read_code;
+  logic       [        WORD_W-1:0]                                 read_data;
+  logic                                                            read_single;
+  logic                                                            read_double;
 
   // Commands and SPY_TRIGGER reach a frame at its close, delayed as the aligner delays the
   // registers, so one answered after a close never reaches that frame. Each frame carries its
@@ -298,7 +324,7 @@ module fsy_spy
     end
   end
 
-  // Clear both RAMs after reset
+  // Clear the RAMs after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_row_q  <= '0;
@@ -326,7 +352,17 @@ module fsy_spy
     end
   end
 
-  assign copy_data = hit_rows[copy_beat];
+  assign copy_data  = hit_rows[copy_beat];
+
+  // Copy the entry lists in step, one lane per cycle, so a frozen frame's entries are its own
+  assign entry_copy = copy_write && 32'(copy_beat) < LANES;
+
+  always_comb begin
+    entry_rows = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      entry_rows[lane] = entries_i[lane];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,7 +437,15 @@ module fsy_spy
   end
 
   // Decode the bus address
-  assign bus_hits = cfg_req_i.addr[13:12] == SPY_HITS_BASE[13:12];
+  always_comb begin
+    case (cfg_req_i.addr[14:12])
+      SPY_HITS_BASE[14:12]: bus_ram = SPY_RAM_HITS;
+      SPY_ENTRIES_BASE[14:12]: bus_ram = SPY_RAM_ENTRIES;
+      default: bus_ram = SPY_RAM_SEGMENTS;
+    endcase
+  end
+
+  assign bus_read = bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write;
   assign bus_hit_row = cfg_req_i.addr[6+:HIT_ROW_W];
   assign bus_hit_word = {cfg_req_i.addr[5:3], cfg_req_i.addr[2]};
 
@@ -440,8 +484,7 @@ module fsy_spy
       hit_we    = 1'b1;
       hit_addr  = {copy_slot, copy_beat};
       hit_wdata = copy_data;
-    end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
-                 bus_hits) begin
+    end else if (bus_read && bus_ram == SPY_RAM_HITS) begin
       hit_req = 1'b1;
       hit_addr = {frozen_slot_q, bus_hit_row};
       hit_bus_start = 1'b1;
@@ -477,15 +520,45 @@ module fsy_spy
       seg_we    = 1'b1;
       seg_addr  = {seg_slot_q, SEG_ROW_W'(seg_row_q)};
       seg_wdata = bitmap_rows[seg_row_q];
-    end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
-                 !bus_hits) begin
+    end else if (bus_read && bus_ram == SPY_RAM_SEGMENTS) begin
       seg_req = 1'b1;
       seg_addr = {frozen_slot_q, bus_seg_row};
       seg_bus_start = 1'b1;
     end
   end
 
-  assign bus_start = hit_bus_start || seg_bus_start;
+  // Entry RAM port: initialization, the copy, then bus reads
+  always_comb begin
+    entry_req = 1'b0;
+    entry_we = 1'b0;
+    entry_addr = '0;
+    entry_wdata = '0;
+    entry_bus_start = 1'b0;
+    if (!init_done_q) begin
+      entry_req  = 32'(init_row_q) < ENTRY_ROWS;
+      entry_we   = 1'b1;
+      entry_addr = ENTRY_ADDR_W'(init_row_q);
+    end else if (entry_copy) begin
+      entry_req   = 1'b1;
+      entry_we    = 1'b1;
+      entry_addr  = {copy_slot, copy_beat[ENTRY_ROW_W-1:0]};
+      entry_wdata = entry_rows[copy_beat[ENTRY_ROW_W-1:0]];
+    end else if (bus_read && bus_ram == SPY_RAM_ENTRIES) begin
+      entry_req = 1'b1;
+      entry_addr = {frozen_slot_q, cfg_req_i.addr[6+:ENTRY_ROW_W]};
+      entry_bus_start = 1'b1;
+    end
+  end
+
+  assign bus_start = hit_bus_start || seg_bus_start || entry_bus_start;
+
+  always_comb begin
+    case (bus_ram)
+      SPY_RAM_HITS: bus_word = bus_hit_word;
+      SPY_RAM_ENTRIES: bus_word = HIT_WORD_W'(cfg_req_i.addr[2+:ENTRY_WORD_W]);
+      default: bus_word = HIT_WORD_W'(bus_seg_word);
+    endcase
+  end
 
   // Encode every written word
   for (genvar word = 0; word < HIT_WORDS; word++) begin : g_hit_encode
@@ -514,6 +587,19 @@ module fsy_spy
     assign seg_wcode[word] = {check, seg_wdata[word]};
   end
 
+  for (genvar word = 0; word < ENTRY_WORDS; word++) begin : g_entry_encode
+    logic [CHECK_W-1:0] check;
+
+    fsy_secded_enc #(
+        .DATA_W(WORD_W)
+    ) u_encoder (
+        .data_i (entry_wdata[word]),
+        .check_o(check)
+    );
+
+    assign entry_wcode[word] = {check, entry_wdata[word]};
+  end
+
   // RAMs
   fsy_sp_ram #(
       .DEPTH(HIT_ROWS),
@@ -539,13 +625,33 @@ module fsy_spy
       .rdata_o(seg_rcode)
   );
 
+  fsy_sp_ram #(
+      .DEPTH(ENTRY_ROWS),
+      .WIDTH(ENTRY_WORDS * WORD_CODE_W)
+  ) u_entry_ram (
+      .clk_i  (clk_i),
+      .req_i  (entry_req),
+      .we_i   (entry_we),
+      .addr_i (entry_addr),
+      .wdata_i(entry_wcode),
+      .rdata_o(entry_rcode)
+  );
+
   // Select and check the word read
   always_comb begin
     hit_rcode_padded = '0;
     hit_rcode_padded[HIT_WORDS-1:0] = hit_rcode;
+    entry_rcode_padded = '0;
+    entry_rcode_padded[ENTRY_WORDS-1:0] = entry_rcode;
   end
 
-  assign read_code = bus_hits_q ? hit_rcode_padded[bus_word_q] : seg_rcode[SEG_WORD_W'(bus_word_q)];
+  always_comb begin
+    case (bus_ram_q)
+      SPY_RAM_HITS: read_code = hit_rcode_padded[bus_word_q];
+      SPY_RAM_ENTRIES: read_code = entry_rcode_padded[bus_word_q];
+      default: read_code = seg_rcode[SEG_WORD_W'(bus_word_q)];
+    endcase
+  end
 
   fsy_secded_dec #(
       .DATA_W(WORD_W)
@@ -561,7 +667,7 @@ module fsy_spy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bus_state_q <= BUS_IDLE;
-      bus_hits_q <= 1'b0;
+      bus_ram_q <= SPY_RAM_HITS;
       bus_word_q <= '0;
       rsp_q <= '0;
       sec_q <= 1'b0;
@@ -577,8 +683,8 @@ module fsy_spy
         BUS_IDLE: begin
           if (bus_start) begin
             bus_state_q <= BUS_READ;
-            bus_hits_q  <= bus_hits;
-            bus_word_q  <= bus_hits ? bus_hit_word : HIT_WORD_W'(bus_seg_word);
+            bus_ram_q   <= bus_ram;
+            bus_word_q  <= bus_word;
           end else if (cfg_req_i.valid && (cfg_req_i.write || !frozen_q)) begin
             bus_state_q <= BUS_DONE;
             rsp_q.ready <= 1'b1;
@@ -619,11 +725,12 @@ module fsy_spy
   logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
   assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i};
 
-  logic unused_entries;
-  assign unused_entries = ^entries_i;
-
   `FSY_ASSERT(CopyInTime, release_i |-> !copy_q, clk_i, rst_ni)
   `FSY_ASSERT(CopyAfterInit, copy_write |-> init_done_q, clk_i, rst_ni)
+  `FSY_ASSERT(
+      EntriesWithHits,
+      entry_copy |-> hit_req && hit_we && hit_addr[HIT_ROW_W+:SLOT_W] == entry_addr[ENTRY_ROW_W+:SLOT_W],
+      clk_i, rst_ni)
   `FSY_ASSERT(CaptureAfterInit, captured_q != '0 |-> init_done_q, clk_i, rst_ni)
   `FSY_ASSERT(BurstsInTime, seg_done_i |-> !seg_burst_q, clk_i, rst_ni)
   `FSY_ASSERT(ListsInTime, list_done_i |-> !list_burst_q, clk_i, rst_ni)
