@@ -5,6 +5,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from . import drift as DR
+from . import lanes as LN
 from . import params as P
 
 # Stereo wires are skewed by 6 degrees relative to the axial wires, as in "A
@@ -255,8 +257,7 @@ class TimedFrame:
 
     @property
     def time_beats(self):
-        from .lanes import beats_for_entries
-        return [beats_for_entries(len(words)) for words in self.entries]
+        return [LN.beats_for_entries(len(words or [])) for words in self.entries]
 
 
 def superlayer_images(track):
@@ -271,9 +272,8 @@ def superlayer_images(track):
 
 def fill_entries(track_hits, noise_hits, limit=24):
     """Entry words: track hits as given, then noise hits in wire order, at most `limit`."""
-    from .lanes import entry_word
     ordered = list(track_hits) + sorted(noise_hits, key=lambda h: (h[1], h[0]))
-    return [entry_word(layer, wire, time_bin)
+    return [LN.entry_word(layer, wire, time_bin)
             for layer, wire, time_bin in ordered[:limit]]
 
 
@@ -288,8 +288,7 @@ def generate_timed_frame(rng, build, tracks=3, occupancy=0.0,
     stop at 24. With timed False no lane carries entries.
     """
     if distance is None:
-        from .drift import default_tables
-        distance = default_tables(build)[1]
+        distance = DR.default_tables(build)[1]
     drawn = drawn if drawn is not None else [
         draw_region_track(rng, build) for _ in range(tracks)]
     hits = np.zeros((P.SUPERLAYERS, P.LAYERS, build.wires), dtype=bool)
@@ -351,7 +350,6 @@ def layer0_estimates(result, images, nominal, refined_only=False):
     matched to the track whose layer-0 wire lies within one cell of it, the
     nearest one when several do; a segment with no such track is left out.
     """
-    from .drift import layer0_estimate
     estimates = []
     for region, kept in enumerate(result.region_lists):
         pairs = result.corrections[region]
@@ -367,7 +365,7 @@ def layer0_estimates(result, images, nominal, refined_only=False):
                 true = min(near, key=lambda x0: abs(x0 - cell))
                 estimates.append(Layer0Estimate(
                     sl, cell, pattern, true,
-                    layer0_estimate(cell, pattern, correction, nominal),
+                    DR.layer0_estimate(cell, pattern, correction, nominal),
                     float(cell), correction.refined))
     return estimates
 
