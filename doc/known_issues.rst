@@ -89,10 +89,9 @@ Weaknesses
    * - Two spy paths have no test
      - No test gives up a frozen capture for a re-arm on its way, or has a request on its way when a trigger
        freezes an earlier frame. Their assertions were not hit.
-   * - The scrub race tests cover the road store only
-     - Bus writes and frame reads against a scrub are raced on the road store. The coefficient store shares the
-       arbiter design but is not raced. The full pass is run at interval 1, not at the reset interval of 16,
-       which would take about 12 ms of simulated time.
+   * - The full scrub pass is run at interval 1
+     - ``test_scrub_full_pass`` runs at interval 1, not at the reset interval of 16, which would take about
+       12 ms of simulated time.
    * - The stress run's limits
      - FIFO_SEC and SPY_SEC are checked within bounds, and counters read during traffic are checked within a
        window of 160 cycles behind to 8 cycles ahead of the model. The scrubber is off, only single-bit upsets

@@ -210,6 +210,15 @@ is 26 beats long, so two trailers 25 cycles apart cannot be sent.
        across the scrub of those rows. Records stay bit-exact at the latency, every word is corrected and
        counted once, and ROAD_SEC shows reads on both sides of the write-backs, in both builds
    * -
+     - ``test_scrub_coef_bus_race``
+     - The same sweep on coefficient words of the shadow bank, counted in rows of 11 words, in both builds
+   * -
+     - ``test_scrub_coef_frame_race``
+     - 36 frames, each with one track of its own class, whose 11 words all carry single-bit upsets, are sent
+       so that their fits sweep across the scrub of those classes. Records stay bit-exact at the latency,
+       every word is corrected and counted once, and COEF_SEC shows reads on both sides of the write-backs,
+       in both builds
+   * -
      - ``test_scrub_full_pass``
      - Single-bit upsets in every RAM of the first and last row of each bank of both stores, and of two
        random rows, are all corrected within the specification's full pass time at interval 1, the

@@ -15,6 +15,7 @@ from fsymodel import secded as SD
 from fsymodel import stream as S
 from fsymodel import tables as TB
 
+import coverage_points as CV
 import fsy_regs as RG
 import hierarchy as HY
 import track_stimulus as TS
@@ -146,6 +147,7 @@ class ScrubTest(RunTest):
         state = RP.expected_registers(expected.frames, expected.stats, events=self.events,
                                       build=self.build, ready=self.bench.ready_function())
         counters = await self.bus.sector_counters()
+        CV.sample_ecc_counters(counters)
         problems = await check_run_registers(self, state, counters)
         for text in problems:
             self.logger.error(text)
@@ -392,6 +394,7 @@ class test_scrub_full_pass(ScrubTest):
         await self.scrub_control(False)
         left = [location for location in locations if HY.stored_word(dut, *location) != SD.codeword(0)]
         counters = await self.bus.sector_counters()
+        CV.sample_ecc_counters(counters)
         status = await self.bus.read_ok(self.regs.LOG_STATUS)
         by_store = {store: sum(1 for location in left if location[0] == store) for store in SC.STORES}
         self.logger.info(f"after {pass_time} cycles: {len(locations) - len(left)} of {len(locations)} "
@@ -572,60 +575,62 @@ class test_log_fifo_burst_full(LogTest):
         await self.compare_log(expected, flagged)
 
 
-@pyuvm.test()
-class test_scrub_bus_race(ScrubTest):
-    """Bus writes and reads of road words in the cycles around their scrub read and write-back.
+class BusRaceTest(ScrubTest):
+    """Bus accesses to the words of one store timed against their scrub."""
 
-    Bank 0 is the shadow bank. Road words ahead of the walk are written and upset in one bit.
-    Two locator words give the walk's position and pace, and each further word then gets a bus
-    access started at a cycle swept from 24 cycles before to 3 after the cycle predicted for
-    its scrub, in random order: a write of new data to the word, a write to another word of the
-    same row, or a read. In every order a written word must end as the bus write's codeword and the upset word
-    beside it as its corrected codeword, and a read must return the corrected data with OKAY.
-    SCRUB_SEC and the log must count exactly the words whose write-back the RAM model showed.
-    """
-
-    SEED = 36
+    STORE = "road"
     SPACING = 5
     ACCESSES = ([("same", offset) for offset in range(-24, 4)]
                 + [("neighbour", offset) for offset in (-12, -10, -8)]
                 + [("read", offset) for offset in (-12, -10, -8, -4)])
 
+    def walk_location(self, word):
+        """Store, RAM and row of a word counted in walk order from row 0 of bank 0."""
+        row, ram = divmod(word, SC.RAMS[self.STORE])
+        return self.STORE, ram, row
+
+    def walk_address(self, word):
+        _, ram, row = self.walk_location(word)
+        if self.STORE == "road":
+            position, slope_bin = divmod(row, self.build.slope_bins)
+            return self.loader.road_address(0, position, slope_bin, ram)
+        return self.loader.coef_address(0, row, ram)
+
+    def word_data(self, word, tag):
+        """Data for a word: a valid road entry, or a coefficient pair that word 10 can hold."""
+        if self.STORE == "road":
+            return road_word(self.rng, self.build, tag)
+        data = int(self.rng.integers(0, 1 << 32))
+        return data & 0xFFFF if word % P.COEF_WORDS == P.COEF_WORDS - 1 else data
+
     async def body(self):
         self.start_scrub_run()
         build = self.build
         dut = self.bench.dut
+        rams = SC.RAMS[self.STORE]
         await self.wait_init()
         await self.scrub_control(False)
         await self.swap(P.default_config(), F.Tables(build), 1)
 
         # Words in walk order from row 2: two locators, then one trial word every SPACING words
-        def location(word):
-            row, ram = divmod(word, P.ROAD_ENTRIES)
-            return "road", ram, row
-
-        def address(word):
-            _, ram, row = location(word)
-            position, slope_bin = divmod(row, build.slope_bins)
-            return self.loader.road_address(0, position, slope_bin, ram)
-
-        locators = [2 * P.ROAD_ENTRIES, 3 * P.ROAD_ENTRIES]
-        first = 5 * P.ROAD_ENTRIES
+        location, address = self.walk_location, self.walk_address
+        locators = [2 * rams, 3 * rams]
+        first = 5 * rams
         trials = []
         accesses = [self.ACCESSES[i] for i in self.rng.permutation(len(self.ACCESSES))]
         for index, (kind, offset) in enumerate(accesses):
             word = first + index * self.SPACING
-            neighbour = word - 1 if word % P.ROAD_ENTRIES else word + 1
+            neighbour = word - 1 if word % rams else word + 1
             trials.append({"word": word, "offset": offset, "kind": kind, "neighbour": neighbour,
-                           "old": road_word(self.rng, build, 100 + index),
-                           "new": road_word(self.rng, build, 300 + index)})
+                           "old": self.word_data(word, 100 + index),
+                           "new": self.word_data(word, 300 + index)})
 
         # Write the old words, upset every target word and watch them all
-        old = {word: road_word(self.rng, build, 7) for word in locators}
+        old = {word: self.word_data(word, 7) for word in locators}
         for trial in trials:
             old[trial["word"]] = trial["old"]
             if trial["kind"] == "neighbour":
-                old[trial["neighbour"]] = road_word(self.rng, build, 500)
+                old[trial["neighbour"]] = self.word_data(trial["neighbour"], 500)
         for word, data in old.items():
             await self.loader.write(address(word), data)
         upset = locators + [trial["word"] for trial in trials]
@@ -638,7 +643,7 @@ class test_scrub_bus_race(ScrubTest):
         # Find the walk's position and pace from the locators
         await self.scrub_control(True)
         found = await self.wait_words([location(word) for word in locators],
-                                      self.word_bound("road", 4), "locators")
+                                      self.word_bound(self.STORE, 4), "locators")
         pace = (found[1] - found[0]) / (locators[1] - locators[0])
         self.logger.info(f"locator words scrubbed in cycles {found}, {pace:g} cycles per word")
         assert pace > 0, f"locators scrubbed in cycles {found}"
@@ -732,6 +737,36 @@ class test_scrub_bus_race(ScrubTest):
         self.logger.info(f"SCRUB_SEC {counters['SCRUB_SEC']} for {len(seen)} write-backs seen")
 
 
+
+@pyuvm.test()
+class test_scrub_bus_race(BusRaceTest):
+    """Bus writes and reads of road words in the cycles around their scrub read and write-back.
+
+    Bank 0 is the shadow bank. Road words ahead of the walk are written and upset in one bit.
+    Two locator words give the walk's position and pace, and each further word then gets a bus
+    access started at a cycle swept from 24 cycles before to 3 after the cycle predicted for
+    its scrub, in random order: a write of new data to the word, a write to another word of the
+    same row, or a read. In every order a written word must end as the bus write's codeword and the upset word
+    beside it as its corrected codeword, and a read must return the corrected data with OKAY.
+    SCRUB_SEC and the log must count exactly the words whose write-back the RAM model showed.
+    """
+
+    SEED = 36
+
+
+@pyuvm.test()
+class test_scrub_coef_bus_race(BusRaceTest):
+    """The same sweep of bus writes and reads on coefficient words of the shadow bank.
+
+    A coefficient row is a class, whose 11 words are walked one RAM after the other, so the
+    locators and trial words are counted in rows of 11. Word 10 holds only coefficient 20, so
+    its data keeps the upper half zero.
+    """
+
+    SEED = 38
+    STORE = "coef"
+
+
 @pyuvm.test()
 class test_scrub_frame_race(ScrubTest):
     """Frame reads of road rows in the cycles in which the scrubber corrects them.
@@ -812,6 +847,7 @@ class test_scrub_frame_race(ScrubTest):
         left = [location for location in locators + words
                 if SC.scrub_word(HY.stored_word(dut, *location))[1] != SD.NONE]
         counters = await self.bus.sector_counters()
+        CV.sample_ecc_counters(counters)
         self.logger.info(f"{self.FRAMES} frames with {tracks} tracks, SCRUB_SEC {counters['SCRUB_SEC']} "
                          f"for {len(locators) + len(words)} upset words, ROAD_SEC {counters['ROAD_SEC']} "
                          f"of {len(words)} words read, {len(left)} words left upset")
@@ -820,3 +856,98 @@ class test_scrub_frame_race(ScrubTest):
         assert counters["SCRUB_SEC"] == len(locators) + len(words), counters
         assert 0 < counters["ROAD_SEC"] < len(words), \
             f"ROAD_SEC {counters['ROAD_SEC']}: the frame reads did not meet the scrub of their rows"
+
+
+@pyuvm.test()
+class test_scrub_coef_frame_race(ScrubTest):
+    """Frame reads of coefficient classes in the cycles in which the scrubber corrects them.
+
+    Bank 0 is active with tracking on. Each of 36 frames has one track whose class is its own,
+    and the classes follow each other in walk order, each with a single-bit upset in all 11
+    words. Two locator words give the walk's position and pace. Frame j is sent so that its
+    anchor lies 176 - 12j cycles after the predicted scrub of its class's first word, so that
+    the fits sweep across the whole scrub of their classes for any pipeline delay up to the
+    latency. Every record must stay bit-exact at the latency, every upset word must be
+    corrected and counted once in SCRUB_SEC, and COEF_SEC must fall strictly between none and
+    all of the words the tracks read. Because the log overflows here, its entries are not
+    compared.
+    """
+
+    SEED = 39
+    FRAMES = 36
+    FIRST_ROW = 8
+    FIRST_CLASS = 8
+    DRIFT = 12
+
+    async def body(self):
+        self.start_scrub_run()
+        build = self.build
+        dut = self.bench.dut
+        cfg = tracking_config()
+        await self.wait_init()
+        await self.scrub_control(False)
+
+        # One frame per class, each reading its own road row
+        roads = np.zeros((build.positions, build.slope_bins, P.ROAD_ENTRIES), dtype=np.uint32)
+        classes = [self.FIRST_CLASS + index for index in range(self.FRAMES)]
+        frames = []
+        for index, class_id in enumerate(classes):
+            position, slope_bin = divmod(self.FIRST_ROW + index, build.slope_bins)
+            hits = TS.directed_track(TS.empty_plane(build), build, (2 * position, 60, 90),
+                                     (2 * slope_bin, 6, 6), (8, 8, 8))
+            inner, middle, outer = F.run_frame(hits, F.Tables(build), cfg, tracking=False).region_lists
+            key = (inner[0].position, inner[0].lo_axial >> 1)
+            assert key == (position, slope_bin), f"frame {index} reads row {key}, not {(position, slope_bin)}"
+            roads[key][0] = F.encode_road(middle[0].position, 1, outer[0].position, 1, class_id)
+            frames.append(hits)
+        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(self.rng, classes))
+        await self.swap(cfg, F.Tables(build), 1, RG.TRACK_EN)
+        await self.loader.load_tables(0, tables)
+        await self.swap(cfg, tables, 0, RG.TRACK_EN)
+
+        # Upset every word of the frames' classes and two locator words
+        locators = [("coef", 0, 2), ("coef", 0, 3)]
+        words = [("coef", word, SC.coef_row(0, class_id)) for class_id in classes
+                 for word in range(P.COEF_WORDS)]
+        for location in locators + words:
+            self.flip(location, [int(self.rng.integers(0, 39))])
+        await Timer(1, unit="ps")
+        for location in locators:
+            self.watch.add(location)
+        await self.scrub_control(True)
+        found = await self.wait_words(locators, self.word_bound("coef", 4), "locators")
+        self.watch.stop()
+        pace = (found[1] - found[0]) / P.COEF_WORDS
+        self.logger.info(f"locator words scrubbed in cycles {found}, {pace:g} cycles per word")
+
+        # Send frame j with its anchor 176 - 12j cycles after its class's predicted scrub
+        anchors = []
+        row_cycles = SC.RAMS["coef"] * SC.row_period(1)
+        for index, (hits, class_id) in enumerate(zip(frames, classes)):
+            row = SC.coef_row(0, class_id)
+            scrub = found[0] + round(pace * (row - locators[0][2]) * P.COEF_WORDS)
+            anchor = scrub + row_cycles - self.DRIFT * index
+            self.run.send([hits], start=anchor - build.hit_beats - 1)
+            anchors.append(anchor)
+        self.logger.info(f"{self.FRAMES} frames anchored from cycle {anchors[0]} to {anchors[-1]}")
+        await self.bench.wait_until(max(anchors) + 4 * row_cycles)
+        await self.scrub_control(False)
+        await self.drain()
+
+        # Check records, corrected words and counters
+        expected, _ = self.check_stream(bank_schedule(self.changes), frames=2 + self.FRAMES)
+        tracks = sum(status.track_count for _, status, _ in expected.frames)
+        left = [location for location in locators + words
+                if SC.scrub_word(HY.stored_word(dut, *location))[1] != SD.NONE]
+        counters = await self.bus.sector_counters()
+        CV.sample_ecc_counters(counters)
+        reads = tracks * P.COEF_WORDS
+        self.logger.info(f"{self.FRAMES} frames with {tracks} tracks, SCRUB_SEC {counters['SCRUB_SEC']} "
+                         f"for {len(locators) + len(words)} upset words, COEF_SEC {counters['COEF_SEC']} "
+                         f"of {reads} words read, {len(left)} words left upset")
+        assert tracks == self.FRAMES, f"{tracks} tracks in {self.FRAMES} frames"
+        assert not left, f"{len(left)} words left upset, first {left[:4]}"
+        assert counters["SCRUB_SEC"] == len(locators) + len(words), counters
+        assert counters["ROAD_SEC"] == 0, counters
+        assert 0 < counters["COEF_SEC"] < reads, \
+            f"COEF_SEC {counters['COEF_SEC']}: the fits did not meet the scrub of their classes"
