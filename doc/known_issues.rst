@@ -68,12 +68,6 @@ Weaknesses
    * - Some stimuli use whole-wire stereo images
      - The cap and spy tests and the tied-pattern cases shift the stereo image by whole wires with the axial
        slope, so they do not exercise real stereo images.
-   * - A lane whose frames jump 9 to 23 cycles earlier in one step is reported LATE on every frame
-     - Such a jump breaks the input contract's 26-cycle trailer spacing, and the window rules then find the lane
-       inside a frame at every close, so it is flagged LATE and its frames are discarded instead of SKEWED.
-       The other five lanes are used either way. A lane that drifts early within the contract is reported
-       SKEWED (``test_lanes::test_early_lane``, ``test_stress::test_early_drift_with_skew``). This entry was
-       not checked again after the aligner gained its third frame buffer.
    * - One window in flight in the aligner
      - A new window opens only after the previous frame has been released or discarded. Within the input
        contract this never delays a window. With trailers less than 26 cycles apart on most lanes a window can

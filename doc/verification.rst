@@ -26,12 +26,14 @@ runs the same modules under Verilator, which also measures line and branch cover
 Top-level tests
 ---------------
 
-Every module runs on the large build. ``test_frames``, ``test_spy``, ``test_pairing`` and four tests of
-``test_lanes`` (``test_early_lane``, ``test_cadence_violation`` and the two overrun tests) also run on the
-small build, where the unit benches run as well. The other lane, output, register, segment and track tests are
+Every module runs on the large build. ``test_frames``, ``test_spy``, ``test_pairing``, ``test_scrub``,
+``test_stress`` and eight tests of ``test_lanes`` (``test_early_lane``, ``test_cadence_violation``, the two
+overrun tests, the two header-after-close tests and the two jump tests) also run on the small build, where the
+unit benches run as well. The other lane, output, register, segment and track tests are
 skipped on the small build, because their logic does not depend on the wire count and the large build covers
-it within the regression's time. ``test_cadence_violation`` is skipped on the large build, where a lane frame
-is 26 beats long, so two trailers 25 cycles apart cannot be sent.
+it within the regression's time. ``test_cadence_violation`` and ``test_early_jump_cadence_error`` are skipped on
+the large build, where a lane frame is 26 beats long, so two trailers less than 26 cycles apart cannot be
+sent.
 
 .. list-table::
    :header-rows: 1
@@ -90,6 +92,25 @@ is 26 beats long, so two trailers 25 cycles apart cannot be sent.
      - ``test_pending_code_outlives_close``
      - The OVERRUN code stays noted through a close at which the lane hands over a completion, the frame whose
        data the overrun lost reports it, and the next close shows ABSENT, in both builds
+   * -
+     - ``test_header_after_close_with_two_held``
+     - A lane one frame ahead ends a frame 1 cycle before, in or 1 cycle after a close that takes its older
+       completion, and sends its next good header 1 or 2 cycles after that trailer. The header is no overrun,
+       and its frame is taken at a later close as SKEWED, in both builds
+   * -
+     - ``test_header_after_close_lane_alone``
+     - The same with the other lanes silent for two frames, so the lane's two frames are OK. The first of them
+       can have an anchor ahead of the previous frame's, and its packet must still follow that frame's, in
+       both builds
+   * -
+     - ``test_early_jump``
+     - A lane that jumps 9 to 23 cycles earlier in one step is SKEWED until it steps back, and the other lanes
+       stay OK. The other lanes stretch their frame at the jump, so the lane's trailers stay 26 cycles apart,
+       in both builds
+   * -
+     - ``test_early_jump_cadence_error``
+     - On the small build, jumps of 9 to 18 cycles that bring two trailers 14 to 23 cycles apart are SKEWED the
+       same way and counted as cadence errors
    * - ``test_output``
      - ``test_backpressure_drops``
      - FIFO fills, frames drop whole, gap records, the first frame accepted afterwards

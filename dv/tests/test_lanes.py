@@ -2,16 +2,19 @@
 
 import os
 
+import numpy as np
 import pyuvm
 
+from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel import stream as S
 
 import coverage_points as CV
 import fsy_regs as RG
 
-from flows import check, check_lane_counters, check_sector_counters, drive, plan_frames, statuses
+from flows import LEAD, check, check_lane_counters, check_sector_counters, drive, plan_frames, statuses
 from fsy_env import FsyTest
+from lane_stim import PERIOD, Schedule, random_hits
 
 BUILDS = ["large", "small"]
 BUILD = os.environ.get("FSY_BUILD", "large")
@@ -368,3 +371,188 @@ class test_pending_code_outlives_close(OverrunScenario):
         gaps = [p for p in packets if R.split_tuser(p[0].user)[0] == R.KIND_GAP_INPUT]
         assert not gaps, [R.unpack_gap(p[0].data) for p in gaps]
         await self.check_overrun_counters(expected)
+
+
+# Lane that catches up a frame: its trailer moves 6 cycles earlier a frame, then lands on a close
+CATCH_UP_EARLY = (6, 12, 18, 24, 30)
+# (trailer of the ahead frame after the close, next header after that trailer)
+AFTER_CLOSE_CASES = ((-1, 2), (0, 1), (0, 2), (1, 1), (1, 2))
+CATCH_UP_FRAMES = 10
+
+
+def catch_up_plan(test, seed, pause):
+    """Episodes in which one lane catches up a frame and lands its trailer on a close.
+
+    With `pause` the other lanes send nothing for the two frames after the close. Return the
+    plan and, per episode, the lane, the index k of the frame whose close takes the lane's
+    older completion, the planned close and the cycle of the next header.
+    """
+    build = test.build
+    rng = np.random.default_rng(seed)
+    cases = AFTER_CLOSE_CASES
+    start = test.bench.cycle + LEAD
+    plan = Schedule(build)
+    for index in range(2 + CATCH_UP_FRAMES * len(cases)):
+        plan.add_frame(800 + index, random_hits(rng, build, tracks=(1, 3)), start + index * PERIOD)
+
+    episodes = []
+    frames = plan.frames
+    for number, (d, h) in enumerate(cases):
+        lane = number % P.LANES
+        k = 2 + CATCH_UP_FRAMES * number + len(CATCH_UP_EARLY)
+
+        # Move the lane's trailers earlier until frame k ends 30 cycles early
+        for step, early in enumerate(CATCH_UP_EARLY):
+            frames[k - len(CATCH_UP_EARLY) + 1 + step][lane].shift(-early)
+
+        # Land frame k+1 on the close and send frame k+2 right behind it
+        close = frames[k][(lane + 1) % P.LANES].trailer_cycle
+        ahead = frames[k + 1][lane]
+        ahead.shift(close + d - ahead.trailer_cycle)
+        frames[k + 2][lane].shift(ahead.trailer_cycle + h - frames[k + 2][lane].cycles[0])
+        if pause:
+            for other in range(P.LANES):
+                if other != lane:
+                    frames[k + 1][other].silence()
+                    frames[k + 2][other].silence()
+        episodes.append((lane, k, close, frames[k + 2][lane].cycles[0]))
+    return plan, episodes
+
+
+class HeaderAfterCloseTest(FsyTest):
+    """A lane one frame ahead sends a good header just after a close took one of its two completions.
+
+    The lane's trailers move 6 cycles earlier a frame until its frame k ends 30 cycles early.
+    Its frame k+1 then ends 1 cycle before, in, or 1 cycle after the close of window k, which
+    takes frame k, and the header of frame k+2 follows 1 or 2 cycles after that trailer, so it
+    comes 1 to 3 cycles after the close. The lane then holds at most one completion, so that
+    header is no overrun and frame k+2 is received and handed over. Records, lane codes and
+    every lane counter are checked against the model, which must count no overrun.
+    """
+
+    PAUSE = False
+    SEED = 24
+
+    async def body(self):
+        plan, episodes = catch_up_plan(self, self.SEED, self.PAUSE)
+        for lane, k, close, header in episodes:
+            self.logger.info(f"lane {lane}: frame {800 + k + 1} ends in cycle "
+                             f"{plan.frames[k + 1][lane].trailer_cycle}, close of frame {800 + k} "
+                             f"planned in cycle {close}, next header in cycle {header}")
+        expected, _ = check(self, await drive(self, plan))
+
+        # Check that the model closes as planned, counts no overrun and takes the frame
+        released = {r.frame: r for r, _, _ in expected.frames}
+        for lane, k, close, header in episodes:
+            window = released[800 + k]
+            assert window.close == close, f"frame {800 + k} closes in cycle {window.close}, planned {close}"
+            code = released[800 + k + 2].lane_code[lane]
+            want = R.LANE_OK if self.PAUSE else R.LANE_SKEWED
+            self.logger.info(f"lane {lane}: header {header - close} cycles after the close, frame "
+                             f"{800 + k + 2} lane code {code}")
+            assert code == want, f"frame {800 + k + 2} lane {lane} code {code}, want {want}"
+        overruns = [lane["overrun"] for lane in expected.stats["lanes"]]
+        assert not any(overruns), f"the model counts overruns {overruns}"
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test()
+class test_header_after_close_with_two_held(HeaderAfterCloseTest):
+    """The other lanes send on, so the ahead frames are SKEWED."""
+
+
+@pyuvm.test()
+class test_header_after_close_lane_alone(HeaderAfterCloseTest):
+    """The other lanes send nothing for frames k+1 and k+2, so the lane is alone and both are OK.
+
+    Frame k+1 can then have an anchor ahead of frame k's, and its packet must still follow
+    frame k's in the stream.
+    """
+
+    PAUSE = True
+    SEED = 26
+
+
+# Cycles a lane frame of the large build leaves idle at one frame per 32 cycles
+SPACING_SLACK = PERIOD - S.CADENCE_MIN
+JUMPS = range(9, 24)
+JUMP_EARLY_FRAMES = 4
+
+
+def jump_plan(test, jumps, stretch, seed):
+    """Frames at one per 32 cycles in which one lane jumps `jump` cycles earlier for four frames.
+
+    With `stretch` the other lanes stretch their frame at the jump so that the lane's trailers
+    stay 26 cycles apart. They pause after the header, because a pause ahead of it would time
+    out the small build's lanes. Return the plan and, per jump, the lane and the indexes of the
+    early frames.
+    """
+    build = test.build
+    rng = np.random.default_rng(seed)
+    plan = Schedule(build)
+    cycle = test.bench.cycle + LEAD
+    number = 0
+    cases = []
+    for jump in jumps:
+        lane = jump % P.LANES
+        early = []
+        for step in range(2 + JUMP_EARLY_FRAMES + 2):
+            is_early = 2 <= step < 2 + JUMP_EARLY_FRAMES
+            pause = max(0, jump - SPACING_SLACK) if step == 2 and stretch else 0
+            cycle += pause
+            offsets = [0] * P.LANES
+            if is_early:
+                offsets[lane] = -jump
+                early.append(number)
+            lane_frames = plan.add_frame(2000 + number, random_hits(rng, build, tracks=(1, 3)), cycle,
+                                         offsets)
+
+            # Stretch the other lanes' frame after its header
+            for other, lane_frame in enumerate(lane_frames):
+                if pause and other != lane:
+                    lane_frame.shift(-pause)
+                    lane_frame.gap_before(1, pause)
+            cycle += PERIOD
+            number += 1
+        cases.append((jump, lane, early))
+    return plan, cases
+
+
+class JumpTest(FsyTest):
+    """A lane that jumps 9 to 23 cycles earlier in one step is SKEWED until it steps back."""
+
+    STRETCH = True
+    JUMPS = JUMPS
+
+    async def body(self):
+        plan, cases = jump_plan(self, self.JUMPS, self.STRETCH, seed=25)
+        expected, _ = check(self, await drive(self, plan))
+        found = codes(expected)
+        for jump, lane, early in cases:
+            spacing = (plan.frames[early[0]][lane].trailer_cycle
+                       - plan.frames[early[0] - 1][lane].trailer_cycle)
+            seen = [found[index][lane] for index in range(early[0] - 1, early[-1] + 2)]
+            self.logger.info(f"lane {lane} {jump} cycles early for frames {early[0]} to {early[-1]}, "
+                             f"trailers {spacing} cycles apart at the jump: codes {seen}")
+            for index in range(early[0] - 1, early[-1] + 3):
+                want = [R.LANE_OK] * P.LANES
+                if index in early:
+                    want[lane] = R.LANE_SKEWED
+                assert found[index] == want, f"jump {jump}: frame {index} codes {found[index]}, want {want}"
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
+
+
+@pyuvm.test()
+class test_early_jump(JumpTest):
+    """The other lanes wait at the jump, so the jumping lane keeps its trailers 26 cycles apart."""
+
+
+# A small-build lane frame is 14 beats long, so a lane can jump up to 18 cycles at one frame per 32
+@pyuvm.test(skip=BUILD != "small")
+class test_early_jump_cadence_error(JumpTest):
+    """The jump itself brings trailers 14 to 23 cycles apart, counted as a cadence error."""
+
+    STRETCH = False
+    JUMPS = range(9, 19)
