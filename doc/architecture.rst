@@ -150,6 +150,10 @@ Shift table (``fsy_shift_table``)
    * - ``table_o``
      - 2 x ``shift_table_t``
      - Both banks, registered. Reset loads ``default_shift_table()`` into both
+   * - ``nominal_o``, ``distance_o``
+     - 2 x ``nominal_table_t``, 2 x ``distance_table_t``
+     - Nominal crossings and distance tables of both banks, registered. Reset loads
+       ``fsy_drift_pkg::default_nominal_table()`` and ``fsy_drift_pkg::DISTANCE_DEFAULT`` into both
 
 Segment finder (``fsy_seg_finder``, six instances) and suppressor (``fsy_suppressor``, six instances,
 parameter ``SUPERLAYER``)
@@ -199,6 +203,73 @@ The pairer compares the axial and stereo slope ranges widened by the frame's slo
 tolerance resets to 7, because a stereo image lies a fraction of a wire off its axial image and the two
 superlayers often pick patterns several indexes apart. In the small build this value accepts every pair of
 slopes, so only a lower ``SLOPE_TOL`` makes the comparison reject a pair there.
+
+Drift-time refinement (``fsy_drift_refine``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``release_i``, ``release_ctl_i``, ``entries_i``
+     - 1, ``frame_ctl_t``, 6 x ``entry_list_t``
+     - Release strobe and the aligner's entry register, which is valid from the release cycle to the
+       next release
+   * - ``list_done_i``, ``list_ctl_i``, ``list_i``
+     - 1, ``frame_ctl_t``, 3 x ``rseg_list_t``
+     - Compactor done and the kept region segments
+   * - ``shift_i``, ``nominal_i``, ``distance_i``
+     - 2 x each table type
+     - Both banks of the shift table store, read at the frame's ``mask_bank``
+   * - ``done_o``, ``ctl_o``
+     - 1, ``frame_ctl_t``
+     - Every frame, once all its corrections can be read
+   * - ``corr_read_i``, ``corr_slot_i``, ``corr_index_i``
+     - 1, 3, 3 x 3
+     - Correction read of one slot, with one region-segment index per region
+   * - ``corr_o``
+     - 3 x ``rseg_corr_t``
+     - Corrections of that read (axial in 0, stereo in 1) in the next cycle, held until the next read
+
+At release the unit copies the six entry lists into the next of its entry-list sets. At the compactor's done
+it issues index i of all three regions in cycle i (0 to 7, cycle 0 is the cycle of ``list_done_i``), and
+each index passes five stages, one cycle each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work on both superlayer segments of each region segment
+   * - Select
+     - Picks the list entry, forms the stereo cell ``wa + p - 8`` and reads both shift patterns
+   * - Hit wires
+     - Adds the six offsets. A layer takes part only when its hit bit is set and its wire lies in the
+       layer
+   * - Lookup
+     - Compares each hit wire and layer with the 24 places of the superlayer's set and keeps the time bin
+       of the lowest match
+   * - Reference
+     - Picks the first timed layer in the order 2, 3, 1, 4, 0, 5 and reads ``N[k][l]`` and ``Dist[t]``
+   * - Correction
+     - Forms ``c = s Dist[t] - N[k][l]``, or zero when no layer is timed or ``refine_on`` is clear, and
+       writes it into the table at the end of the cycle
+
+Index 7 is written at the end of cycle 11 and ``done_o`` is high in cycle 12, so a read in the cycle of
+``done_o`` already returns the frame's last corrections. The road linker holds a frame's matches until this
+strobe, and the register block completes a pending ``MASK_SWAP`` on it with ``ctl_o.mask_bank``. Every index from 0 to 7 is written in every frame,
+also with ``refine_on`` clear or an empty list, so an index past the end of a list reads as zero and not
+refined.
+
+The frame's set is read for the last time in cycle 9. Release to ``list_done_i`` takes one finder cycle per
+pattern plus 16, which is 32 cycles in the large build and 24 in the small build, as measured at the top level.
+A set is therefore in use for R = 41 cycles after its release (33 in the small build), and the unit keeps
+ceil((R + 1) / 24) = 2 sets. A set is written again two releases later, at least 48 cycles after, so you can
+lengthen the path up to the compactor by 6 cycles before a third set is needed. The assertion
+``SetOverwritten`` fails if it grows further.
+
+The correction table holds 8 slots x 3 regions x 8 indexes of ``rseg_corr_t`` in flops (2,688 bits). It is
+indexed by slot, because a frame's last tracks may still read it after the next frame has been refined.
 
 Road linker (``fsy_road_linker``) and track fitter (``fsy_track_fitter``)
 
