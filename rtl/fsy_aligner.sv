@@ -350,13 +350,15 @@ module fsy_aligner
 
   // Hold the lane frames and copy the taken ones at release
   fsy_lane_buffers u_buffers (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .write_i (lane_write_i),
-      .load_i  (release_fire),
-      .select_i(taken_buffer),
-      .keep_i  (keep),
-      .raw_o   (raw_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .write_i  (lane_write_i),
+      .event_i  (lane_event_i),
+      .load_i   (release_fire),
+      .select_i (taken_buffer),
+      .keep_i   (keep),
+      .raw_o    (raw_o),
+      .entries_o(entries_o)
   );
 
   // Tell each lane which buffer the close took, so it no longer counts as waiting
@@ -438,8 +440,6 @@ module fsy_aligner
   assign discarded_o = discarded_q;
 
   // Ignore the receiver state the aligner does not need
-  assign entries_o = '0;
-
   logic unused_state;
   always_comb begin
     unused_state = 1'b0;
