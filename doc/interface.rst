@@ -264,7 +264,9 @@ counts a time-out and notes a pending TIMEOUT code. A time-out in IDLE only unlo
 
 A lane holds at most two completions that no window has taken yet. A good header that arrives while the
 lane holds two completions is an overrun: the new frame is dropped, the lane counts an overrun, notes a
-pending OVERRUN code and goes to HUNT.
+pending OVERRUN code and goes to HUNT. A header is judged before a close of the same cycle, so it still
+counts the completion that this close takes, while a header in the next cycle no longer does. A completion
+discarded as late is never held.
 
 The sequence check compares the frame number of each good completion with the number of the previous good
 completion on the same lane since reset. A number that is not the previous one plus 1 (modulo 2^32) is counted

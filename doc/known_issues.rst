@@ -72,11 +72,6 @@ Weaknesses
      - A new window opens only after the previous frame has been released or discarded. Within the input
        contract this never delays a window. With trailers less than 26 cycles apart on most lanes a window can
        open later than the specification says.
-   * - An overrun is judged two cycles late
-     - The receiver learns that a window took a completion two cycles after the close. A good header in those
-       two cycles, while the lane holds two completions, is still taken as an overrun. Within the contract
-       this needs a lane about one frame early that sends its next header within two cycles of its trailer.
-       A completion discarded as late also counts as held for two cycles.
    * - The model does not show an arm of the spy buffer at once
      - An arm or request that finds the spy buffer idle or frozen shows in STATUS at once, as the specification
        says, while the model changes the spy state only at a frame's close. No test reads STATUS in that gap.

@@ -30,8 +30,11 @@ module fsy_lane_rx
   localparam int unsigned ID_W = 8;
   localparam int unsigned MARKER_W = 16;
   localparam int unsigned CRC_W = 32;
+  localparam int unsigned TIME_LOW = 32;
+  localparam int unsigned CHECK_LOW = 36;
   localparam logic [ID_W-1:0] LANE_ID = ID_W'(LANE);
-  localparam logic [BEAT_IDX_W-1:0] LAST_BEAT = BEAT_IDX_W'(HIT_BEATS);
+  localparam logic [BEAT_IDX_W-1:0] FIRST_TIME_BEAT = BEAT_IDX_W'(HIT_BEATS);
+  localparam logic [TIME_BEATS_W-1:0] TIME_BEATS_BAD = '1;
   localparam logic [GAP_W-1:0] GAP_MAX = '1;
 
   typedef enum logic [1:0] {
@@ -43,18 +46,25 @@ module fsy_lane_rx
   // Input register
   logic                            valid_q;
   logic        [    BEAT_BITS-1:0] data_q;
+  logic                            time_enable_q;
 
   // Receiver state
   rx_state_e                       state_d;
   rx_state_e                       state_q;
   logic        [   BEAT_IDX_W-1:0] beat_d;
   logic        [   BEAT_IDX_W-1:0] beat_q;
+  logic        [   BEAT_IDX_W-1:0] last_beat_d;
+  logic        [   BEAT_IDX_W-1:0] last_beat_q;
+  logic        [ TIME_BEATS_W-1:0] time_beats_d;
+  logic        [ TIME_BEATS_W-1:0] time_beats_q;
   logic        [LANE_BUFFER_W-1:0] buffer_d;
   logic        [LANE_BUFFER_W-1:0] buffer_q;
   logic        [      BUFFERS-1:0] in_use_d;
   logic        [      BUFFERS-1:0] in_use_q;
   logic        [      BUFFERS-1:0] taken_d;
   logic        [      BUFFERS-1:0] taken_q;
+  logic        [              1:0] judge_d;
+  logic        [              1:0] judge_q;
   logic        [      FRAME_W-1:0] frame_q;
   logic        [       IDLE_W-1:0] idle_d;
   logic        [       IDLE_W-1:0] idle_q;
@@ -67,19 +77,33 @@ module fsy_lane_rx
   // Beat decode
   logic        [     MARKER_W-1:0] marker;
   logic        [         ID_W-1:0] lane_id;
+  logic        [ TIME_BEATS_W-1:0] header_time;
+  logic        [ TIME_BEATS_W-1:0] header_check;
+  logic                            time_field_ok;
   logic        [        CRC_W-1:0] crc;
   logic                            good_header;
   logic                            good_trailer;
   logic                            locked;
-  logic                            hit_beat;
+  logic                            data_beat;
+  logic                            time_beat;
   logic                            trailer_beat;
   logic                            header_seen;
+
+  // Buffer allocation and overrun
   logic        [      BUFFERS-1:0] in_use_now;
+  logic        [      BUFFERS-1:0] receiving;
   logic        [      BUFFERS-1:0] waiting;
   logic                            two_waiting;
+  logic                            buffer_spare;
   logic        [LANE_BUFFER_W-1:0] free_index;
+  logic                            accept;
+  logic                            provisional;
   logic                            start;
+  logic                            overrun_at_header;
+  logic                            overrun_judged;
   logic                            overrun;
+
+  // Lane errors
   logic                            framing_error;
   logic                            timeout;
   logic                            timeout_receive;
@@ -93,36 +117,55 @@ module fsy_lane_rx
   lane_event_t                     event_d;
   lane_event_t                     event_q;
 
-  // Register the lane input
+  // Register the lane input with the enable of the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-      data_q  <= '0;
+      data_q <= '0;
+      time_enable_q <= 1'b0;
     end else begin
       valid_q <= valid_i;
-      data_q  <= data_i;
+      data_q <= data_i;
+      time_enable_q <= time_enable_i;
     end
   end
 
   // Decode the beat
   assign marker = data_q[63:48];
   assign lane_id = data_q[47:40];
-  assign good_header = valid_q && marker == HEADER_MARKER && lane_id == LANE_ID;
+  assign header_time = data_q[TIME_LOW+:TIME_BEATS_W];
+  assign header_check = data_q[CHECK_LOW+:TIME_BEATS_W];
+  assign time_field_ok = !time_enable_q ||
+      (header_check == ~header_time && header_time != TIME_BEATS_BAD);
+  assign good_header = valid_q && marker == HEADER_MARKER && lane_id == LANE_ID && time_field_ok;
   assign good_trailer = marker == TRAILER_MARKER && lane_id == LANE_ID && data_q[CRC_W-1:0] == crc;
   assign locked = state_q != RX_HUNT;
-  assign hit_beat = valid_q && state_q == RX_RECEIVE && beat_q != LAST_BEAT;
-  assign trailer_beat = valid_q && state_q == RX_RECEIVE && beat_q == LAST_BEAT;
+  assign data_beat = valid_q && state_q == RX_RECEIVE && beat_q != last_beat_q;
+  assign time_beat = data_beat && beat_q >= FIRST_TIME_BEAT;
+  assign trailer_beat = valid_q && state_q == RX_RECEIVE && beat_q == last_beat_q;
   assign header_seen = good_header && state_q != RX_RECEIVE;
 
-  // Allocate a free buffer at a good header, unless two completions wait for a window. A
-  // buffer taken by a window stays in use until its frame is released.
+  // Count the completions that no window has taken. A buffer taken by a window stays in use
+  // until its frame is released, and the frame being received is not a completion.
   assign in_use_now = in_use_q & ~buffer_free_i;
   assign taken_d = (taken_q | buffer_taken_i) & in_use_now;
-  assign waiting = in_use_now & ~taken_d;
+  assign receiving = state_q == RX_RECEIVE ? BUFFERS'(1) << buffer_q : '0;
+  assign waiting = in_use_now & ~taken_d & ~receiving;
   assign two_waiting = (waiting[0] && waiting[1]) || (waiting[0] && waiting[2]) ||
       (waiting[1] && waiting[2]);
-  assign overrun = header_seen && two_waiting;
-  assign start = header_seen && !two_waiting;
+  assign buffer_spare = in_use_now != '1;
+
+  // Judge a header that finds two completions waiting two cycles later, when every take and late
+  // discard that the aligner made before that header has arrived. The frame is received meanwhile
+  // and dropped if both are still waiting. Without a spare buffer the header is refused at once,
+  // since within the input contract no take can then arrive in time.
+  assign accept = header_seen && !two_waiting;
+  assign provisional = header_seen && two_waiting && buffer_spare;
+  assign overrun_at_header = header_seen && two_waiting && !buffer_spare;
+  assign overrun_judged = judge_q[1] && two_waiting;
+  assign overrun = overrun_at_header || overrun_judged;
+  assign start = accept || provisional;
+  assign judge_d = {judge_q[0], provisional};
 
   always_comb begin
     free_index = '0;
@@ -134,6 +177,10 @@ module fsy_lane_rx
   end
 
   assign buffer_d = start ? free_index : buffer_q;
+
+  // Take T from the header when time beats are enabled
+  assign time_beats_d = start ? (time_enable_q ? header_time : '0) : time_beats_q;
+  assign last_beat_d = start ? FIRST_TIME_BEAT + BEAT_IDX_W'(time_beats_d) : last_beat_q;
 
   // Flag a beat other than a good header after a frame
   assign framing_error = valid_q && state_q == RX_IDLE && !good_header;
@@ -160,7 +207,7 @@ module fsy_lane_rx
       RX_RECEIVE: begin
         if (trailer_beat) begin
           state_d = good_trailer ? RX_IDLE : RX_HUNT;
-        end else if (timeout) begin
+        end else if (timeout || overrun_judged) begin
           state_d = RX_HUNT;
         end
       end
@@ -175,18 +222,18 @@ module fsy_lane_rx
     endcase
   end
 
-  // Count hit beats
+  // Count hit and time beats
   always_comb begin
     beat_d = beat_q;
     if (start) begin
       beat_d = '0;
-    end else if (hit_beat) begin
+    end else if (data_beat) begin
       beat_d = beat_q + BEAT_IDX_W'(1);
     end
   end
 
-  // Take a buffer at a good header, drop a partial frame's buffer at its time-out
-  assign free_buffer = timeout_receive;
+  // Take a buffer at a good header, drop a partial or refused frame's buffer
+  assign free_buffer = timeout_receive || overrun_judged;
 
   always_comb begin
     in_use_d = in_use_now;
@@ -198,9 +245,9 @@ module fsy_lane_rx
     end
   end
 
-  // Form the hit beat write
+  // Form the hit and time beat write, beat HB + j for time beat j
   always_comb begin
-    write_d.we = hit_beat;
+    write_d.we = data_beat && !overrun_judged;
     write_d.buffer = buffer_q;
     write_d.beat = beat_q;
     write_d.data = data_q;
@@ -212,6 +259,7 @@ module fsy_lane_rx
     event_d.kind = LANE_EV_NONE;
     event_d.cause = ABORT_CRC;
     event_d.buffer = buffer_q;
+    event_d.time_beats = time_beats_q;
     event_d.frame = frame_q;
     event_d.stamp = now_i;
     if (trailer_beat) begin
@@ -236,9 +284,12 @@ module fsy_lane_rx
     if (!rst_ni) begin
       state_q <= RX_HUNT;
       beat_q <= '0;
+      last_beat_q <= FIRST_TIME_BEAT;
+      time_beats_q <= '0;
       buffer_q <= '0;
       in_use_q <= '0;
       taken_q <= '0;
+      judge_q <= '0;
       frame_q <= '0;
       idle_q <= '0;
       gap_q <= GAP_MAX;
@@ -250,9 +301,12 @@ module fsy_lane_rx
     end else begin
       state_q <= state_d;
       beat_q <= beat_d;
+      last_beat_q <= last_beat_d;
+      time_beats_q <= time_beats_d;
       buffer_q <= buffer_d;
       in_use_q <= in_use_d;
       taken_q <= taken_d;
+      judge_q <= judge_d;
       idle_q <= idle_d;
       gap_q <= gap_d;
       write_q <= write_d;
@@ -270,18 +324,16 @@ module fsy_lane_rx
     end
   end
 
-  // Check the trailer against the running CRC
+  // Check the trailer against the CRC of the header, hit and time beats. The CRC restarts at every
+  // good header, refused or not, to keep the buffer state out of its path.
   fsy_crc32_64 u_crc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(start),
-      .valid_i(start || hit_beat),
+      .clear_i(header_seen),
+      .valid_i(header_seen || data_beat),
       .data_i (data_q),
       .crc_o  (crc)
   );
-
-  logic unused_time_enable;
-  assign unused_time_enable = time_enable_i;
 
   assign write_o = write_q;
   assign event_o = event_q;
@@ -293,8 +345,10 @@ module fsy_lane_rx
     $error("Lane %0d out of range", LANE);
   end
 
+  // Buffer ownership
   `FSY_ASSERT_KNOWN(ValidKnown, valid_i, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(FreeKnown, buffer_free_i, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(TimeEnableKnown, time_enable_i, clk_i, rst_ni)
   `FSY_ASSERT(FreeOnlyInUse, (buffer_free_i & ~in_use_q) == '0, clk_i, rst_ni)
   `FSY_ASSERT(FreeNotReceiving, state_q == RX_RECEIVE |-> !buffer_free_i[buffer_q], clk_i, rst_ni)
   `FSY_ASSERT(NoReallocation, start |-> !in_use_now[buffer_d], clk_i, rst_ni)
@@ -302,7 +356,28 @@ module fsy_lane_rx
   `FSY_ASSERT(TakenNotReceiving, state_q == RX_RECEIVE |-> !taken_d[buffer_q], clk_i, rst_ni)
   `FSY_ASSERT(OneTakenAwaitsRelease, $onehot0(taken_q), clk_i, rst_ni)
   `FSY_ASSERT(ReceiveOwnsBuffer, state_q == RX_RECEIVE |-> in_use_q[buffer_q], clk_i, rst_ni)
-  `FSY_ASSERT(BeatInRange, beat_q <= LAST_BEAT, clk_i, rst_ni)
+
+  // Overrun judgement
+  `FSY_ASSERT(AtMostTwoWaiting, $countones(waiting) <= 2, clk_i, rst_ni)
+  `FSY_ASSERT(JudgeWhileReceiving, judge_q != '0 |-> state_q == RX_RECEIVE, clk_i, rst_ni)
+  `FSY_ASSERT(JudgeBeforeTrailer, judge_q != '0 |-> !trailer_beat && beat_q <= 2, clk_i, rst_ni)
+
+  // Hit and time beats
+  `FSY_ASSERT(BeatInRange, beat_q <= last_beat_q, clk_i, rst_ni)
+  `FSY_ASSERT(TimeBeatsInRange, 32'(time_beats_q) <= TIME_BEATS_MAX, clk_i, rst_ni)
+  `FSY_ASSERT(LastBeatMatchesTime, last_beat_q == FIRST_TIME_BEAT + BEAT_IDX_W'(time_beats_q),
+              clk_i, rst_ni)
+  `FSY_ASSERT(TimeOnlyWhenEnabled, start && !time_enable_q |-> time_beats_d == '0, clk_i, rst_ni)
+  `FSY_ASSERT(FrameKeepsTime, !start |=> $stable(time_beats_q), clk_i, rst_ni)
+  `FSY_ASSERT(TimeBeatInReceive, time_beat |-> state_q == RX_RECEIVE && time_beats_q != '0, clk_i,
+              rst_ni)
+  `FSY_ASSERT(WriteInFrame, write_d.we |-> beat_q < last_beat_q, clk_i, rst_ni)
+  `FSY_ASSERT(WriteInBuffer, write_q.we |-> 32'(write_q.beat) < BUFFER_BEATS, clk_i, rst_ni)
+  `FSY_ASSERT(DoneCarriesTime,
+              event_q.kind == LANE_EV_DONE |-> 32'(event_q.time_beats) <= TIME_BEATS_MAX, clk_i,
+              rst_ni)
+
+  // Events
   `FSY_ASSERT(OneEventKind, $onehot0({trailer_beat, framing_error, overrun, timeout_receive}),
               clk_i, rst_ni)
   `FSY_ASSERT_NEVER(EventKindValid, event_q.kind == lane_event_e'(2'd3), clk_i, rst_ni)

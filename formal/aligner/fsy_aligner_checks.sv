@@ -8,6 +8,7 @@ module fsy_aligner_checks
     input logic                                        clk_i,
     input logic                                        rst_ni,
     input lane_event_t [ LANES-1:0]                    lane_event_i,
+    input lane_state_t [ LANES-1:0]                    lane_state_i,
     input logic        [ LANES-1:0][ LANE_BUFFERS-1:0] buffer_free_i,
     input logic                                        release_i,
     input logic        [TIME_W-1:0]                    anchor_i,
@@ -26,7 +27,10 @@ module fsy_aligner_checks
 
   // The checks watch the receiver side of the aligner only through its ports: a completion event
   // hands a buffer to the aligner and a buffer_free pulse hands it back. The window signals tie
-  // each hand-back to the window that took the completion.
+  // each hand-back to the window that took the completion. A receiver judges a header in the
+  // cycle before it shows the new frame, and the aligner's held completions in the cycle after
+  // the frame shows are the ones the lane held at that header. A frame that ends within those
+  // cycles, which only the proof's abstract frames can do, is not judged.
 
   localparam int unsigned BUFFERS = LANE_BUFFERS;
   localparam int unsigned SINCE_W = 5;
@@ -62,6 +66,15 @@ module fsy_aligner_checks
   logic [  LANES-1:0][      BUFFERS-1:0]              in_tail;
   logic [  LANES-1:0][      BUFFERS-1:0]              in_window;
   logic [  LANES-1:0][      BUFFERS-1:0]              held_once;
+
+  // Overrun judgement of each frame start
+  logic [  LANES-1:0]                                 in_frame_q;
+  logic [  LANES-1:0]                                 started;
+  logic [  LANES-1:0]                                 judging_q;
+  logic [  LANES-1:0]                                 judged_q;
+  logic [  LANES-1:0]                                 two_held_q;
+  logic [  LANES-1:0]                                 overrun_event;
+  logic [  LANES-1:0]                                 overrun_exact;
 
   // Track the completions by lane and buffer, and the oldest one of each lane
   always_comb begin
@@ -100,6 +113,16 @@ module fsy_aligner_checks
     end
   end
 
+  // Find frame starts and the overruns that refuse them
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      started[lane] = lane_state_i[lane].in_frame && !in_frame_q[lane];
+      overrun_event[lane] = lane_event_i[lane].kind == LANE_EV_ABORT &&
+          lane_event_i[lane].cause == ABORT_OVERRUN;
+      overrun_exact[lane] = !judged_q[lane] || overrun_event[lane] == two_held_q[lane];
+    end
+  end
+
   // Compare the handed-back buffers and the anchor with the window that closed
   always_comb begin
     anchor_taken = 1'b0;
@@ -125,9 +148,21 @@ module fsy_aligner_checks
       since_release_q <= SINCE_MAX;
       waiting_q <= 1'b0;
       wait_age_q <= '0;
+      in_frame_q <= '0;
+      judging_q <= '0;
+      judged_q <= '0;
+      two_held_q <= '0;
     end else begin
       completed_q <= completed_d;
       before_q <= before_d;
+
+      // Note what the aligner held when each new frame was judged
+      for (int lane = 0; lane < LANES; lane++) begin
+        in_frame_q[lane] <= lane_state_i[lane].in_frame;
+        judged_q[lane]   <= judging_q[lane] && lane_state_i[lane].in_frame;
+      end
+      judging_q  <= started;
+      two_held_q <= head_valid_i & tail_valid_i;
 
       // Open a window record at the close and end it at the release or discard
       if (close_i) begin
@@ -197,6 +232,10 @@ module fsy_aligner_checks
         !(close_i && head_valid_i[lane]) ||
         oldest_now[lane][head_i[lane].buffer]);
 
+    // Overrun: a started frame is dropped exactly when two completions were held at its header
+    OverrunExact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_exact[lane]);
+
     for (genvar b = 0; b < BUFFERS; b++) begin : g_proof_buffer
       FreeOnlyCompleted :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -229,6 +268,13 @@ module fsy_aligner_checks
     `FSY_ASSERT(TakeOldest, close_i && head_valid_i[lane] |-> oldest_now[lane][head_i[lane].buffer],
                 clk_i, rst_ni)
 
+    // Overrun: a started frame is dropped exactly when two completions were held at its header
+    `FSY_ASSERT(OverrunExact,
+                started[lane] ##1 lane_state_i[lane].in_frame |=> overrun_event[lane] == $past(
+                    head_valid_i[lane] && tail_valid_i[lane]
+                ),
+                clk_i, rst_ni)
+
     for (genvar b = 0; b < BUFFERS; b++) begin : g_sim_buffer
       `FSY_ASSERT(FreeOnlyCompleted, buffer_free_i[lane][b] |-> completed_q[lane][b], clk_i, rst_ni)
       `FSY_ASSERT(DoneOnFreeBuffer, done[lane][b] |-> !completed_q[lane][b], clk_i, rst_ni)
@@ -245,6 +291,7 @@ bind fsy_aligner fsy_aligner_checks u_checks (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .lane_event_i   (lane_event_i),
+    .lane_state_i   (lane_state_i),
     .buffer_free_i  (buffer_free_o),
     .release_i      (release_o),
     .anchor_i       (info_o.anchor),

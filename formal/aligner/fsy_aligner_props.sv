@@ -26,7 +26,10 @@ module fsy_aligner_props
   // Each lane is the receiver's control logic with its beats abstracted: a beat is a good header,
   // a hit beat, a trailer with a free CRC outcome or any other beat, and a time-out may end any
   // beatless cycle of a locked lane. Frames may therefore be any length from one beat on. The hit
-  // data is not driven, so the lane buffers and the raw frame fall out of the proof.
+  // data is not driven, so the lane buffers and the raw frame fall out of the proof. A header
+  // that finds two completions waiting is judged two cycles later, and a trailer or time-out
+  // before then counts as a hit beat or an idle cycle, because the receiver's shortest frame and
+  // time-out are longer than that.
 
   localparam int unsigned BUFFERS = LANE_BUFFERS;
 
@@ -102,12 +105,19 @@ module fsy_aligner_props
     logic        [      BUFFERS-1:0] in_use_q;
     logic        [      BUFFERS-1:0] taken_d;
     logic        [      BUFFERS-1:0] taken_q;
+    logic        [      BUFFERS-1:0] receiving;
     logic        [      BUFFERS-1:0] waiting;
     logic                            two_waiting;
+    logic                            buffer_spare;
+    logic        [              1:0] judge_d;
+    logic        [              1:0] judge_q;
     logic        [LANE_BUFFER_W-1:0] free_index;
     logic        [      FRAME_W-1:0] frame_q;
     logic                            locked;
     logic                            header_seen;
+    logic                            accept;
+    logic                            provisional;
+    logic                            overrun_judged;
     logic                            overrun;
     logic                            start;
     logic                            trailer_beat;
@@ -119,19 +129,25 @@ module fsy_aligner_props
     // Decode the abstract beat
     assign locked = state_q != RX_HUNT;
     assign header_seen = beat_i[lane] && header_i[lane] && state_q != RX_RECEIVE;
-    assign trailer_beat = beat_i[lane] && trailer_i[lane] && state_q == RX_RECEIVE;
+    assign trailer_beat = beat_i[lane] && trailer_i[lane] && state_q == RX_RECEIVE && judge_q == '0;
     assign framing_error = beat_i[lane] && !header_i[lane] && state_q == RX_IDLE;
-    assign timeout = locked && !beat_i[lane] && timeout_i[lane];
+    assign timeout = locked && !beat_i[lane] && timeout_i[lane] && judge_q == '0;
     assign timeout_receive = timeout && state_q == RX_RECEIVE;
 
-    // Allocate a buffer at a good header unless two completions wait for a window
+    // Allocate a buffer at a good header, and judge it two cycles later if two completions wait
     assign in_use_now = in_use_q & ~buffer_free[lane];
     assign taken_d = (taken_q | buffer_taken[lane]) & in_use_now;
-    assign waiting = in_use_now & ~taken_d;
+    assign receiving = state_q == RX_RECEIVE ? BUFFERS'(1) << buffer_q : '0;
+    assign waiting = in_use_now & ~taken_d & ~receiving;
     assign two_waiting = (waiting[0] && waiting[1]) || (waiting[0] && waiting[2]) ||
         (waiting[1] && waiting[2]);
-    assign overrun = header_seen && two_waiting;
-    assign start = header_seen && !two_waiting;
+    assign buffer_spare = in_use_now != '1;
+    assign accept = header_seen && !two_waiting;
+    assign provisional = header_seen && two_waiting && buffer_spare;
+    assign overrun_judged = judge_q[1] && two_waiting;
+    assign overrun = (header_seen && two_waiting && !buffer_spare) || overrun_judged;
+    assign start = accept || provisional;
+    assign judge_d = {judge_q[0], provisional};
 
     always_comb begin
       free_index = '0;
@@ -149,7 +165,7 @@ module fsy_aligner_props
       if (start) begin
         in_use_d[buffer_d] = 1'b1;
       end
-      if (timeout_receive) begin
+      if (timeout_receive || overrun_judged) begin
         in_use_d[buffer_q] = 1'b0;
       end
     end
@@ -166,7 +182,7 @@ module fsy_aligner_props
         RX_RECEIVE: begin
           if (trailer_beat) begin
             state_d = crc_ok_i[lane] ? RX_IDLE : RX_HUNT;
-          end else if (timeout) begin
+          end else if (timeout || overrun_judged) begin
             state_d = RX_HUNT;
           end
         end
@@ -212,6 +228,7 @@ module fsy_aligner_props
         buffer_q <= '0;
         in_use_q <= '0;
         taken_q <= '0;
+        judge_q <= '0;
         frame_q <= '0;
         lane_event_q[lane] <= '0;
       end else begin
@@ -219,6 +236,7 @@ module fsy_aligner_props
         buffer_q <= buffer_d;
         in_use_q <= in_use_d;
         taken_q <= taken_d;
+        judge_q <= judge_d;
         lane_event_q[lane] <= event_d;
         if (start) begin
           frame_q <= frame_i[lane];
