@@ -146,16 +146,6 @@ LANE_COUNTER_NAMES = ("CRC", "TIMEOUTS", "SEQUENCE", "CADENCE", "OVERRUN", "LATE
                       "MISALIGNED")
 LANE_INDEX = [_HEADER.find(f"LANE_{name}") for name in LANE_COUNTER_NAMES]
 
-
-def _header_or_spec(name, value):
-    """A value of the register header, or the specification's while the header lacks it."""
-    try:
-        return _HEADER.find(name)
-    except KeyError:
-        return value
-
-
-# Drift-time refinement
-DRIFT_CTRL = _header_or_spec("DRIFT_CTRL", 0x050)
-TIME_EN = _header_or_spec("DRIFT_CTRL_TIME_EN", 1 << 0)
-REFINE_EN = _header_or_spec("DRIFT_CTRL_REFINE_EN", 1 << 1)
+DRIFT_CTRL = _HEADER.find("DRIFT_CTRL")
+TIME_EN = _HEADER.find("DRIFT_CTRL_TIME_EN")
+REFINE_EN = _HEADER.find("DRIFT_CTRL_REFINE_EN")

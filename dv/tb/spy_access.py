@@ -3,7 +3,6 @@
 import numpy as np
 
 from fsymodel import params as P
-from fsymodel import spy as MS
 
 import fsy_regs as RG
 import track_stimulus as TS
@@ -107,8 +106,8 @@ class Spy:
         """Captured entry lists, entries[lane] as 24 entry words."""
         captured = {}
         for lane in lanes:
-            words = [await self.bus.read_ok(MS.entries_address(lane, j))
-                     for j in range(MS.ENTRY_WORDS)]
+            words = [await self.bus.read_ok(self.macro("FSY_SPY_ENTRY_WORD", lane, j))
+                     for j in range(self.macro.value("FSY_SPY_ENTRY_WORDS"))]
             captured[lane] = [half for word in words for half in (word & 0xFFFF, word >> 16)]
         return captured
 

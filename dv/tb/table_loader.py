@@ -3,7 +3,6 @@
 import numpy as np
 from cocotb.triggers import Timer
 
-from fsymodel import banks as MB
 from fsymodel import drift as DR
 from fsymodel import frame as F
 from fsymodel import params as P
@@ -97,18 +96,22 @@ class TableLoader:
         """Write the nominal crossings and the distance table of a mask bank."""
         if nominal is not None:
             for pattern, row in enumerate(nominal):
-                await self.write(MB.nominal_address(bank, pattern), DR.pack_nominal(row))
+                await self.write(self.macro("FSY_NOMINAL_WORD", bank, pattern), DR.pack_nominal(row))
         if distance is not None:
-            for word in range(MB.DISTANCE_WORDS):
-                await self.write(MB.distance_address(bank, word), DR.pack_distance(distance, word))
+            for word in range(self.macro.value("FSY_DISTANCE_WORDS")):
+                await self.write(self.macro("FSY_DISTANCE_WORD", bank, word),
+                                 DR.pack_distance(distance, word))
 
     async def read_drift(self, bank):
         """Read back the nominal crossings and the distance table of a mask bank."""
-        nominal = [DR.unpack_nominal(await self.bus.read_ok(MB.nominal_address(bank, pattern)))
-                   for pattern in range(self.test.build.slopes)]
+        nominal = []
+        for pattern in range(self.test.build.slopes):
+            word = await self.bus.read_ok(self.macro("FSY_NOMINAL_WORD", bank, pattern))
+            nominal.append(DR.unpack_nominal(word))
         distance = []
-        for word in range(MB.DISTANCE_WORDS):
-            distance += DR.unpack_distance(await self.bus.read_ok(MB.distance_address(bank, word)))
+        for word in range(self.macro.value("FSY_DISTANCE_WORDS")):
+            value = await self.bus.read_ok(self.macro("FSY_DISTANCE_WORD", bank, word))
+            distance += DR.unpack_distance(value)
         return nominal, distance
 
     async def swap(self, command, ctrl=0):
