@@ -166,7 +166,6 @@ module fsy_spy
   logic                                                            seg_bus_start;
   logic                                                            entry_bus_start;
   logic                                                            bus_start;
-  logic                                                            bus_read;
   spy_ram_e                                                        bus_ram;
   logic       [    HIT_WORD_W-1:0]                                 bus_word;
   logic       [     HIT_ROW_W-1:0]                                 bus_hit_row;
@@ -445,8 +444,7 @@ module fsy_spy
     endcase
   end
 
-  assign bus_read = bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write;
-  assign bus_hit_row = cfg_req_i.addr[6+:HIT_ROW_W];
+  assign bus_hit_row  = cfg_req_i.addr[6+:HIT_ROW_W];
   assign bus_hit_word = {cfg_req_i.addr[5:3], cfg_req_i.addr[2]};
 
   always_comb begin
@@ -484,7 +482,8 @@ module fsy_spy
       hit_we    = 1'b1;
       hit_addr  = {copy_slot, copy_beat};
       hit_wdata = copy_data;
-    end else if (bus_read && bus_ram == SPY_RAM_HITS) begin
+    end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
+                 bus_ram == SPY_RAM_HITS) begin
       hit_req = 1'b1;
       hit_addr = {frozen_slot_q, bus_hit_row};
       hit_bus_start = 1'b1;
@@ -520,7 +519,8 @@ module fsy_spy
       seg_we    = 1'b1;
       seg_addr  = {seg_slot_q, SEG_ROW_W'(seg_row_q)};
       seg_wdata = bitmap_rows[seg_row_q];
-    end else if (bus_read && bus_ram == SPY_RAM_SEGMENTS) begin
+    end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
+                 bus_ram == SPY_RAM_SEGMENTS) begin
       seg_req = 1'b1;
       seg_addr = {frozen_slot_q, bus_seg_row};
       seg_bus_start = 1'b1;
@@ -543,7 +543,8 @@ module fsy_spy
       entry_we    = 1'b1;
       entry_addr  = {copy_slot, copy_beat[ENTRY_ROW_W-1:0]};
       entry_wdata = entry_rows[copy_beat[ENTRY_ROW_W-1:0]];
-    end else if (bus_read && bus_ram == SPY_RAM_ENTRIES) begin
+    end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
+                 bus_ram == SPY_RAM_ENTRIES) begin
       entry_req = 1'b1;
       entry_addr = {frozen_slot_q, cfg_req_i.addr[6+:ENTRY_ROW_W]};
       entry_bus_start = 1'b1;
