@@ -436,8 +436,15 @@ async def test_table_window(dut):
             f"bank 1 pattern {slope} reads {data:#x}, wrote {P.pack_shift_pattern(table[slope]):#x}"
         error, data = await bench.table_access(False, SHIFT_BASE + 4 * slope)
         assert data == P.pack_shift_pattern(P.DEFAULT_PATTERNS[slope]), "bank 0 changed"
-    error, _ = await bench.table_access(True, SHIFT_BASE + 4 * SLOPES, 0x3FFFF)
-    assert error, "a write past the last pattern was accepted"
+    # Check the holes of the window: patterns past S (small build only, since the
+    # large build fills the pattern rows), distance words past the second, the
+    # unused rows above
+    holes = [SHIFT_BASE + 0x88, SHIFT_BASE + 0xC0, SHIFT_BASE + 0x1FC]
+    if SLOPES < 16:
+        holes += [SHIFT_BASE + 4 * SLOPES, SHIFT_BASE + 0x40 + 4 * SLOPES]
+    for address in holes:
+        error, _ = await bench.table_access(True, address, 0x3FFFF)
+        assert error, f"a write to {address:#x}, past the table, was accepted"
     dut._log.info("table window reads back every written pattern")
 
 
