@@ -13,6 +13,7 @@ STORES = {
     "fifo": ("u_out_fifo.u_store.g_bank[{ram}].u_ram", 2),
     "spy_hits": ("u_spy.u_hit_ram", 1),
     "spy_segments": ("u_spy.u_seg_ram", 1),
+    "spy_entries": ("u_spy.u_entry_ram", 1),
 }
 
 # Stored word layouts: data bits sit at the bottom of every codeword
