@@ -11,7 +11,13 @@ interface specification. This guide describes the units, what passes between the
 
    lanes x6 -> lane_rx x6 -> aligner -> wire_mask -> noise_filter -> seg_finder x6 -> suppressor x6
      -> region_pairer x3 -> compactor -> road_linker -> track_fitter -> record_fmt -> out_fifo -> AXI4-Stream
+                   aligner entry lists -> drift_refine (beside the linker) -> corrections to the fitter
    AXI-Lite -> regs (config bus, counters, swaps, interrupt) + err_mgr (log, scrubber) + spy
+
+Lane frames may carry time beats with drift-time entries. The aligner hands each released frame's entry
+lists to the refinement unit, which gives every kept region segment's two superlayer segments a correction
+in 1/16 cell while the linker reads its roads. The fitter reads those corrections beside each track's class
+row, and the linker holds a frame's first match until the frame's corrections are complete.
 
 Frame flow
 ----------
@@ -109,6 +115,9 @@ Aligner (``fsy_aligner``)
    * - ``raw_o``
      - 6 x ``sl_plane_t``
      - Raw frame register, zero-filled, held from release to the next release
+   * - ``entries_o``
+     - 6 x ``entry_list_t``
+     - Entry register beside the raw frame register, places from 4T up and lanes not OK zero
    * - ``late_o``, ``skewed_o``, ``misaligned_o``, ``discarded_o``
      - 6, 6, 6, 1
      - Counter pulses (a late pulse also for every late completion discarded)
@@ -440,8 +449,8 @@ smaller ones to flops. Every macro-mapped store carries SECDED.
      - 11 RAMs, row ``{bank, class}``, 39 bits
    * - Output FIFO beats
      - Two single-port banks (even and odd beats), reads first, a one-beat write staging register
-   * - Spy hits and spy segments
-     - Two RAMs, so the hit copy and the segment writes never share a port
+   * - Spy hits, spy segments and spy entries
+     - Three RAMs, so the hit copy, the entry copy and the segment writes never share a port
 
 Each store has one arbiter: pipeline reads first, then a pending scrub write-back, then bus accesses, then scrub
 reads. A scrub read-modify-write is atomic against bus accesses to its store.
