@@ -325,6 +325,86 @@ Rows
      - ``.req_i  (bank_read && bank_write[bank]),``
      - ``fifo::test_order_random_ready``
      - killed
+   * - M33
+     - refine
+     - ``rtl/fsy_drift_refine.sv``
+     - 372
+     - ``if (reference_tag_q.valid) begin``
+     - ``if (!(reference_tag_q.valid)) begin``
+     - ``test_drift_cases``
+     -
+   * - M34
+     - refine
+     - ``rtl/fsy_shift_table.sv``
+     - 69
+     - ``PART_SHIFT, PART_NOMINAL: in_range = in_window && 32'(row) < SLOPES;``
+     - ``PART_SHIFT, PART_NOMINAL: in_range = in_window || 32'(row) < SLOPES;``
+     - ``test_drift_cases``
+     -
+   * - M35
+     - linker
+     - ``rtl/fsy_road_linker.sv``
+     - 378
+     - ``if (refine_done_i) begin``
+     - ``if (!(refine_done_i)) begin``
+     - ``test_drift_cases``
+     -
+   * - M36
+     - linker
+     - ``rtl/fsy_road_linker.sv``
+     - 260
+     - ``outer_index |= INDEX_W'(j) & {INDEX_W{outer_pick[j]}};``
+     - ``outer_index |= INDEX_W'(j) | {INDEX_W{outer_pick[j]}};``
+     - ``test_drift_cases``
+     -
+   * - M37
+     - fitter
+     - ``rtl/fsy_track_fitter.sv``
+     - 188
+     - ``if (token_q[1].valid) begin``
+     - ``if (!(token_q[1].valid)) begin``
+     - ``test_drift_cases``
+     -
+   * - M38
+     - fitter
+     - ``rtl/fsy_track_fitter.sv``
+     - 175
+     - ``offset_overflow[t] = wide_offset[t][FIT_OFFSET_W] != wide_offset[t][FIT_OFFSET_W-1];``
+     - ``offset_overflow[t] = wide_offset[t][FIT_OFFSET_W] == wide_offset[t][FIT_OFFSET_W-1];``
+     - ``test_drift_cases``
+     -
+   * - M39
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 291
+     - ``if (request_addr[AXIL_ADDR_W-1:15] == SPY_HITS_BASE[AXIL_ADDR_W-1:15]) begin``
+     - ``if (!(request_addr[AXIL_ADDR_W-1:15] == SPY_HITS_BASE[AXIL_ADDR_W-1:15])) begin``
+     - ``test_drift_cases``
+     -
+   * - M40
+     - regs
+     - ``rtl/fsy_counters.sv``
+     - 78
+     - ``assign high_sum = counters_o[index][AXIL_DATA_W-1:INC_W] + (AXIL_DATA_W - INC_W)'(low_sum[INC_W]);``
+     - ``assign high_sum = counters_o[index][AXIL_DATA_W-1:INC_W] + (AXIL_DATA_W + INC_W)'(low_sum[INC_W]);``
+     - ``test_drift_cases``
+     -
+   * - M41
+     - spy
+     - ``rtl/fsy_spy.sv``
+     - 541
+     - ``end else if (entry_copy) begin``
+     - ``end else if (!(entry_copy)) begin``
+     - ``test_drift_cases``
+     -
+   * - M42
+     - spy
+     - ``rtl/fsy_spy.sv``
+     - 486
+     - ``bus_ram == SPY_RAM_HITS) begin``
+     - ``bus_ram != SPY_RAM_HITS) begin``
+     - ``test_drift_cases``
+     -
 
 Rows that are not killed
 ------------------------
