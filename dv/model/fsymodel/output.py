@@ -159,6 +159,7 @@ def play_output(frames, ready=None, until=None):
     """
     ready = ready or (lambda cycle: True)
     arrivals = []
+    previous = None
     for index, (released, status, result) in enumerate(frames):
         beats = R.frame_packet(status, result.tracks)
         due = due_cycle(released)
@@ -166,6 +167,11 @@ def play_output(frames, ready=None, until=None):
         packet = Packet(R.KIND_STATUS, beats, earliest, frame=released.frame,
                         due=due, source=index)
         entry = earliest - ENTRY_LEAD
+
+        # Keep release order when a frame's anchor lies ahead of the one before
+        if previous is not None and entry <= previous:
+            entry = previous + 1
+        previous = entry
 
         # Enter the input-loss gap record one cycle ahead of its frame
         if released.gap is not None:
