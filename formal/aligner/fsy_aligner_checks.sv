@@ -73,6 +73,7 @@ module fsy_aligner_checks
   logic [  LANES-1:0]                                 judging_q;
   logic [  LANES-1:0]                                 judged_q;
   logic [  LANES-1:0]                                 two_held_q;
+  logic [  LANES-1:0]                                 all_in_use_q;
   logic [  LANES-1:0]                                 overrun_event;
   logic [  LANES-1:0]                                 overrun_exact;
 
@@ -119,7 +120,8 @@ module fsy_aligner_checks
       started[lane] = lane_state_i[lane].in_frame && !in_frame_q[lane];
       overrun_event[lane] = lane_event_i[lane].kind == LANE_EV_ABORT &&
           lane_event_i[lane].cause == ABORT_OVERRUN;
-      overrun_exact[lane] = !judged_q[lane] || overrun_event[lane] == two_held_q[lane];
+      overrun_exact[lane] = judged_q[lane] ? overrun_event[lane] == two_held_q[lane] :
+          !overrun_event[lane] || all_in_use_q[lane];
     end
   end
 
@@ -152,6 +154,7 @@ module fsy_aligner_checks
       judging_q <= '0;
       judged_q <= '0;
       two_held_q <= '0;
+      all_in_use_q <= '0;
     end else begin
       completed_q <= completed_d;
       before_q <= before_d;
@@ -159,7 +162,8 @@ module fsy_aligner_checks
       // Note what the aligner held when each new frame was judged
       for (int lane = 0; lane < LANES; lane++) begin
         in_frame_q[lane] <= lane_state_i[lane].in_frame;
-        judged_q[lane]   <= judging_q[lane] && lane_state_i[lane].in_frame;
+        judged_q[lane] <= judging_q[lane] && lane_state_i[lane].in_frame;
+        all_in_use_q[lane] <= lane_state_i[lane].held == '1;
       end
       judging_q  <= started;
       two_held_q <= head_valid_i & tail_valid_i;
@@ -232,7 +236,8 @@ module fsy_aligner_checks
         !(close_i && head_valid_i[lane]) ||
         oldest_now[lane][head_i[lane].buffer]);
 
-    // Overrun: a started frame is dropped exactly when two completions were held at its header
+    // Overrun: a started frame is dropped exactly when two completions were held at its header,
+    // and a header is refused at once only with every buffer in use
     OverrunExact :
     assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_exact[lane]);
 
@@ -268,11 +273,15 @@ module fsy_aligner_checks
     `FSY_ASSERT(TakeOldest, close_i && head_valid_i[lane] |-> oldest_now[lane][head_i[lane].buffer],
                 clk_i, rst_ni)
 
-    // Overrun: a started frame is dropped exactly when two completions were held at its header
+    // Overrun: a started frame is dropped exactly when two completions were held at its header,
+    // and a header is refused at once only with every buffer in use
     `FSY_ASSERT(OverrunExact,
                 started[lane] ##1 lane_state_i[lane].in_frame |=> overrun_event[lane] == $past(
                     head_valid_i[lane] && tail_valid_i[lane]
                 ),
+                clk_i, rst_ni)
+    `FSY_ASSERT(OverrunAtOnceWhenFull,
+                overrun_event[lane] && !judged_q[lane] |-> $past(lane_state_i[lane].held) == '1,
                 clk_i, rst_ni)
 
     for (genvar b = 0; b < BUFFERS; b++) begin : g_sim_buffer
