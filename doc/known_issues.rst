@@ -72,12 +72,11 @@ Weaknesses
      - A new window opens only after the previous frame has been released or discarded. Within the input
        contract this never delays a window. With trailers less than 26 cycles apart on most lanes a window can
        open later than the specification says.
-   * - The model does not show an arm of the spy buffer at once
-     - An arm or request that finds the spy buffer idle or frozen shows in STATUS at once, as the specification
-       says, while the model changes the spy state only at a frame's close. No test reads STATUS in that gap.
-   * - Two spy paths have no test
-     - No test gives up a frozen capture for a re-arm on its way, or has a request on its way when a trigger
-       freezes an earlier frame. Their assertions were not hit.
+   * - Spy reads between a freeze and the next judgement are checked against the specification
+     - The model judges a frame at its release and the block at its summary, so ``test_spy`` compares the
+       reads between a freeze and the judgement of the next frame that an arm or request reaches with the
+       specification's outcome, timed from the model's FIFO entry cycles with 10 cycles to spare, and all
+       other spy reads with the model.
    * - The full scrub pass is run at interval 1
      - ``test_scrub_full_pass`` runs at interval 1, not at the reset interval of 16, which would take about
        12 ms of simulated time.

@@ -192,6 +192,23 @@ sent.
        summary. That frame keeps the old trigger, and the first frame whose close the write reaches by the
        rule for register writes takes the new one. SPY_FRAME, STATUS, IRQ_STATUS and the whole capture
        match the model, in both builds
+   * -
+     - ``test_spy_freeze_given_up_for_rearm``
+     - With SPY_TRIGGER on the lane error bit, frame k has a lane error and SPY_ARM is answered 3 to 131
+       cycles after its close, before its summary. Frame k freezes under the old arming, STATUS and SPY_FRAME
+       show it until the first frame that the re-arm reaches is judged, that frame gives the capture up, and a
+       later lane error freezes the buffer again, in both builds
+   * -
+     - ``test_spy_request_on_the_way``
+     - The same with SPY_REQUEST, answered while the buffer is still armed. Frame k freezes by its lane error,
+       and the first frame that the request reaches re-arms the buffer and freezes, so SPY_FRAME and the
+       capture end on that frame, in both builds
+   * -
+     - ``test_spy_arm_shown_at_once``
+     - SPY_ARM and SPY_REQUEST answered 1 to 20 cycles after a close, with the buffer idle or frozen, and with
+       or without a lane error in the frame just closed. STATUS read before the next close shows SPY_ARMED
+       set and SPY_FROZEN clear, spy words read before it read zero, and the frame just closed does not
+       freeze, in both builds
    * - ``test_stress``
      - ``test_stress``, ``test_small_build_stress``
      - 480 random frames at one per 32 cycles, 70% of them busy enough that about two thirds of all frames

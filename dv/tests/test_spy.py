@@ -251,6 +251,7 @@ class SpyRuleTest(SpyTest):
         self.events = []
         self.reads = []
         self.closes = {}
+        self.entries = {}
         self.plans = {}
         self.sent = 0
 
@@ -289,9 +290,11 @@ class SpyRuleTest(SpyTest):
         numbers, last = self.run.send(self.frames(count), edit=edit)
         self.sent += count
 
-        # Take the close cycles from the model
+        # Take the close and FIFO entry cycles from the model
         frames, _ = S.run_lanes(self.run.lanes, self.build, F.Tables(self.build), P.default_config())
         self.closes.update({released.frame: released.close for released, _, _ in frames})
+        self.entries.update({released.frame: S.entry_cycle(released.anchor, 2 + status.track_count)
+                             for released, status, _ in frames})
         return numbers, [self.closes[number] for number in numbers], last
 
     def all_words(self):
@@ -539,6 +542,207 @@ class test_spy_trigger_after_close(SpyRuleTest):
 
             await self.bench.wait_until(last + QUIET)
             await self.look(f"{label} at the end", self.all_words(), planned=numbers[frozen])
+
+        self.check_reads()
+        self.finish()
+
+
+# Responses of a command after the close of the frame with the lane error; each lies 1 to 24
+# cycles after some close and before that frame's packet enters the output FIFO
+ON_THE_WAY_OFFSETS = (3, 37, 70, 100, 131)
+# Cycles kept clear of a frame's FIFO entry, around which the block judges the frame
+JUDGE_MARGIN = 10
+
+
+class OnTheWayTest(SpyRuleTest):
+    """A command answered after the close of a frame that a lane error freezes, before its summary."""
+
+    COMMAND = RG.SPY_ARM
+    ERROR_AT = 2
+
+    def planned(self, numbers, reached):
+        raise NotImplementedError
+
+    async def look_between(self, label, frozen, reached):
+        """Read STATUS and SPY_FRAME while frame `frozen` is held and `reached` is not yet judged.
+
+        The model judges a frame at its release, the block at its summary, so these reads are
+        checked against the specification instead, clear of both FIFO entries.
+        """
+        first = self.entries[frozen] + JUDGE_MARGIN
+        last = self.entries[reached] - JUDGE_MARGIN
+        await self.bench.wait_until(first)
+        status = await self.bus.read_ok(self.regs.STATUS)
+        frame = await self.bus.read_ok(self.regs.SPY_FRAME)
+        if self.bench.cycle > last:
+            self.logger.info(f"{label}: reads between the freeze and the next judgement ran to cycle "
+                             f"{self.bench.cycle}, past {last}, not compared")
+            return
+        shown = (status >> 5 & 1, status >> 6 & 1)
+        self.logger.info(f"{label}: between the freeze of {frozen:#x} and the judgement of {reached:#x}: "
+                         f"armed {shown[0]}, frozen {shown[1]}, SPY_FRAME {frame:#x}")
+        if shown != (0, 1) or frame != frozen:
+            self.problems.append(f"{label}: after frame {frozen:#x} froze, before frame {reached:#x} is "
+                                 f"judged: armed {shown[0]}, frozen {shown[1]}, SPY_FRAME {frame:#x}; "
+                                 f"want armed 0, frozen 1, SPY_FRAME {frozen:#x}")
+
+    async def body(self):
+        self.start_rule_run()
+        regs = self.regs
+        await self.wait_init()
+        await self.measure_write()
+        await self.write(regs.SPY_TRIGGER, LANE_ERROR)
+        name = "SPY_ARM" if self.COMMAND == RG.SPY_ARM else "SPY_REQUEST"
+
+        for index, offset in enumerate(ON_THE_WAY_OFFSETS):
+            label = f"case {index + 1}"
+            reached = self.ERROR_AT + first_reached(offset)
+            await self.write(regs.CTRL, RG.SPY_ARM)
+            numbers, closes, last = self.send_burst(reached + 12, self.crc(reached))
+            close = closes[self.ERROR_AT]
+            assert close + offset < self.entries[numbers[self.ERROR_AT]] - JUDGE_MARGIN, \
+                f"{label}: {name} {offset} cycles after the close is not ahead of the summary"
+
+            # Answer the command after the close, ahead of the frozen frame's summary
+            response = await self.write_at(regs.CTRL, self.COMMAND, close + offset)
+            self.logger.info(f"{label}: frame {numbers[self.ERROR_AT]:#x} with a lane error closed in "
+                             f"cycle {close}, {name} answered in cycle {response}, first reaching "
+                             f"frame {numbers[reached]:#x}")
+            await self.look_between(label, numbers[self.ERROR_AT], numbers[reached])
+
+            # Read the state the command left, then the capture at the end
+            await self.bench.wait_until(closes[reached] + SETTLED)
+            await self.look(f"{label} after the command", self.some_words())
+            await self.bench.wait_until(last + QUIET)
+            await self.look(f"{label} at the end", self.all_words(), planned=self.planned(numbers, reached))
+
+        self.check_reads()
+        self.finish()
+
+
+@pyuvm.test()
+class test_spy_freeze_given_up_for_rearm(OnTheWayTest):
+    """A capture frozen by a lane error is given up for a re-arm answered before its summary.
+
+    The spy is armed with SPY_TRIGGER on the lane error bit, and frame k has a lane error.
+    SPY_ARM is answered 3 to 131 cycles after frame k's close, so frame k is judged under the
+    old arming and freezes, and the re-arm is on its way to the first frame j that it reaches.
+    Between the freeze and the judgement of frame j, STATUS shows the buffer frozen and
+    SPY_FRAME names frame k. Frame j gives the capture up and the buffer is armed again, which
+    a lane error ten frames on proves by freezing. Every other read is compared with the model.
+    """
+
+    SEED = 35
+    FREEZE = 10
+
+    def crc(self, reached):
+        return (self.ERROR_AT, reached + self.FREEZE)
+
+    def planned(self, numbers, reached):
+        return numbers[reached + self.FREEZE]
+
+
+@pyuvm.test()
+class test_spy_request_on_the_way(OnTheWayTest):
+    """A request on its way while a lane error freezes an earlier frame freezes its own frame.
+
+    The spy is armed with SPY_TRIGGER on the lane error bit, and frame k has a lane error.
+    SPY_REQUEST is answered 3 to 131 cycles after frame k's close, while the buffer is still
+    armed, so it changes nothing at once. Frame k freezes at its summary, and STATUS and
+    SPY_FRAME show it until the first frame j that the request reaches is judged. That frame
+    re-arms the buffer and freezes, so SPY_FRAME ends on frame j with its capture. Every other
+    read is compared with the model.
+    """
+
+    SEED = 36
+    COMMAND = RG.SPY_REQUEST
+
+    def crc(self, reached):
+        return (self.ERROR_AT,)
+
+    def planned(self, numbers, reached):
+        return numbers[reached]
+
+
+# Responses of an arm or request after a close, each before the next close
+GAP_OFFSETS = (1, 6, 12, 20)
+
+
+@pyuvm.test()
+class test_spy_arm_shown_at_once(SpyRuleTest):
+    """STATUS shows an arm or request that finds the buffer not armed before the next close.
+
+    The buffer starts idle after the initializer and is then frozen by a lane error, and that
+    frame summarized, before each case. SPY_ARM or SPY_REQUEST is answered 1 to 20 cycles after a close, and STATUS is read at
+    once, ending before the next close: it must show SPY_ARMED set and SPY_FROZEN clear, and the
+    spy words must read zero. In half of the cases the frame that closed just before the command
+    has a lane error, which must not freeze the buffer because that frame is judged unarmed.
+    A request then freezes the first frame it reaches. Every read is compared with the model.
+    """
+
+    SEED = 37
+
+    async def gap_read(self, label, response, next_close):
+        """Read STATUS and a few spy words from the cycle after the command's response."""
+        status_first = self.bench.cycle
+        status = await self.bus.read_ok(self.regs.STATUS)
+        self.reads.append((label, "STATUS", status_first, self.bench.cycle, status))
+        status_last = self.bench.cycle
+
+        # Read spy words only while a read still ends before the next close, since the model
+        # judges the next frame at its release and the block at its summary
+        for address in self.some_words()[:3]:
+            if self.bench.cycle + 2 * (status_last - status_first) >= next_close:
+                break
+            first = self.bench.cycle
+            value = await self.bus.read_ok(address)
+            self.reads.append((label, address, first, self.bench.cycle, value))
+        self.logger.info(f"{label}: command answered in cycle {response}, STATUS {status:#x} read in "
+                         f"cycles {status_first} to {status_last}, next close {next_close}")
+        assert status_last < next_close, f"{label}: the STATUS read ran into the next close"
+        if (status >> 5 & 3) != 1:
+            self.problems.append(f"{label}: STATUS {status:#x} in the gap after the command, want "
+                                 f"SPY_ARMED set and SPY_FROZEN clear")
+
+    async def body(self):
+        self.start_rule_run()
+        regs = self.regs
+        await self.wait_init()
+        await self.measure_write()
+
+        # Arm the idle buffer between two closes
+        await self.write(regs.SPY_TRIGGER, LANE_ERROR)
+        numbers, closes, last = self.send_burst(4)
+        response = await self.write_at(regs.CTRL, RG.SPY_ARM, closes[1] + 5)
+        await self.gap_read("idle", response, closes[2])
+        await self.bench.wait_until(last + QUIET)
+
+        cases = [(command, offset, offset % 2 == 0) for command in (RG.SPY_ARM, RG.SPY_REQUEST)
+                 for offset in GAP_OFFSETS]
+        for index, (command, offset, error_before) in enumerate(cases):
+            label = f"case {index + 1}"
+            name = "SPY_ARM" if command == RG.SPY_ARM else "SPY_REQUEST"
+
+            # Freeze the buffer on frame 0, then command after the close of frame 6, which comes
+            # after frame 0's summary
+            await self.write(regs.CTRL, RG.SPY_ARM)
+            crc = (0, 6) if error_before else (0,)
+            numbers, closes, last = self.send_burst(9, crc)
+            assert closes[6] > self.entries[numbers[0]] + JUDGE_MARGIN, f"{label}: frame 0 not yet summarized"
+            response = await self.write_at(regs.CTRL, command, closes[6] + offset)
+            self.logger.info(f"{label}: {name} {offset} cycles after the close of frame {numbers[6]:#x}"
+                             + (", which has a lane error" if error_before else ""))
+            await self.gap_read(label, response, closes[7])
+
+            # Read the state well after the frames closed before the command
+            await self.bench.wait_until(last + QUIET)
+            planned = numbers[7] if command == RG.SPY_REQUEST else None
+            await self.look(f"{label} at the end", self.some_words(), planned=planned)
+            if command == RG.SPY_ARM:
+                await self.write(regs.CTRL, RG.SPY_REQUEST)
+                numbers, _, last = self.send_burst(2)
+                await self.bench.wait_until(last + QUIET)
+                await self.look(f"{label} after a request", self.some_words(), planned=numbers[0])
 
         self.check_reads()
         self.finish()
