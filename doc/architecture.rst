@@ -65,13 +65,16 @@ Lane receiver (``fsy_lane_rx``, six instances, parameter ``LANE``)
    * - ``buffer_free_i``
      - 3
      - Pulse per frame buffer: the aligner has released or discarded it
+   * - ``time_enable_i``
+     - 1
+     - ``DRIFT_CTRL.TIME_EN``, taken with each header
    * - ``write_o``
      - ``lane_write_t``
-     - Hit beat write into the aligner's lane buffer
+     - Hit or time beat write into the aligner's lane buffer (time beat j at beat HB + j)
    * - ``event_o``
      - ``lane_event_t``
-     - Completion (``LANE_EV_DONE`` with ``crc_ok``, buffer, frame number, sequence and cadence flags,
-       stamp) or abort (``LANE_EV_ABORT`` with cause CRC for a framing error, TIMEOUT in RECEIVE, OVERRUN)
+     - Completion (``LANE_EV_DONE`` with ``crc_ok``, buffer, time beats T, frame number, sequence and
+       cadence flags, stamp) or abort (``LANE_EV_ABORT`` with cause CRC for a framing error, TIMEOUT in RECEIVE, OVERRUN)
    * - ``state_o``
      - ``lane_state_t``
      - ``locked`` (RECEIVE or IDLE), ``in_frame``, buffers in use
@@ -79,7 +82,12 @@ Lane receiver (``fsy_lane_rx``, six instances, parameter ``LANE``)
 The receiver owns the allocation of its three buffers. A buffer is taken at a good header and is in use until
 ``buffer_free_i`` frees it. A good header is an overrun when two buffers hold completions that no window has
 taken, so the third buffer can keep a taken frame until its release. The receiver learns of a take two cycles
-after the close, and a header in those two cycles still finds both completions waiting. The stamp of a
+after the close, so a header that finds two completions waiting is received into the spare buffer and judged
+two cycles later, when every take and late discard made before it has arrived. If both completions still
+wait, the frame is dropped, the overrun is counted, the buffer is freed and the lane hunts. A header is
+refused at once only when all three buffers are in use. A receiver takes T from a good header while
+``time_enable_i`` is set, checks it against its complement, writes the time beats after the hit beats and
+hands T over with the completion. The stamp of a
 completion is ``now_i`` in the cycle the trailer is evaluated, so all stamps carry the same offset from the
 port cycle.
 

@@ -18,10 +18,11 @@ Aligner proof
 
 The proof in ``formal/aligner/`` checks that the aligner conserves the order of sector frames. The harness
 ``fsy_aligner_props`` drives the aligner from abstract lane receivers. Each receiver runs the control logic
-of the lane receiver, that is its three states, the allocation of its two buffers and its events, but every
-beat is a free choice: a good header, a hit beat, a trailer with a free CRC outcome, or any other beat. A
+of the lane receiver, that is its three states, the allocation of its three buffers, the judgement of a
+header two cycles after it and its events, but every beat is a free choice: a good header, a hit beat, a trailer with a free CRC outcome, or any other beat. A
 time-out may end any cycle without a beat on a locked lane. Frames may therefore be any length from one
-beat on, and completions may come in any cycle that the receiver's own rules allow. Frame numbers, sequence
+beat on, and completions may come in any cycle that the receiver's own rules allow. A trailer or a time-out in the
+two cycles after a header that is being judged counts as a hit beat or an idle cycle, as in the receiver. Frame numbers, sequence
 and cadence flags, the start value of the cycle counter and the register inputs are free.
 
 The properties sit in ``fsy_aligner_checks``, which a ``bind`` statement attaches to every instance of
@@ -61,6 +62,9 @@ completions are read inside the aligner.
      - Two releases are at least 24 cycles apart.
    * - ``WindowClosesInTime``
      - A window closes at most 8 cycles after the cycle it opens in.
+   * - ``OverrunExact``
+     - A started frame is dropped as an overrun exactly when the aligner held two completions of its lane
+       at its header, and a header is refused at once only while all three buffers are in use.
 
 The proof runs at a size of three active lanes. Lanes 3 to 5 receive no beat and stay in HUNT, so they are
 never locked and never hold a completion. All other sizes are those of the design. The ``prove`` task

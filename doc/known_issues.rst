@@ -68,6 +68,11 @@ Weaknesses
    * - Some stimuli use whole-wire stereo images
      - The cap and spy tests and the tied-pattern cases shift the stereo image by whole wires with the axial
        slope, so they do not exercise real stereo images.
+   * - A header missed behind an overrun
+     - A header that finds two completions waiting is judged two cycles later, and the two beats after it are
+       taken as its hit beats. When it proves an overrun, a good header among those two beats is missed,
+       where the specification would start a frame on it. Within the input contract those beats can only be
+       hit data that happens to carry the header marker and the lane's id. Found by reasoning, not by a test.
    * - One window in flight in the aligner
      - A new window opens only after the previous frame has been released or discarded. Within the input
        contract this never delays a window. With trailers less than 26 cycles apart on most lanes a window can
