@@ -405,6 +405,22 @@ Rows
      - ``bus_ram != SPY_RAM_HITS) begin``
      - ``test_drift_cases``
      -
+   * - M43
+     - lanes
+     - ``rtl/fsy_lane_buffers.sv``
+     - 46
+     - ``end else if (event_i[lane].kind == LANE_EV_DONE) begin``
+     - ``end else if (event_i[lane].kind != LANE_EV_DONE) begin``
+     - ``test_drift_cases``
+     -
+   * - M44
+     - lanes
+     - ``rtl/fsy_lane_rx.sv``
+     - 250
+     - ``write_d.we = data_beat && !overrun_judged;``
+     - ``write_d.we = data_beat || !overrun_judged;``
+     - ``test_drift_cases``
+     -
 
 Rows that are not killed
 ------------------------
