@@ -23,6 +23,63 @@ Running the tests
 small build on the small build. ``make test TESTS=test_lanes`` runs one module. ``make test SIM=verilator``
 runs the same modules under Verilator, which also measures line and branch coverage.
 
+Verilator runs
+--------------
+
+Every test module was run once under Verilator with ``make test SIM=verilator`` and again with
+``BUILD=small``, on the tree before the drift-time tests and the tests added with them were committed. A
+module that failed was run again once its fix had been committed. The counts are tests passed and failed,
+with the tests that the module skips on that build left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Large build
+     - Small build
+   * - ``test_frames``
+     - 1 passed
+     - 1 passed
+   * - ``test_lanes``
+     - 14 passed
+     - 4 passed
+   * - ``test_output``
+     - 6 passed
+     - not run on this build
+   * - ``test_pairing``
+     - 1 passed
+     - 1 passed
+   * - ``test_regs``
+     - 5 passed
+     - not run on this build
+   * - ``test_scrub``
+     - 7 passed
+     - 4 passed
+   * - ``test_segments``
+     - 6 passed
+     - not run on this build
+   * - ``test_spy``
+     - 4 passed
+     - 4 passed
+   * - ``test_stress``
+     - 3 passed
+     - 1 passed
+   * - ``test_tracks``
+     - 7 passed
+     - not run on this build
+   * - ``err_log.test_err_log``
+     - 4 passed
+     - 4 passed
+   * - ``fifo.test_out_fifo``
+     - 7 passed
+     - 7 passed
+   * - ``linker.test_linker``
+     - 4 passed (1 passed, 2 failed on the first run, which failed the same way on the simulator)
+     - 4 passed (1 passed, 2 failed on the first run, which failed the same way on the simulator)
+   * - ``seg.test_seg``
+     - 5 passed
+     - 5 passed
+
 Top-level tests
 ---------------
 
