@@ -74,8 +74,8 @@ with the tests that the module skips on that build left out.
      - 7 passed
      - 7 passed
    * - ``linker.test_linker``
-     - 4 passed (1 passed, 2 failed on the first run, which failed the same way on the simulator)
-     - 4 passed (1 passed, 2 failed on the first run, which failed the same way on the simulator)
+     - 4 passed (1 passed and 2 failed on the first run, which failed the same way on the simulator)
+     - 4 passed (1 passed and 2 failed on the first run)
    * - ``seg.test_seg``
      - 5 passed
      - 5 passed
