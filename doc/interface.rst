@@ -737,10 +737,16 @@ last input beat to the last output beat is L for every frame.
 
 A frame is *late* when its packet enters the FIFO after its entry cycle (see Output FIFO). A late frame is sent
 as soon as it can be, in order, and is counted in ``LATE_FRAMES``. The cycle of a late frame is not specified.
-The pipeline keeps frames on time while their release comes at most 40 cycles after their anchor, so only a
-frame whose window closed after lane time-outs, or the frame released after it, can be late. Whether a frame
-released more than 40 cycles after its anchor is late depends on the pipeline and is not specified. A frame held
-back only by TREADY or by older packets in the FIFO is not late.
+Packets enter in release order, one beat a cycle, and the first beat of a packet (its input-loss gap record,
+if it has one) enters at the earliest in the cycle after the previous packet's last beat. A frame whose entry
+cycle comes before that cycle is therefore late. This happens only when its anchor lies less than the previous
+packet's length after the previous frame's anchor, for example when one lane completes alone just after a
+close and the other lanes send nothing for that frame.
+
+The pipeline keeps every other frame on time while its release comes at most 40 cycles after its anchor, so
+apart from that case only a frame whose window closed after lane time-outs, or the frame released after it,
+can be late. Whether a frame released more than 40 cycles after its anchor is late depends on the pipeline and
+is not specified. A frame held back only by TREADY or by older packets in the FIFO is not late.
 
 Output FIFO
 ~~~~~~~~~~~
