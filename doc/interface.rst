@@ -739,9 +739,9 @@ A frame is *late* when its packet enters the FIFO after its entry cycle (see Out
 as soon as it can be, in order, and is counted in ``LATE_FRAMES``. The cycle of a late frame is not specified.
 Packets enter in release order, one beat a cycle, and the first beat of a packet (its input-loss gap record,
 if it has one) enters at the earliest in the cycle after the previous packet's last beat. A frame whose entry
-cycle comes before that cycle is therefore late. This happens only when its anchor lies less than the previous
-packet's length after the previous frame's anchor, for example when one lane completes alone just after a
-close and the other lanes send nothing for that frame.
+cycle comes before that cycle is therefore late. This happens only when its anchor lies less than its own
+packet's length, gap record included, after the previous frame's anchor, for example when one lane completes
+alone just after a close and the other lanes send nothing for that frame.
 
 The pipeline keeps every other frame on time while its release comes at most 40 cycles after its anchor, so
 apart from that case only a frame whose window closed after lane time-outs, or the frame released after it,
