@@ -96,9 +96,15 @@ Weaknesses
        12 ms of simulated time.
    * - The stress run's limits
      - FIFO_SEC and SPY_SEC are checked within bounds, and counters read during traffic are checked within a
-       window of 160 cycles behind to 8 cycles ahead of the model. The scrubber is off, only single-bit upsets
-       are made, and one FIFO overflow fills no gap place. The run reaches no OVERRUN, late frame, merged gap
-       record, release after a floor wait or FIFO double-bit error, which directed tests reach instead.
+       window of 160 cycles behind to 8 cycles ahead of the model. Scrub, FIFO and spy log entries are
+       compared as a set, because the cycle in which they are formed is not seen at the ports. Table words in
+       rows that the scrubber can reach during the run get no upset that frames read, because a frame that
+       reads a word around its scrub may or may not count it. The double-bit FIFO and spy upsets assume the
+       data bits at the bottom of a codeword, and the FIFO rows chosen assume 20 beat places a frame slot.
+       Invariant findings that name only frames of the hold in which every frame skips a number are left
+       out. There a drop run that a frame joins while the gap places are full spans numbers that input-loss
+       records also name, and a merged record can cover a frame that a placed record names, so such frames
+       lie in two gap records. The block gives the same records as the model there.
    * - Cycle-level timing left open by the specification
      - The specification does not give the cycle in which a counter counts its event, when FRAMES_SENT and
        TRACKS_SENT count relative to the beats, or the beat cycles under backpressure. The tests check these

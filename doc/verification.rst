@@ -270,21 +270,25 @@ sent.
      - ``test_stress``, ``test_small_build_stress``
      - 480 random frames at one per 32 cycles, 70% of them busy enough that about two thirds of all frames
        fill a region list and one in six reaches 16 tracks. The run mixes lane skew within the window,
-       random CRC errors, a lane one frame late, a lane lost and back, a lane drifting 24 cycles early,
-       numbering jumps and a restart, random TREADY and a 72-frame hold that drops frames, a mask swap and
-       two table swaps in traffic, single-bit upsets in both table banks, in every stored output FIFO beat
-       and in every spy row, and register reads of counters, interrupt causes and the log in traffic.
-       Every record is checked bit-exact with the invariants and the latency, reads in traffic within
-       160 cycles of the model (the sent counters against the beats seen at the port), and every counter,
-       IRQ_STATUS and log entry at the end, with FIFO_SEC and SPY_SEC in bounds, in both builds
+       random CRC errors, a lane one frame late, a lane lost and back, a lane drifting 24 cycles early, a lane
+       two frames ahead whose third header overruns, a frame closed by time-outs 152 cycles after its anchor
+       (late, as is the frame released after it), numbering jumps and a restart, random TREADY and a
+       110-frame hold in which every frame skips a number, so that frames drop and gap records merge, a mask
+       swap and two table swaps in traffic, and register reads of counters, interrupt causes and the log in
+       traffic. The scrubber runs at interval 2 and finds single-bit and double-bit upsets planted in bank 0
+       of both table stores. Frames read single-bit and double-bit upsets in both table banks, every stored
+       output FIFO beat carries a single-bit upset and three a double-bit one, and every spy row is upset,
+       with one spy word read across a double-bit upset. Every record is checked bit-exact with the
+       invariants and the latency, reads in traffic within 160 cycles of the model (the sent counters
+       against the beats seen at the port), every counter and IRQ_STATUS at the end with FIFO_SEC and SPY_SEC
+       in bounds, frame log entries in order and scrub, FIFO and spy log entries as a set, in both builds
    * -
      - ``test_spy_request_after_close``
-     - A spy request answered 1 to 6 cycles after a frame's close freezes the next frame. It fails and is
-       listed in the known issues
+     - A spy request answered 1 to 6 cycles after a frame's close freezes the next frame
    * -
      - ``test_early_drift_with_skew``
      - A lane that drifts up to 31 cycles early, while the other lanes are skewed by up to 6 cycles, is
-       SKEWED. It fails and is listed in the known issues
+       SKEWED
    * - ``test_scrub``
      - ``test_scrub_single_bit``
      - A single-bit upset in a road word and in a coefficient word, first in the inactive and then in the

@@ -2,6 +2,7 @@
 
 import bisect
 import os
+import re
 
 import numpy as np
 import pyuvm
@@ -15,6 +16,7 @@ from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel import regs as MR
 from fsymodel import replay as RP
+from fsymodel import scrub as SC
 from fsymodel import stream as S
 from fsymodel import tables as TB
 
@@ -35,11 +37,22 @@ BUILDS = ["large", "small"]
 BUILD = os.environ.get("FSY_BUILD", "large")
 
 FRAMES = 480
-HOLD_FRAMES = 72
+# Every held frame skips a number, so the gap places fill and later gap records merge
+HOLD_FRAMES = 110
 SHAPES = 8
 SERVICE_EVERY = 5
 ROAD_UPSETS = 12
 COEF_UPSETS = 10
+DOUBLE_UPSETS = 2
+SCRUB_INTERVAL = 2
+# Rows that the scrubber finds in bank 0 while bank 1 is active: double-bit ones during the table
+# load before traffic, single-bit ones during traffic
+SCRUB_DOUBLE_ROWS = {"road": (5, 7), "coef": (4, 6)}
+SCRUB_SINGLE_ROWS = {"road": (20, 27), "coef": (15, 19)}
+# Cycles from the scrubber's enable to the final reads, with room to spare
+SCRUB_REACH = 48_000
+# Output FIFO rows given a double-bit upset, each beat 0 of a frame slot of 20 beats
+FIFO_DOUBLE_ROWS = (30, 170, 410)
 IRQ_ALL = (1 << MR.IRQ_CAUSES) - 1
 # Cycles after a close in which a frame-visible write is not made, since the release follows
 # the close by up to 6 cycles
@@ -47,6 +60,8 @@ CLEAR_AFTER = 10
 # The specification does not say whether the beats next to the port are held outside the output
 # FIFO store, nor how the spy words share stored codewords, so these two are checked in bounds
 BOUNDED = ("FIFO_SEC", "SPY_SEC")
+# Log entries whose forming cycle is not seen at the ports: these are compared as a set
+UNORDERED_KINDS = (MR.LOG_SCRUB_ROAD, MR.LOG_SCRUB_COEF, MR.LOG_FIFO, MR.LOG_SPY)
 # Beats that may already have been read out of the store towards the port under backpressure,
 # and the cycles after its entry by which beat i of a packet is certainly stored
 FIFO_PREFETCH = 4
@@ -60,6 +75,11 @@ def upset_seen(store):
 
 @CoverPoint("top.stress.caps", bins=["region list full", "16 tracks", "FIFO full"])
 def cap_reached(cap):
+    pass
+
+
+@CoverPoint("top.stress.fault", bins=["overrun", "late frame", "merged gap record", "release after floor"])
+def fault_reached(fault):
     pass
 
 
@@ -160,27 +180,118 @@ class StressTest(FsyTest):
             words += 1
         return words
 
-    async def upset_tables(self, bank, rows, classes):
-        """Flip one bit of some road and coefficient words that the frames read."""
+    def walked(self, store, row):
+        """True when the scrubber may reach a row before the run ends."""
+        return row < self.walk_rows[store]
+
+    async def upset_tables(self, bank, rows, classes, doubles=0):
+        """Flip one bit of some road and coefficient words that the frames read, two in `doubles` more.
+
+        Words in rows that the scrubber reaches during the run are left alone, because the
+        frames that read them around their scrub may or may not count the error.
+        """
         rows = sorted(rows)
-        for _ in range(ROAD_UPSETS):
+        build = self.build
+        for index in range(ROAD_UPSETS + doubles):
             position, slope_bin = rows[int(self.rng.integers(0, len(rows)))]
             entry = int(self.rng.integers(0, P.ROAD_ENTRIES))
-            if self.road_errors[bank][position, slope_bin, entry]:
+            level = 2 if index >= ROAD_UPSETS else 1
+            if self.road_errors[bank][position, slope_bin, entry] or \
+                    self.walked("road", SC.road_row(build, bank, position, slope_bin)):
                 continue
-            self.upsets.flip(self.upsets.road(bank, position, slope_bin, entry), [int(self.rng.integers(0, 39))])
-            self.road_errors[bank][position, slope_bin, entry] = 1
-        for _ in range(COEF_UPSETS):
+            bits = [int(b) for b in self.rng.choice(39, level, replace=False)]
+            self.upsets.flip(self.upsets.road(bank, position, slope_bin, entry), bits)
+            self.road_errors[bank][position, slope_bin, entry] = level
+        for index in range(COEF_UPSETS + doubles):
             class_id = classes[int(self.rng.integers(0, len(classes)))]
             word = int(self.rng.integers(0, P.COEF_WORDS))
-            if self.coef_errors[bank][class_id, word]:
+            level = 2 if index >= COEF_UPSETS else 1
+            if self.coef_errors[bank][class_id, word] or self.walked("coef", SC.coef_row(bank, class_id)):
                 continue
-            self.upsets.flip(self.upsets.coef(bank, class_id, word), [int(self.rng.integers(0, 39))])
-            self.coef_errors[bank][class_id, word] = 1
+            bits = [int(b) for b in self.rng.choice(39, level, replace=False)]
+            self.upsets.flip(self.upsets.coef(bank, class_id, word), bits)
+            self.coef_errors[bank][class_id, word] = level
         await Timer(1, unit="ps")
-        self.logger.info(f"cycle {self.bench.cycle}: single-bit upsets in {int(self.road_errors[bank].sum())} "
-                         f"road words and {int(self.coef_errors[bank].sum())} coefficient words of "
-                         f"table bank {bank}")
+        counts = [int((errors[bank] == level).sum()) for errors in (self.road_errors, self.coef_errors)
+                  for level in (1, 2)]
+        self.logger.info(f"cycle {self.bench.cycle}: upsets in table bank {bank}: {counts[0]} single and "
+                         f"{counts[1]} double in road words, {counts[2]} single and {counts[3]} double in "
+                         f"coefficient words")
+
+    # Scrubber
+    def scrub_targets(self, first, second):
+        """Bank 0 words for the scrubber to find, in rows that neither table set writes."""
+        build = self.build
+        used_roads = {SC.road_row(build, 0, position, slope_bin)
+                      for tables in (first, second) for position, slope_bin, _ in zip(*np.nonzero(tables.roads))}
+        used_classes = {int(c) for tables in (first, second) for c in np.nonzero(tables.coefs.any(axis=1))[0]}
+        targets = []
+        for store, double_rows in SCRUB_DOUBLE_ROWS.items():
+            for double, chosen in ((True, double_rows), (False, SCRUB_SINGLE_ROWS[store])):
+                for row in chosen:
+                    used = used_roads if store == "road" else used_classes
+                    while row in used:
+                        row += 1
+                    ram = int(self.rng.integers(1, SC.RAMS[store]))
+                    targets.append({"store": store, "ram": ram, "row": row, "double": double})
+        return targets
+
+    async def plant_scrub_targets(self, targets):
+        """Upset the targets, each double one behind a single-bit word of its row that times it."""
+        dut = self.bench.dut
+        for target in targets:
+            location = (target["store"], target["ram"], target["row"])
+            if target["double"]:
+                HY.flip_bits(dut, *location, [int(b) for b in self.rng.choice(39, 2, replace=False)])
+                target["pilot"] = (target["store"], target["ram"] - 1, target["row"])
+                HY.flip_bits(dut, *target["pilot"], [int(self.rng.integers(0, 39))])
+            else:
+                HY.flip_bits(dut, *location, [int(self.rng.integers(0, 39))])
+        await Timer(1, unit="ps")
+
+        # Watch the words that the scrubber rewrites, with their model cells found once
+        self.watched = {}
+        for target in targets:
+            for location in ([target["pilot"]] if target["double"] else [(target["store"], target["ram"],
+                                                                           target["row"])]):
+                cells = HY.word_cells(dut, *location)
+                self.watched[location] = (cells, self.cell_word(cells))
+        self.bench.on_cycle.append(self.watch_words)
+        self.rewrites = {}
+
+    @staticmethod
+    def cell_word(cells):
+        return sum(int(cell.value) << offset for cell, offset in cells)
+
+    def watch_words(self, cycle):
+        for location, (cells, value) in list(self.watched.items()):
+            if self.cell_word(cells) != value:
+                self.rewrites[location] = cycle
+                del self.watched[location]
+        if not self.watched:
+            self.bench.on_cycle.remove(self.watch_words)
+
+    def scrub_events(self, targets):
+        """The scrub results as replay events, a double word one period after its pilot."""
+        period = SC.row_period(SCRUB_INTERVAL)
+        events = []
+        for target in targets:
+            if target["double"]:
+                pilot = self.rewrites.get(target["pilot"])
+                if pilot is None:
+                    self.problems.append(f"the scrubber never rewrote the pilot word {target['pilot']}")
+                    continue
+                events.append(RP.scrub_error(pilot, target["pilot"][0], target["pilot"][1],
+                                             target["pilot"][2], False))
+                cycle = pilot + period
+            else:
+                location = (target["store"], target["ram"], target["row"])
+                cycle = self.rewrites.get(location)
+                if cycle is None:
+                    self.problems.append(f"the scrubber never rewrote {location}")
+                    continue
+            events.append(RP.scrub_error(cycle, target["store"], target["ram"], target["row"], target["double"]))
+        return events
 
     def frame_cfg(self, close):
         cfg, tables, table_bank, mask_bank = self.schedule(close)
@@ -258,6 +369,7 @@ class StressTest(FsyTest):
         await self.upset_tables(0, self.rows, self.classes)
         cycle = await self.safe_write(self.regs.CTRL, RG.TRACK_EN | RG.TABLE_SWAP)
         self.pending["table"] = True
+        self.bank0_from = cycle
         self.logger.info(f"cycle {cycle}: table swap to bank 0 after {words} table writes")
 
     async def table_swap_back(self):
@@ -279,13 +391,18 @@ class StressTest(FsyTest):
         flipped = 0
         for store in ("spy_hits", "spy_segments"):
             for row in range(store_rows(self.bench.dut, store, 0)):
-                HY.flip_bits(self.bench.dut, store, 0, row, [0])
+                HY.flip_bits(self.bench.dut, store, 0, row, [0, 1] if store == "spy_hits" else [0])
                 flipped += 1
         await Timer(1, unit="ps")
         macro = SA.macros()
+
+        # Read one hit word that holds two flipped bits and no other hit word, so that exactly one
+        # read meets a double-bit upset wherever the frozen capture lies in the hit RAM
+        self.spy_double = macro("FSY_SPY_HIT_WORD", 0, 0, 0)
+        value, _, last = await self.read(self.spy_double)
+        self.spy_double_read = (value, last)
+        self.events.append(RP.spy_error(last, self.spy_double, True))
         words = [macro("FSY_SPY_SEGMENT_WORD", s, j) for s in (0, 3) for j in range(self.build.wires // 32)]
-        words += [macro("FSY_SPY_HIT_WORD", row, lane, half) for row in (0, self.build.hit_beats - 1)
-                  for lane in (1, 4) for half in (0, 1)]
         words += [macro("FSY_SPY_STATUS_WORD", k) for k in range(4)]
         words += [macro("FSY_SPY_LIST_WORD", r, e, h) for r in range(P.REGIONS) for e in range(P.SEG_CAP)
                   for h in (0, 1)]
@@ -294,8 +411,8 @@ class StressTest(FsyTest):
         for address in words:
             self.spy_words[address] = (await self.read(address))[0]
         self.spy_reads = len(words)
-        self.logger.info(f"cycle {self.bench.cycle}: spy frozen on frame {frame:#x}, one bit flipped in "
-                         f"each of {flipped} spy rows, {len(words)} words read")
+        self.logger.info(f"cycle {self.bench.cycle}: spy frozen on frame {frame:#x}, bits flipped in "
+                         f"each of {flipped} spy rows, two in each hit row, {len(words)} words read")
 
     async def fifo_upset(self):
         """Flip one bit of every stored beat while TREADY is held low."""
@@ -303,11 +420,12 @@ class StressTest(FsyTest):
         rows = [store_rows(dut, "fifo", bank) for bank in (0, 1)]
         for bank in (0, 1):
             for row in range(rows[bank]):
-                HY.flip_bits(dut, "fifo", bank, row, [0])
+                HY.flip_bits(dut, "fifo", bank, row, [0, 1] if bank == 0 and row in FIFO_DOUBLE_ROWS else [0])
         await Timer(1, unit="ps")
         self.fifo_flip = self.bench.cycle
         status, _, _ = await self.read(self.regs.STATUS)
-        self.logger.info(f"cycle {self.fifo_flip}: bit 0 flipped in all {sum(rows)} output FIFO rows, "
+        self.logger.info(f"cycle {self.fifo_flip}: bit 0 flipped in all {sum(rows)} output FIFO rows, bit 1 "
+                         f"as well in bank 0 rows {list(FIFO_DOUBLE_ROWS)}, "
                          f"STATUS {status:#x} ({status >> RG.FIFO_FRAMES_SHIFT & 0x7F} frame packets held)")
 
     # The run
@@ -330,21 +448,39 @@ class StressTest(FsyTest):
         self.road_errors = [np.zeros(road_shape, dtype=np.int8) for _ in range(2)]
         self.coef_errors = [np.zeros((P.CLASSES, P.COEF_WORDS), dtype=np.int8) for _ in range(2)]
 
-        # Wait for the initializer, stop the scrubber and enable every interrupt
+        # Wait for the initializer, hold the scrubber and enable every interrupt
         await self.wait_init()
-        await self.write(self.regs.SCRUB_CTRL, 1 << 4)
+        await self.write(self.regs.SCRUB_CTRL, SCRUB_INTERVAL << 4)
         await self.write(self.regs.IRQ_ENABLE, IRQ_ALL)
 
-        # Load the first tables into bank 1, upset them and swap them in
+        # Plant the scrubber's finds in bank 0 and start it
         shapes = SP.shape_frames(self.rng, build, SHAPES)
         first, self.second, self.classes = SP.stress_tables(self.rng, build, shapes)
+        self.walk_rows = {store: SCRUB_REACH // (SC.RAMS[store] * SC.row_period(SCRUB_INTERVAL)) + 1
+                          for store in SC.STORES}
+        self.targets = self.scrub_targets(first, self.second)
+        await self.plant_scrub_targets(self.targets)
+        for target in self.targets:
+            if target["double"] and target["store"] == "road":
+                position, slope_bin = divmod(target["row"], build.slope_bins)
+                self.road_errors[0][position, slope_bin, target["ram"]] = 2
+            elif target["double"]:
+                self.coef_errors[0][target["row"], target["ram"]] = 2
+        await self.write(self.regs.SCRUB_CTRL, SCRUB_INTERVAL << 4 | 1)
+        self.logger.info(f"cycle {self.bench.cycle}: scrubber on at interval {SCRUB_INTERVAL}, reaching road "
+                         f"row {self.walk_rows['road']} and coefficient row {self.walk_rows['coef']} at most; "
+                         f"upsets for it at " + ", ".join(
+                             f"{t['store']} row {t['row']} RAM {t['ram']} ({'double' if t['double'] else 'single'})"
+                             for t in self.targets))
+
+        # Load the first tables into bank 1, upset them and swap them in
         cfg = dict(P.default_config(), track_on=True)
         self.rows = set()
         for hits in shapes:
             for segment in F.run_frame(hits, first, cfg, tracking=False).region_lists[0]:
                 self.rows.add((segment.position, segment.lo_axial >> 1))
         words = await self.load_bank(1, first)
-        await self.upset_tables(1, self.rows, self.classes)
+        await self.upset_tables(1, self.rows, self.classes, doubles=DOUBLE_UPSETS)
         await self.write(self.regs.CTRL, RG.TRACK_EN | RG.TABLE_SWAP, frames=True)
         self.pending["table"] = True
         self.logger.info(f"loaded {words} table words into bank 1 for {len(self.rows)} road rows, "
@@ -352,8 +488,11 @@ class StressTest(FsyTest):
 
         # Plan the frames and TREADY
         start = self.bench.cycle + 40
-        plan = SP.build_plan(self.rng, build, shapes, FRAMES, start, int(self.rng.integers(0, 1 << 32)))
         hold_at = int(FRAMES * 0.68)
+        plan = SP.build_plan(self.rng, build, shapes, FRAMES, start, int(self.rng.integers(0, 1 << 32)),
+                             skipping=(hold_at, hold_at + HOLD_FRAMES))
+        self.hold_numbers = {(plan.numbers[index] + step) & 0xFFFFFFFF
+                             for index in range(hold_at, hold_at + HOLD_FRAMES) for step in (-1, 0)}
         length = start + FRAMES * SP.PERIOD + 2000
         ready = SP.ready_table(self.rng, plan, FRAMES, hold_at, HOLD_FRAMES, length)
         lanes = plan.schedule.lanes()
@@ -404,10 +543,35 @@ class StressTest(FsyTest):
                          f"LOG_STATUS {self.final['log_status']:#x}, {len(entries)} entries popped")
 
     # Checks
+    def unflag_fifo_beats(self):
+        """Return the beats sent with ecc_error, restored to the model's view, and replay events.
+
+        A double-bit beat goes out as read, so its data differs from the stored beat in the two
+        flipped bits, which lie at the bottom of the codeword.
+        """
+        flagged = []
+        for beat in self.bench.beats:
+            if beat.user >> 3 & 1:
+                flagged.append(beat.cycle)
+                beat.data ^= 3
+                beat.user &= ~8
+        self.fifo_doubles = len(flagged)
+        self.logger.info(f"{len(flagged)} beats sent with ecc_error, in cycles {flagged}")
+        if not flagged:
+            self.problems.append("no beat went out with ecc_error after the double-bit FIFO upsets")
+        return [RP.fifo_error(cycle, None, True) for cycle in flagged]
+
     def check_run(self, lanes):
         build = self.build
         ready_function = self.bench.ready_function()
         board = Scoreboard(build, self.logger)
+        self.events += self.unflag_fifo_beats()
+        self.events += self.scrub_events(self.targets)
+        for target in self.targets:
+            location = (target["store"], target["ram"], target["row"])
+            if not target["double"] and self.rewrites.get(location, self.bank0_from) >= self.bank0_from:
+                self.problems.append(f"{location} was scrubbed in cycle {self.rewrites.get(location)}, not "
+                                     f"before bank 0 became active in cycle {self.bank0_from}")
         expected = board.expect(lanes, None, self.frame_cfg, 32, ready_function)
         packets, partial = split_packets(self.bench.beats)
         if partial:
@@ -415,15 +579,26 @@ class StressTest(FsyTest):
         CV.sample_packets(packets)
         board.check_packets_formed(packets)
         board.check_invariants(packets, expected, drops_allowed=True)
+        board.failures = self.outside_hold(board.failures)
         on_time = board.check_exact(packets, expected)
         self.problems += board.failures
         self.summarize(expected, packets, on_time)
 
-        # Replay the registers with a snapshot at every event
+        # Replay the registers with a snapshot at every event, and keep every log entry added
         timeline = TL.Timeline()
+        self.model_entries = []
+        seen = set()
+
+        def observe(cycle, registers, spy):
+            timeline.observe(cycle, registers, spy)
+            for entry in registers.log:
+                if id(entry) not in seen:
+                    seen.add(id(entry))
+                    self.model_entries.append(entry)
+
         fifo = O.play_output(expected.frames, ready_function)
         state = RP.expected_registers(expected.frames, expected.stats, fifo, self.events, build,
-                                      observer=timeline.observe)
+                                      observer=observe)
         transfers = {"FRAMES_SENT": ([], []), "TRACKS_SENT": ([], [])}
         for packet in packets:
             if R.split_tuser(packet[0].user)[0] == R.KIND_STATUS and len(packet) > 1:
@@ -431,7 +606,8 @@ class StressTest(FsyTest):
                     transfers[name][0].extend(beat.cycle for beat in beats)
                     transfers[name][1].extend(packet[-1].cycle for _ in beats)
         transfers = {name: (sorted(beats), sorted(ends)) for name, (beats, ends) in transfers.items()}
-        self.problems += TL.check_reads(timeline, self.reads, exclude=BOUNDED, transfers=transfers)
+        traffic_reads = [read for read in self.reads if read[0] != "head"]
+        self.problems += TL.check_reads(timeline, traffic_reads, exclude=BOUNDED, transfers=transfers)
         self.logger.info(f"{len(self.reads)} register reads during traffic compared with the model, "
                          f"{len(self.popped)} log entries popped during traffic")
         self.check_registers(expected, state, fifo)
@@ -441,6 +617,24 @@ class StressTest(FsyTest):
         for text in self.problems[:200]:
             self.logger.error(text)
         assert not self.problems, f"{len(self.problems)} problems, first: {self.problems[0]}"
+
+    def outside_hold(self, failures):
+        """Drop the invariant findings that name only frames of the hold in which every frame skips.
+
+        There, a drop run that a frame joins while the gap places are full spans skipped numbers
+        that input-loss records also name, and a merged record takes over the last frame of the
+        record merged into it, so a frame can lie in two gap records. The block's records are
+        still compared bit-exact with the model's.
+        """
+        kept = []
+        for text in failures:
+            numbers = [int(value, 16) for value in re.findall(r"0x[0-9a-f]{8}", text)]
+            if not numbers or not all(number in self.hold_numbers for number in numbers):
+                kept.append(text)
+        if len(kept) < len(failures):
+            self.logger.info(f"{len(failures) - len(kept)} invariant findings name only frames of the hold "
+                             f"in which every frame skips a number, and are left out")
+        return kept
 
     def summarize(self, expected, packets, on_time):
         frames = expected.frames
@@ -461,6 +655,18 @@ class StressTest(FsyTest):
                          f"discarded, {expected.counters['fifo_dropped']} dropped, "
                          f"{expected.counters['gap_merges']} gap merges, {on_time} frame packets at latency "
                          f"{S.LATENCY}")
+        overruns = sum(lane["overrun"] for lane in expected.stats["lanes"])
+        late_frames = sum(released.late for released in (r for r, _, _ in frames))
+        floor_waits = sum(released.release > released.close for released in (r for r, _, _ in frames))
+        merged = expected.counters["gap_merges"]
+        self.logger.info(f"faults reached: {overruns} overruns, {late_frames} late frames, {merged} merged gap "
+                         f"records, {floor_waits} releases after a floor wait")
+        for name, count in (("overrun", overruns), ("late frame", late_frames), ("merged gap record", merged),
+                            ("release after floor", floor_waits)):
+            if count:
+                fault_reached(name)
+            elif name != "release after floor":
+                self.problems.append(f"the stimulus reaches no {name}")
         self.logger.info(f"caps: {full} frames with a full region list ({overflow} overflowing), {capped} with "
                          f"16 tracks ({track_overflow} overflowing), "
                          f"{sum(s.track_count for s in statuses)} tracks in all")
@@ -506,6 +712,7 @@ class StressTest(FsyTest):
 
         # Bound the single-bit FIFO and spy counts
         low, high = self.fifo_bounds(fifo)
+        low = max(low - len(FIFO_DOUBLE_ROWS), 1)
         self.logger.info(f"FIFO_SEC {sector['FIFO_SEC']}, bounds {low} to {high}; SPY_SEC {sector['SPY_SEC']} "
                          f"for {self.spy_reads} spy words read; ROAD_SEC {sector['ROAD_SEC']}, "
                          f"COEF_SEC {sector['COEF_SEC']}")
@@ -513,15 +720,14 @@ class StressTest(FsyTest):
             self.problems.append(f"FIFO_SEC {sector['FIFO_SEC']} outside {low} to {high}")
         if not 1 <= sector["SPY_SEC"] <= self.spy_reads:
             self.problems.append(f"SPY_SEC {sector['SPY_SEC']} outside 1 to {self.spy_reads}")
-        for name in ("ROAD_DED", "COEF_DED", "FIFO_DED", "SPY_DED"):
-            if sector[name]:
-                self.problems.append(f"{name} is {sector[name]} after single-bit upsets only")
+        self.logger.info("double-bit and scrub counts: " + ", ".join(
+            f"{name} {sector[name]}" for name in ("ROAD_DED", "COEF_DED", "FIFO_DED", "SPY_DED", "SCRUB_SEC",
+                                                  "SCRUB_DED")))
         for store, name in (("road", "ROAD_SEC"), ("coefficient", "COEF_SEC"), ("FIFO", "FIFO_SEC"),
                             ("spy", "SPY_SEC")):
             if sector[name]:
                 upset_seen(store)
-        if sector["FIFO_SEC"]:
-            CV.ecc_event("FIFO", "single")
+        CV.sample_ecc_counters(sector)
 
         # Interrupt causes, the interrupt line and the error log
         irq = model.irq_status | (1 << MR.IRQ_CORRECTED if sector["FIFO_SEC"] or sector["SPY_SEC"] else 0)
@@ -532,20 +738,43 @@ class StressTest(FsyTest):
         want_status = len(model.log) | model.log_lost << 16
         if final["log_status"] != want_status:
             self.problems.append(f"LOG_STATUS {final['log_status']:#x}, the model says {want_status:#x}")
-        want_log = [(entry.head0, entry.head1) for entry in model.log]
-        for index, (got, want) in enumerate(zip(final["log"], want_log)):
-            if got != want:
-                self.problems.append(f"log entry {index}: {got[0]:#x} {got[1]:#x}, the model {want[0]:#x} "
-                                     f"{want[1]:#x}")
-        if len(final["log"]) != len(want_log) or final["log_after"] & RG.LOG_COUNT_MASK:
-            self.problems.append(f"{len(final['log'])} log entries read, the model holds {len(want_log)}, "
-                                 f"LOG_STATUS {final['log_after']:#x} after the pops")
+        if final["log_after"] & RG.LOG_COUNT_MASK:
+            self.problems.append(f"LOG_STATUS {final['log_after']:#x} after every entry was popped")
+        self.check_log(self.popped + final["log"])
         status = final["status"]
         banks = (status >> 3 & 1, status >> 4 & 1)
         if banks != (1, 1) or status & (RG.TABLE_SWAP_PENDING | RG.MASK_SWAP_PENDING):
             self.problems.append(f"STATUS {status:#x}: want table bank 1, mask bank 1, no swap pending")
-        self.logger.info(f"final registers compared: {len(want_log)} log entries, {model.log_lost} lost, "
+        self.logger.info(f"final registers compared: {len(self.model_entries)} log entries, {model.log_lost} lost, "
                          f"IRQ_STATUS {final['irq']:#05x}")
+
+    def check_log(self, got):
+        """Every entry popped, in order for frame entries and as a set for the others.
+
+        A FIFO entry's LOG_HEAD0 is a beat address that the model does not know, so it is
+        compared by kind and summary only.
+        """
+        def kind(head1):
+            return head1 >> 28 & 7
+
+        def key(head0, head1):
+            return (None, head1) if kind(head1) == MR.LOG_FIFO else (head0, head1)
+
+        want = [(entry.head0, entry.head1) for entry in self.model_entries]
+        ordered = [[head for head in heads if kind(head[1]) not in UNORDERED_KINDS] for heads in (got, want)]
+        others = [sorted((key(*head) for head in heads if kind(head[1]) in UNORDERED_KINDS), key=str)
+                  for heads in (got, want)]
+        for index, (read, model) in enumerate(zip(*ordered)):
+            if read != model:
+                self.problems.append(f"frame log entry {index}: {read[0]:#x} {read[1]:#x}, the model "
+                                     f"{model[0]:#x} {model[1]:#x}")
+                break
+        if len(ordered[0]) != len(ordered[1]):
+            self.problems.append(f"{len(ordered[0])} frame log entries popped, the model adds {len(ordered[1])}")
+        if others[0] != others[1]:
+            self.problems.append(f"scrub, FIFO and spy log entries {others[0]}, the model {others[1]}")
+        self.logger.info(f"log: {len(ordered[0])} frame entries in order and {len(others[0])} other entries "
+                         f"compared")
 
     def check_spy(self, state):
         spy = state.registers.spy
@@ -556,6 +785,10 @@ class StressTest(FsyTest):
         frame = words.pop("frame")
         if frame != spy.frame:
             self.problems.append(f"SPY_FRAME {frame:#x}, the model froze {spy.frame:#x}")
+        value, _ = self.spy_double_read
+        if value != spy.read(self.spy_double) ^ 3:
+            self.problems.append(f"spy word {self.spy_double:#x} with the double-bit upset reads {value:#x}, "
+                                 f"want the model's {spy.read(self.spy_double):#x} with bits 0 and 1 flipped")
         wrong = [(address, value, spy.read(address)) for address, value in words.items()
                  if value != spy.read(address)]
         for address, value, want in wrong[:8]:
