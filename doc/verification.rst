@@ -275,7 +275,9 @@ sent.
        (late, as is the frame released after it), numbering jumps and a restart, random TREADY and a
        110-frame hold in which every frame skips a number, so that frames drop and gap records merge, a mask
        swap and two table swaps in traffic, and register reads of counters, interrupt causes and the log in
-       traffic. The scrubber runs at interval 2 and finds single-bit and double-bit upsets planted in bank 0
+       traffic. DRIFT_CTRL.TIME_EN and REFINE_EN are set, and every whole lane frame that the faults leave
+       alone carries 0 to 6 time beats with entries of its own hits, as many as fit before the lane's next
+       header and within the window, so some tracks are refined. The scrubber runs at interval 2 and finds single-bit and double-bit upsets planted in bank 0
        of both table stores. Frames read single-bit and double-bit upsets in both table banks, every stored
        output FIFO beat carries a single-bit upset and three a double-bit one, and every spy row is upset,
        with one spy word read across a double-bit upset. Every record is checked bit-exact with the

@@ -452,6 +452,7 @@ class StressTest(FsyTest):
         await self.wait_init()
         await self.write(self.regs.SCRUB_CTRL, SCRUB_INTERVAL << 4)
         await self.write(self.regs.IRQ_ENABLE, IRQ_ALL)
+        await self.write(RG.DRIFT_CTRL, RG.TIME_EN | RG.REFINE_EN, frames=True)
 
         # Plant the scrubber's finds in bank 0 and start it
         shapes = SP.shape_frames(self.rng, build, SHAPES)
@@ -490,14 +491,14 @@ class StressTest(FsyTest):
         start = self.bench.cycle + 40
         hold_at = int(FRAMES * 0.68)
         plan = SP.build_plan(self.rng, build, shapes, FRAMES, start, int(self.rng.integers(0, 1 << 32)),
-                             skipping=(hold_at, hold_at + HOLD_FRAMES))
+                             skipping=(hold_at, hold_at + HOLD_FRAMES), time_beats=True)
         self.hold_numbers = {(plan.numbers[index] + step) & 0xFFFFFFFF
                              for index in range(hold_at, hold_at + HOLD_FRAMES) for step in (-1, 0)}
         length = start + FRAMES * SP.PERIOD + 2000
         ready = SP.ready_table(self.rng, plan, FRAMES, hold_at, HOLD_FRAMES, length)
         lanes = plan.schedule.lanes()
         self.closes = sorted(released.close for released, _, _ in
-                             S.run_lanes(lanes, build, F.Tables(build), P.default_config())[0])
+                             S.run_lanes(lanes, build, F.Tables(build), P.default_config(), time_en=True)[0])
         self.logger.info(f"{FRAMES} frames from cycle {start}, {sum(plan.busy)} busy, "
                          f"{len(plan.faults)} lane and numbering faults, TREADY low from "
                          f"{plan.hold[0]} to {plan.hold[1]}")
@@ -572,7 +573,7 @@ class StressTest(FsyTest):
             if not target["double"] and self.rewrites.get(location, self.bank0_from) >= self.bank0_from:
                 self.problems.append(f"{location} was scrubbed in cycle {self.rewrites.get(location)}, not "
                                      f"before bank 0 became active in cycle {self.bank0_from}")
-        expected = board.expect(lanes, None, self.frame_cfg, 32, ready_function)
+        expected = board.expect(lanes, None, self.frame_cfg, 32, ready_function, time_en=self.schedule.time_en)
         packets, partial = split_packets(self.bench.beats)
         if partial:
             board.fail(f"{len(partial)} beats left without TLAST")
@@ -667,6 +668,10 @@ class StressTest(FsyTest):
                 fault_reached(name)
             elif name != "release after floor":
                 self.problems.append(f"the stimulus reaches no {name}")
+        refined = sum(track.refined for _, _, result in frames for track in result.tracks)
+        self.logger.info(f"refinement: {refined} of {sum(s.track_count for s in statuses)} tracks refined")
+        if not refined:
+            self.problems.append("no track is refined")
         self.logger.info(f"caps: {full} frames with a full region list ({overflow} overflowing), {capped} with "
                          f"16 tracks ({track_overflow} overflowing), "
                          f"{sum(s.track_count for s in statuses)} tracks in all")
