@@ -77,6 +77,20 @@ Weaknesses
    * - Some stimuli use whole-wire stereo images
      - The cap and spy tests and the tied-pattern cases shift the stereo image by whole wires with the axial
        slope, so they do not exercise real stereo images.
+   * - The refinement's sign comes from the pattern's mean crossing
+     - A correction takes its side of the wire from the sign of the pattern's nominal crossing in the
+       reference layer. A track that crosses that layer on the other side of the wire gets a correction of the
+       wrong sign, up to two drift distances off. Layers whose nominal crossing is near zero are the most
+       exposed, and the fixed reference order 2, 3, 1, 4, 0, 5 does not prefer the layer whose side is surest.
+       The model shares this, so the tests do not see it.
+   * - The resolution figure rests on the generator
+     - Every timed hit gets the bin nearest to its straight track's exact distance from the wire, with no
+       drift-time smearing and no time on a noise hit that a segment uses. ``test_drift_resolution`` measures the
+       layer-0 estimate ``w + (N[k][0] + c) / 16`` of the specification, while the fit takes ``16 w + c``.
+   * - The effect of refinement on the track codes is not measured
+     - The coefficient tables are fitted by the model to cell offsets and scaled to 1/16 cell, and no test
+       measures whether refined codes lie closer to the generator's true momentum and angles than unrefined
+       ones.
    * - A header missed behind an overrun
      - A header that finds two completions waiting is judged two cycles later, and the two beats after it are
        taken as its hit beats. When it proves an overrun, a good header among those two beats is missed,
@@ -106,9 +120,9 @@ Weaknesses
        records also name, and a merged record can cover a frame that a placed record names, so such frames
        lie in two gap records. The block gives the same records as the model there.
    * - Cycle-level timing left open by the specification
-     - The specification does not give the cycle in which a counter counts its event, when FRAMES_SENT and
-       TRACKS_SENT count relative to the beats, or the beat cycles under backpressure. The tests check these
-       within windows or against the port.
+     - The specification gives the cycle in which a counter counts its event, but not the beat cycles under
+       backpressure, and the reference model's counters are not cycle-exact. The tests check counters within
+       windows and the beats against the port.
    * - Synthesis closure rests on the tool's aim
      - Synthesis aims at 88% of the period. Without that aim it spends all slack that its layout estimate
        allows and the netlist missed by about 230 ps. The clock in the constraints is unchanged.
