@@ -85,7 +85,7 @@ Weaknesses
        The model shares this, so the tests do not see it.
    * - The resolution figure rests on the generator
      - Every timed hit gets the bin nearest to its straight track's exact distance from the wire, with no
-       drift-time smearing and no time on a noise hit that a segment uses. ``test_drift_resolution`` measures the
+       drift-time smearing, and noise hits get random bins. ``test_drift_resolution`` measures the
        layer-0 estimate ``w + (N[k][0] + c) / 16`` of the specification, while the fit takes ``16 w + c``.
    * - The effect of refinement on the track codes is not measured
      - The coefficient tables are fitted by the model to cell offsets and scaled to 1/16 cell, and no test
