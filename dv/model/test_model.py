@@ -324,6 +324,107 @@ def test_input_loss_record_enters_a_cycle_ahead_of_its_frame():
           f"{entry}")
 
 
+def lone_lane_stream(offset, number=2):
+    """Lane 0 completes frame 2 alone `offset` cycles after frame 1's close.
+
+    Lane 0 runs a frame ahead and lanes 1 to 5 send nothing for frame 2.
+    `number` renumbers that frame and the one after it follows on, so a value
+    past 2 gives the frame an input-loss gap record.
+    """
+    plane = np.zeros((P.LAYERS, P.LARGE.wires), dtype=bool)
+    close = 157
+    lanes = [[] for _ in range(P.LANES)]
+
+    # Send frames 0, 1 and the last on lanes 1 to 5
+    for lane in range(1, P.LANES):
+        for frame, header in ((0, 100), (1, 132), (number + 1, 196)):
+            beats = L.lane_frame(frame, lane, plane)
+            lanes[lane] += [[header + i, b] for i, b in enumerate(beats)]
+
+    # Send lane 0 ahead, with frame 2 ending just after the close of frame 1
+    trailers = ((0, 100), (1, close + offset - 26), (number, close + offset),
+                (number + 1, 221))
+    for frame, trailer in trailers:
+        beats = L.lane_frame(frame, 0, plane)
+        first = trailer - len(beats) + 1
+        lanes[0] += [[first + i, b] for i, b in enumerate(beats)]
+    return lanes, close
+
+
+@pytest.mark.parametrize("offset, number, late", [
+    (-1, 2, True), (0, 2, True), (1, 2, True), (2, 2, False),
+    (2, 3, True), (3, 3, False)])
+def test_lone_lane_after_close_enters_behind_previous_frame(offset, number,
+                                                            late):
+    lanes, close = lone_lane_stream(offset, number)
+    released, stats = S.run_lanes(lanes, P.LARGE, F.Tables(P.LARGE),
+                                  P.default_config())
+    frames = [r for r, _, _ in released]
+    previous, alone, last = frames[1:]
+    gap = int(alone.gap is not None)
+    print(f"anchors {previous.anchor} and {alone.anchor}, release "
+          f"{alone.release}, packet of {2 + gap} beats with any gap record, "
+          f"late {alone.late}")
+
+    # Check the windows, the lane codes and the late flags
+    assert [r.frame for r in frames] == [0, 1, number, number + 1]
+    assert (previous.close, alone.anchor) == (close, close + offset)
+    assert alone.lane_code == [R.LANE_OK] + [R.LANE_ABSENT] * 5
+    assert alone.gap == ((2, 2) if number == 3 else None)
+    assert alone.release - alone.anchor <= S.RELEASE_RESERVE
+    assert [r.late for r in frames] == [False, False, late, False]
+    assert not any(r.late_unspecified for r in frames)
+    assert stats["sector"]["late_frames"] == int(late)
+
+    # Check that the first beat enters right after frame 1's last beat
+    fifo = O.play_output(released)
+    order = [(p.kind, p.frame) for p in fifo.sent]
+    kinds = ([R.KIND_STATUS] * 2 + [R.KIND_GAP_INPUT] * gap
+             + [R.KIND_STATUS] * 2)
+    assert [kind for kind, _ in order] == kinds
+    packets = {p.frame: p for p in fifo.sent if p.kind == R.KIND_STATUS}
+    on_time = S.entry_cycle(alone.anchor, 2) - gap
+    follows = packets[1].offered + 2
+    assert packets[number].offered - gap == max(on_time, follows)
+    assert packets[1].cycles[-1] == previous.anchor + S.LATENCY
+    assert packets[number + 1].cycles[-1] == last.anchor + S.LATENCY
+    if late:
+        beats = O.stream_beats(fifo.sent)
+        cycles = [cycle for cycle, _ in beats[2:6 + gap]]
+        assert cycles == list(range(cycles[0], cycles[0] + 4 + gap))
+    else:
+        assert packets[number].cycles[-1] == alone.anchor + S.LATENCY
+
+    # Check the counter, summary bit and interrupt in the register model
+    state = RP.expected_registers(released, stats, fifo)
+    sector, _ = state.counters()
+    assert sector["late_frames"] == int(late) and state.late[2] == late
+    assert bool(state.summaries[2] >> RG.SUM_LATE & 1) == late
+    assert bool(state.registers.irq_status >> RG.IRQ_LATE_FRAME & 1) == late
+    if late:
+        assert RP.frame_lateness(released)[2] == (True,
+                                                  packets[number].offered)
+
+
+def test_entry_order_chains_late_packets():
+    # Give three frames one anchor, so each waits for the one before
+    order = S.EntryOrder()
+    frames = [S.Released(n, 0, 1000, 1000 + 24 * n, [0] * 6, [False] * 6,
+                         False, None, None) for n in range(3)]
+    placed = [order.place(frame, 4) for frame in frames]
+    on_time = S.entry_cycle(1000, 4)
+    assert placed == [(on_time, False), (on_time + 4, True),
+                      (on_time + 8, True)]
+
+    # Let a frame whose release came more than 40 cycles late keep its cycle
+    late = S.Released(3, 0, 1000, 1100, [0] * 6, [False] * 6, False, None,
+                      None, late=True)
+    entry, behind = order.place(late, 2)
+    assert (entry, behind) == (O.due_cycle(late) - 1 - S.ENTRY_LEAD, True)
+    shifts = [cycle - on_time for cycle, _ in placed]
+    print(f"entries {shifts} cycles after the on-time cycle")
+
+
 def test_register_defaults_decode_to_config():
     assert P.config_from_registers({}) == P.default_config()
     cfg = P.config_from_registers({"CTRL": 1, "FILTER": 0x33})

@@ -4,8 +4,8 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from . import records as R
-from .stream import (ENTRY_LEAD, FIFO_FRAMES, GAP_PLACES, GAP_QUEUE, LATENCY,
-                     RELEASE_RESERVE)
+from .stream import (ENTRY_LEAD, FIFO_FRAMES, GAP_PLACES, GAP_QUEUE,
+                     EntryOrder, due_cycle)
 
 MASK32 = 0xFFFFFFFF
 
@@ -31,13 +31,6 @@ class Packet:
         if self.kind != R.KIND_STATUS:
             self.beats = R.gap_packet(self.kind, self.first, self.last,
                                       self.merged)
-
-
-def due_cycle(released):
-    """Cycle the frame packet's last beat leaves with TREADY high."""
-    if released.late:
-        return released.release + LATENCY - RELEASE_RESERVE
-    return released.anchor + LATENCY
 
 
 class OutputFifo:
@@ -159,19 +152,13 @@ def play_output(frames, ready=None, until=None):
     """
     ready = ready or (lambda cycle: True)
     arrivals = []
-    previous = None
+    order = EntryOrder()
     for index, (released, status, result) in enumerate(frames):
         beats = R.frame_packet(status, result.tracks)
-        due = due_cycle(released)
-        earliest = due - len(beats) + 1
+        entry, _ = order.place(released, len(beats))
+        earliest = entry + ENTRY_LEAD
         packet = Packet(R.KIND_STATUS, beats, earliest, frame=released.frame,
-                        due=due, source=index)
-        entry = earliest - ENTRY_LEAD
-
-        # Keep release order when a frame's anchor lies ahead of the one before
-        if previous is not None and entry <= previous:
-            entry = previous + 1
-        previous = entry
+                        due=due_cycle(released), source=index)
 
         # Enter the input-loss gap record one cycle ahead of its frame
         if released.gap is not None:

@@ -8,6 +8,7 @@ from . import params as P
 from . import records as R
 from . import regs as RG
 from . import spy as SP
+from . import stream as S
 
 WRITE_PHASE = 0
 EVENT_PHASE = 1
@@ -72,12 +73,23 @@ class RunState:
 def frame_lateness(frames):
     """Per frame: (late, cycle it was found late or None).
 
-    A frame is late when it was released more than 40 cycles after its
-    anchor. A frame held back only by TREADY or by older packets in the
-    FIFO is not late.
+    A frame released more than 40 cycles after its anchor is found late at
+    its release. A frame that is late only because its packet waits behind
+    the previous one is found late in the cycle its packet enters the FIFO.
+    A frame held back only by TREADY or by older packets in the FIFO is not
+    late.
     """
-    return [(True, released.release) if released.late else (False, None)
-            for released, _, _ in frames]
+    order = S.EntryOrder()
+    lateness = []
+    for released, _, result in frames:
+        entry, _ = order.place(released, 2 + len(result.tracks))
+        if not released.late:
+            lateness.append((False, None))
+        elif released.release - released.anchor > S.RELEASE_RESERVE:
+            lateness.append((True, released.release))
+        else:
+            lateness.append((True, entry))
+    return lateness
 
 
 class Replay:

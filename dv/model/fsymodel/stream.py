@@ -296,6 +296,41 @@ def entry_cycle(anchor, beats):
     return anchor + LATENCY - beats + 1 - ENTRY_LEAD
 
 
+def due_cycle(released):
+    """Cycle the frame packet's last beat leaves with TREADY high."""
+    if released.late:
+        return released.release + LATENCY - RELEASE_RESERVE
+    return released.anchor + LATENCY
+
+
+class EntryOrder:
+    """Frame packets entering the output FIFO back to back in release order.
+
+    A packet's input-loss gap record enters in the cycle ahead of it, and
+    the first beat of either waits for the cycle after the previous packet's
+    last beat.
+    """
+
+    def __init__(self):
+        self.free = None
+
+    def place(self, released, beats):
+        """Return the frame packet's entry cycle and whether it falls behind.
+
+        The packet falls behind when its first beat, on time, would enter
+        before the previous packet's last beat has.
+        """
+        gap = int(released.gap is not None)
+        on_time = entry_cycle(released.anchor, beats)
+        entry = due_cycle(released) - beats + 1 - ENTRY_LEAD
+        behind = False
+        if self.free is not None:
+            behind = on_time - gap < self.free
+            entry = max(entry, self.free + gap)
+        self.free = entry + beats
+        return entry, behind
+
+
 def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
               time_en=False):
     """Receive and align; return (released frames with their results, stats).
@@ -310,6 +345,7 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
     receivers = [LaneReceiver(l, build.hit_beats, timeout, enable)
                  for l in range(P.LANES)]
     aligner = Aligner(receivers, build)
+    order = EntryOrder()
     last = max(by_cycle) if by_cycle else 0
     until = until if until is not None else last + 2 * timeout + SKEW_WINDOW
     frames = []
@@ -333,10 +369,16 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
             result.sl_count, result.region_count, len(result.tracks),
             table_bank, mask_bank)
 
-        # Mark a late frame that the pipeline could still have kept on time
+        # Judge lateness by release and by entry order
+        beats = 2 + len(result.tracks)
+        entry, behind = order.place(released, beats)
         if released.late:
-            entry = entry_cycle(released.anchor, 2 + len(result.tracks))
-            released.late_unspecified = released.release <= entry
+            on_time = entry_cycle(released.anchor, beats)
+            released.late_unspecified = (released.release <= on_time
+                                         and not behind)
+        elif behind:
+            released.late = True
+            aligner.count("late_frames", entry)
         frames.append((released, status, result))
     events = sorted(aligner.events + [e for r in receivers for e in r.events],
                     key=lambda e: (e[0], -1 if e[1] is None else e[1]))
