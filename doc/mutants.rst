@@ -29,6 +29,38 @@ For a new feature you draw only the lines that it added or changed, with
 ``make mutants-draw MUTANT_SINCE=<commit> MUTANT_DRAW="<units>"``, where each
 unit is written ``UNIT:TEST:FILE[,FILE]`` as in the Makefile's list.
 
+Rows M33 to M44 were drawn this way for drift-time refinement, on the lines
+new or changed since the release 1.0 commit ``824de47``. Each unit below drew
+one control and one datapath row, with ``test_drift_cases`` as its first test.
+The first five units were drawn together with ``MUTANT_COUNT=10`` and the lane
+unit later with ``MUTANT_COUNT=2``, after the receiver's time beats had been
+committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Rows
+   * - refine
+     - ``fsy_drift_refine.sv``, ``fsy_shift_table.sv``
+     - M33, M34
+   * - linker
+     - ``fsy_road_linker.sv``
+     - M35, M36
+   * - fitter
+     - ``fsy_track_fitter.sv``
+     - M37, M38
+   * - regs
+     - ``fsy_regs.sv``, ``fsy_counters.sv``, ``fsy_bank_swap.sv``
+     - M39, M40
+   * - spy
+     - ``fsy_spy.sv``
+     - M41, M42
+   * - lanes
+     - ``fsy_lane_rx.sv``, ``fsy_aligner.sv``, ``fsy_lane_buffers.sv``
+     - M43, M44
+
 Running the rows
 ----------------
 
@@ -331,56 +363,56 @@ Rows
      - 372
      - ``if (reference_tag_q.valid) begin``
      - ``if (!(reference_tag_q.valid)) begin``
-     - ``test_drift_cases``
-     -
+     - ``test_drift_cases::test_first_track_last_segments``
+     - killed
    * - M34
      - refine
      - ``rtl/fsy_shift_table.sv``
      - 69
      - ``PART_SHIFT, PART_NOMINAL: in_range = in_window && 32'(row) < SLOPES;``
      - ``PART_SHIFT, PART_NOMINAL: in_range = in_window || 32'(row) < SLOPES;``
-     - ``test_drift_cases``
-     -
+     - ``test_drift_mutants::test_shift_window_bounds``
+     - killed
    * - M35
      - linker
      - ``rtl/fsy_road_linker.sv``
      - 378
      - ``if (refine_done_i) begin``
      - ``if (!(refine_done_i)) begin``
-     - ``test_drift_cases``
-     -
+     - ``test_drift_cases::test_first_track_last_segments``
+     - killed
    * - M36
      - linker
      - ``rtl/fsy_road_linker.sv``
      - 260
      - ``outer_index |= INDEX_W'(j) & {INDEX_W{outer_pick[j]}};``
      - ``outer_index |= INDEX_W'(j) | {INDEX_W{outer_pick[j]}};``
-     - ``test_drift_cases``
-     -
+     - ``test_drift_cases::test_time_header_bit_error``
+     - killed
    * - M37
      - fitter
      - ``rtl/fsy_track_fitter.sv``
      - 188
      - ``if (token_q[1].valid) begin``
      - ``if (!(token_q[1].valid)) begin``
-     - ``test_drift_cases``
-     -
+     - ``test_drift_cases::test_time_header_bit_error``
+     - killed
    * - M38
      - fitter
      - ``rtl/fsy_track_fitter.sv``
      - 175
      - ``offset_overflow[t] = wide_offset[t][FIT_OFFSET_W] != wide_offset[t][FIT_OFFSET_W-1];``
      - ``offset_overflow[t] = wide_offset[t][FIT_OFFSET_W] == wide_offset[t][FIT_OFFSET_W-1];``
-     - ``test_drift_cases``
-     -
+     - ``test_drift_cases::test_time_header_bit_error``
+     - killed
    * - M39
      - regs
      - ``rtl/fsy_regs.sv``
      - 291
      - ``if (request_addr[AXIL_ADDR_W-1:15] == SPY_HITS_BASE[AXIL_ADDR_W-1:15]) begin``
      - ``if (!(request_addr[AXIL_ADDR_W-1:15] == SPY_HITS_BASE[AXIL_ADDR_W-1:15])) begin``
-     - ``test_drift_cases``
-     -
+     - ``test_drift_cases::test_time_header_bit_error``
+     - killed
    * - M40
      - regs
      - ``rtl/fsy_counters.sv``
@@ -388,45 +420,48 @@ Rows
      - ``assign high_sum = counters_o[index][AXIL_DATA_W-1:INC_W] + (AXIL_DATA_W - INC_W)'(low_sum[INC_W]);``
      - ``assign high_sum = counters_o[index][AXIL_DATA_W-1:INC_W] + (AXIL_DATA_W + INC_W)'(low_sum[INC_W]);``
      - ``test_drift_cases``
-     -
+     - survived
    * - M41
      - spy
      - ``rtl/fsy_spy.sv``
      - 541
      - ``end else if (entry_copy) begin``
      - ``end else if (!(entry_copy)) begin``
-     - ``test_drift_cases``
-     -
+     - ``test_spy::test_spy_request``
+     - killed
    * - M42
      - spy
      - ``rtl/fsy_spy.sv``
      - 486
      - ``bus_ram == SPY_RAM_HITS) begin``
      - ``bus_ram != SPY_RAM_HITS) begin``
-     - ``test_drift_cases``
-     -
+     - ``test_spy::test_spy_request``
+     - killed
    * - M43
      - lanes
      - ``rtl/fsy_lane_buffers.sv``
      - 46
      - ``end else if (event_i[lane].kind == LANE_EV_DONE) begin``
      - ``end else if (event_i[lane].kind != LANE_EV_DONE) begin``
-     - ``test_drift_cases``
-     -
+     - ``test_drift_mutants_lanes::test_time_beats_from_completion``
+     - killed
    * - M44
      - lanes
      - ``rtl/fsy_lane_rx.sv``
      - 250
      - ``write_d.we = data_beat && !overrun_judged;``
      - ``write_d.we = data_beat || !overrun_judged;``
-     - ``test_drift_cases``
-     -
+     - ``test_drift_cases::test_time_header_bit_error``
+     - killed
 
 Rows that are not killed
 ------------------------
 
 A run of all thirty rows took 209 seconds with six rows at a time on the 8-core development machine
-(``make mutants MUTANT_JOBS=6``). Every row is killed except one, which is proved equivalent.
+(``make mutants MUTANT_JOBS=6``). After the drift-time draw every row of the table was run again on a busy
+machine, in three runs of at most three rows at a time that took 1,509 CPU seconds in all. Each drift-time row
+was then run once more with the one test case that it names. Of the 42 rows, 41 are killed, M14 is proved
+equivalent and M40 survives. No row is waived.
 
 Rows M26 and M31 left the table when their lines in ``fsy_fifo_store.sv`` were rewritten (``assign append_pop =
 new_direct || new_stage;`` and the second write staging place, which was removed as unreachable). Rows M31 and
@@ -437,6 +472,19 @@ left the linker bench waiting without a bound, so the bench's waits now have cyc
 and M22 (a wrong frame summary on error-free frames) showed that no test read the error log after clean
 traffic, so ``test_frames`` now checks the counters, the interrupt causes and every log entry against the
 model.
+
+Four drift-time rows survived ``test_drift_cases``. M42 stops every read of the spy hits window, which no
+drift-time case makes, and ``test_spy::test_spy_request`` fails on its watchdog while it waits for one. M34
+lets the shift table take a request outside its window, and M43 lets the lane buffers take T from an idle
+event. Neither shows at the top level, because the registers forward only mapped window addresses and the
+receiver's idle events repeat the buffer and T of its current frame. Each is killed by a test of its own unit
+that sends only what the port tables allow. ``test_drift_mutants`` (toplevel ``fsy_shift_table``) reads and
+writes just below and above the window, and ``test_drift_mutants_lanes`` (toplevel ``fsy_lane_buffers``) sends
+idle events of all zeros. M40 changes no value, as the table below explains.
+
+Rows M33, M38, M41 and M44 change no record in the tests that they name. They are killed by an assertion of
+their unit (``ReadBeforeWrite``, ``OffsetsInRange``, ``EntriesWithHits`` and ``WriteInFrame``), which the
+simulator reports as a failure of the run.
 
 .. list-table::
    :header-rows: 1
@@ -452,3 +500,10 @@ model.
        check the proof with ``scripts/mutants.py equiv M14``, which runs eqy
        on ``fsy_compactor`` before and after the change. It proves all 2,715
        partitions equal in about 30 minutes with four jobs.
+   * - M40
+     - survived
+     - The row widens the carry into the upper 28 bits of a counter to 36
+       bits before the add. The sum is still assigned to the 28-bit
+       ``high_sum``, and the low 28 bits of a sum depend only on the low 28
+       bits of its operands, so the counter takes the same value. The proof
+       with ``scripts/mutants.py equiv M40`` has not finished yet.
