@@ -25,15 +25,6 @@ Failing tests and unmet targets
        inputs come from registers behind the same tree, but no layout of the whole block has shown that.
        Setup, routing, DRC and equivalence pass in both units.
 
-   * - ``test_lanes::test_header_after_close_lane_alone`` (expected failure)
-     - LATE_FRAMES reads 5 where the model counts 0 in the large build and 4 in the small build. Each
-       episode releases the frame after the close with one lane alone, one or two cycles after the close
-       before it, so its anchor can lie at or ahead of the previous frame's, and in the small build a frame
-       leaves the release floor exactly 40 cycles after its anchor. The records are bit-exact at the
-       latency. The model counts a frame late when it is released more than 40 cycles after its anchor,
-       while the specification calls a frame late when its packet enters the output FIFO after its entry
-       cycle, and the two rules part for these frames.
-
 Checks not run
 --------------
 

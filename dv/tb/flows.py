@@ -103,7 +103,14 @@ async def check_sector_counters(test, expected, names=None):
              "LATE_FRAMES": sector["late_frames"],
              "FIFO_DROPPED": expected.counters["fifo_dropped"],
              "GAP_MERGES": expected.counters["gap_merges"]}
+    # Accept either count for a frame whose lateness the specification leaves open
+    open_late = sum(1 for released, _, _ in expected.frames if released.late_unspecified)
     for name in names or model:
+        if name == "LATE_FRAMES" and open_late:
+            low = model[name] - open_late
+            assert low <= got[name] <= model[name], \
+                f"LATE_FRAMES is {got[name]}, the model says {low} to {model[name]}"
+            continue
         assert got[name] == model[name], f"{name} is {got[name]}, the model says {model[name]}"
     return got
 

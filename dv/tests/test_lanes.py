@@ -462,7 +462,7 @@ class test_header_after_close_with_two_held(HeaderAfterCloseTest):
     """The other lanes send on, so the ahead frames are SKEWED."""
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_header_after_close_lane_alone(HeaderAfterCloseTest):
     """The other lanes send nothing for frames k+1 and k+2, so the lane is alone and both are OK.
 
