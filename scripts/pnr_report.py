@@ -13,6 +13,7 @@ SIGNOFF_FIELDS = ("cells", "macros", "area_um2", "utilization_pct", "unrouted_ne
 SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
 POINT_LINE = re.compile(r"^(Startpoint|Endpoint): (\S+)")
 VIOLATIONS_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+PEAK_MEMORY = re.compile(r"^Elapsed time: .*Peak memory: (\d+)KB\.", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -66,6 +67,14 @@ def read_worst_path(path):
     return worst
 
 
+def read_unit_holds(reports):
+    holds = {}
+    for path in sorted(reports.glob("6_signoff_hold_*_*.rpt")):
+        corner, unit = path.stem.removeprefix("6_signoff_hold_").split("_", 1)
+        holds.setdefault(unit, {})[corner] = read_worst_path(path)
+    return holds
+
+
 def read_drc_count(log):
     counts = VIOLATIONS_LINE.findall(read_text(log))
     if not counts:
@@ -81,6 +90,22 @@ def read_run_time(folder):
     return int(text)
 
 
+def read_peak_memory(logs):
+    peaks = [
+        int(kilobytes)
+        for log in sorted(logs.glob("*.log"))
+        for kilobytes in PEAK_MEMORY.findall(log.read_text(errors="replace"))
+    ]
+    if not peaks:
+        raise ReportError(f"{logs}: no stage log gives its peak memory")
+    return max(peaks) / 2**20
+
+
+def last_stage(logs):
+    stages = sorted(log.stem for log in logs.glob("*.log"))
+    return stages[-1] if stages else "none"
+
+
 def read_equivalence(folder):
     status = folder / "equiv.rc"
     text = read_text(status).strip()
@@ -89,17 +114,21 @@ def read_equivalence(folder):
     return int(text)
 
 
-def unit_result(folder, unit, flow_variant):
+def unit_result(folder, unit, flow_variant, proved_apart):
     reports = folder / "reports" / "asap7" / unit / flow_variant
     logs = folder / "logs" / "asap7" / unit / flow_variant
+    if not (reports / "6_signoff.rpt").is_file():
+        raise ReportError(f"no sign-off report, the flow reached {last_stage(logs)}")
     figures = read_signoff(reports / "6_signoff.rpt")
     paths = {}
     for corner in CORNERS:
         for check in CHECKS:
             paths[(check, corner)] = read_worst_path(reports / f"6_signoff_{check}_{corner}.rpt")
+    unit_holds = read_unit_holds(reports)
     drc = read_drc_count(logs / "5_2_route.log")
     run_time = read_run_time(folder)
-    equivalence = read_equivalence(folder)
+    peak_memory = read_peak_memory(logs)
+    equivalence = None if proved_apart else read_equivalence(folder)
 
     faults = []
     for (check, corner), (slack, start, end) in paths.items():
@@ -111,27 +140,39 @@ def unit_result(folder, unit, flow_variant):
         faults.append(f"{int(figures['unrouted_nets'])} unrouted nets")
     if equivalence:
         faults.append(f"routed netlist not proved equal to the RTL (exit {equivalence})")
-    return figures, paths, drc, run_time, equivalence, faults
+    return figures, paths, unit_holds, drc, run_time, peak_memory, equivalence, faults
+
+
+def equivalence_word(equivalence):
+    if equivalence is None:
+        return "units"
+    return "pass" if equivalence == 0 else "fail"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--pnr-dir", required=True, type=Path, help="folder of the unit folders")
     parser.add_argument("--flow-variant", default="base")
+    parser.add_argument(
+        "--proved-apart",
+        default="",
+        help="units whose routed netlist is not proved, since make equiv-units proves their parts",
+    )
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    proved_apart = set(args.proved_apart.split())
 
     header = (
         f"{'unit':<20} {'cells':>7} {'macros':>6} {'area um2':>10} {'util %':>6} "
         f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
-        f"{'DRC':>4} {'unrouted':>8} {'equiv':>6} {'time s':>7}"
+        f"{'DRC':>4} {'unrouted':>8} {'equiv':>6} {'time s':>7} {'peak GB':>7}"
     )
     print(header)
     failed = []
     for unit in args.units:
         try:
-            figures, paths, drc, run_time, equivalence, faults = unit_result(
-                args.pnr_dir / unit, unit, args.flow_variant
+            figures, paths, unit_holds, drc, run_time, peak_memory, equivalence, faults = unit_result(
+                args.pnr_dir / unit, unit, args.flow_variant, unit in proved_apart
             )
         except ReportError as error:
             print(f"{unit:<20} error: {error}")
@@ -143,8 +184,13 @@ def main():
             f"{paths[('setup', 'WC')][0]:>9.1f} {paths[('hold', 'WC')][0]:>8.1f} "
             f"{paths[('setup', 'BC')][0]:>9.1f} {paths[('hold', 'BC')][0]:>8.1f} "
             f"{drc:>4} {int(figures['unrouted_nets']):>8} "
-            f"{'pass' if equivalence == 0 else 'fail':>6} {run_time:>7.0f}"
+            f"{equivalence_word(equivalence):>6} {run_time:>7.0f} {peak_memory:>7.1f}"
         )
+        for inner, corners in unit_holds.items():
+            for corner, (slack, start, end) in sorted(corners.items(), reverse=True):
+                print(f"  {unit}: worst hold into {inner} at {corner}: {slack:.1f} ps from {start} to {end}")
+        if equivalence is None:
+            print(f"  {unit}: routed netlist not proved, its units are proved by make equiv-units")
         for fault in faults:
             print(f"  {unit}: {fault}")
         if faults:
