@@ -47,3 +47,18 @@ foreach corner $::env(CORNERS) {
       -format full > [file join $::env(REPORTS_DIR) 6_signoff_${check}_${corner}.rpt]
   }
 }
+
+# Write the worst hold path into each unit that misses hold on its own
+# Laid out alone, the noise filter and the wire mask miss hold from input
+# ports straight into registers. In the whole build registers drive those
+# inputs, so the whole layout writes their own worst paths as well.
+foreach unit {u_noise_filter u_wire_mask} {
+  set endpoints [get_pins -quiet $unit/*/D]
+  if { [llength $endpoints] == 0 } {
+    continue
+  }
+  foreach corner $::env(CORNERS) {
+    report_checks -path_delay min -corner $corner -to $endpoints -group_path_count 1 -digits 1 \
+      -format full > [file join $::env(REPORTS_DIR) 6_signoff_hold_${corner}_${unit}.rpt]
+  }
+}
