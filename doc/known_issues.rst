@@ -21,9 +21,11 @@ Failing tests and unmet targets
        ``hits_q``). The first runs timed the ports against an ideal clock and missed by 296 ps and 155 ps.
        The second gave the port delays a virtual clock that follows the tree's earliest arrival, which
        closed the suppressor and the spy buffer but not these two, since their input registers are spread
-       over a large die. Hold repair stops with the rows beside those registers full. Inside the block these
-       inputs come from registers behind the same tree, but no layout of the whole block has shown that.
-       Setup, routing, DRC and equivalence pass in both units.
+       over a large die. Hold repair stops with the rows beside those registers full. Setup, routing, DRC and
+       equivalence pass in both units. Inside the block these inputs come from registers behind the same
+       tree, and the one layout of the whole small build (``make pnr PNR_UNIT=fsy_top``) met hold at the data
+       input of every register of both units, the worst by 8.9 ps at BC (``u_wire_mask/dead_q`` to
+       ``u_noise_filter/dead_q``) and by 12.9 ps into the wire mask.
 
 Checks not run
 --------------
@@ -34,9 +36,11 @@ Checks not run
 
    * - Check
      - Reason
-   * - Layout of the whole small build
-     - Only the units were laid out. The whole small build has about 765,000 cells after synthesis, and there
-       was neither the time nor the free memory beside the unit runs to try it.
+   * - Layout of the whole large build, and a second layout of the whole small build
+     - The whole small build was laid out once, on the release 1.0 logic. Every net was routed with no DRC
+       violation, and setup and hold were met at WC and BC, hold by only 0.7 ps at BC. It took 90 minutes and
+       10.4 GB. Its routed netlist is proved only through the units, and its ports were timed against an
+       ideal clock. The large build has about 1.4 million cells after synthesis and was not tried.
    * - Equivalence of a whole build's netlist
      - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes

@@ -90,8 +90,8 @@ and system, children included), and that run gave these:
 and times the routed and extracted layout at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC,
 0.77 V, 25 C) of ASAP7. A unit that `fsy_top` instantiates several times is laid out once. The register block
 is laid out as the four modules that `fsy_top` instantiates (`fsy_axil_slave`, `fsy_regs`, `fsy_scrubber` and
-`fsy_spy`), and the two-register reset synchronizer is not laid out. The whole small build (766,016 cells
-after synthesis) has not been laid out.
+`fsy_spy`), and the two-register reset synchronizer is not laid out. `make pnr PNR_UNIT=fsy_top` lays out
+the whole small build with the same settings and constraints, and its row closes the table.
 
 The table gives one `make pnr` run of every unit on the released RTL and constraints. Slack is in ps, and the
 cell count includes the buffers that placement, clock tree and hold repair add. Run times are wall-clock times
@@ -116,6 +116,19 @@ of the layout flow with 1 or 2 threads on a shared 8-core machine.
 | `fsy_regs` | 30,240 | 0 | 4,121 | 45.3% | 360.7 | 43.7 | 1007.4 | 8.1 | 0 | 0 | proved | 185 |
 | `fsy_scrubber` | 569 | 0 | 78 | 49.0% | 1088.4 | 3.6 | 1345.0 | 5.5 | 0 | 0 | proved | 68 |
 | `fsy_spy` | 20,612 | 4 | 13,413 | 44.4% | 30.5 | 37.7 | 821.3 | 0.3 | 0 | 0 | proved | 168 |
+| `fsy_top` (whole small build) | 850,616 | 29 | 208,575 | 41.6% | 139.9 | 29.6 | 875.8 | 0.7 | 0 | 0 | by unit | 5,167 |
+
+The whole small build was laid out once, on the RTL of commit 9846f7b, which holds the release 1.0 logic with
+the new ports of drift-time refinement tied off. Synthesis gave 764,904 cells and 144,999 flip-flops, and the
+clock tree, repair and 13,593 hold buffers brought the layout to the count above. The run took 90 minutes
+of wall-clock time with 4 threads, of which synthesis took 213 s and the layout flow 5,167 s (placement 23
+minutes, clock tree 16, global routing 11, detailed routing 18, and fill, final report and GDS 13). Its peak
+memory was 10.4 GB, in detailed routing. Other engineers' simulator regressions, Verilator runs, formal
+proofs, a synthesis of the large build (7.8 GB) and unit layouts ran beside it, with a load average of up to
+46 on the 8 cores, so the flow got about 1.2 cores on average. The routed netlist was not proved equal to the
+RTL, because a build is proved unit by unit (`make equiv-units`). Note that in this run the port clock kept
+a latency of 0 from the clock tree on, against a tree arrival of about 690 ps at the registers, so the ports
+of `fsy_top` were timed against an ideal clock.
 
 The aligner, wire mask, noise filter, region pairer and compactor have more than 40,000 cells after
 synthesis. They are laid out whole, because none has a size parameter and none splits into sub-units below
@@ -127,7 +140,15 @@ unit's registers, since inside the block every port is driven or read by registe
 the ports timed against an ideal clock instead, four units missed hold. The noise filter and the wire mask
 still miss hold on input ports that reach a register through no logic, because their input registers are
 spread over a large die and hold repair stops with the rows beside them full. Both are listed in
-`doc/known_issues.rst` with the best figure of two runs.
+`doc/known_issues.rst` with the best figure of two runs. In the whole layout these inputs are driven by the
+registers of the unit before, and every register of both units meets hold at WC and BC. The sign-off hook
+writes the worst hold path into each of them (`6_signoff_hold_<corner>_<instance>.rpt`), and `make pnr`
+prints it:
+
+| Instance | Hold WC | Hold BC | Worst path at BC |
+| --- | ---: | ---: | --- |
+| `u_noise_filter` | 55.2 | 8.9 | `u_wire_mask/dead_q[329]` to `u_noise_filter/dead_q[329]` |
+| `u_wire_mask` | 56.8 | 12.9 | `u_aligner/ctl_q[41]` to `u_wire_mask/ctl_q[41]` |
 
 ## Running the checks
 
