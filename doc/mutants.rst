@@ -420,7 +420,7 @@ Rows
      - ``assign high_sum = counters_o[index][AXIL_DATA_W-1:INC_W] + (AXIL_DATA_W - INC_W)'(low_sum[INC_W]);``
      - ``assign high_sum = counters_o[index][AXIL_DATA_W-1:INC_W] + (AXIL_DATA_W + INC_W)'(low_sum[INC_W]);``
      - ``test_drift_cases``
-     - survived
+     - equivalent
    * - M41
      - spy
      - ``rtl/fsy_spy.sv``
@@ -460,8 +460,8 @@ Rows that are not killed
 A run of all thirty rows took 209 seconds with six rows at a time on the 8-core development machine
 (``make mutants MUTANT_JOBS=6``). After the drift-time draw every row of the table was run again on a busy
 machine, in three runs of at most three rows at a time that took 1,509 CPU seconds in all. Each drift-time row
-was then run once more with the one test case that it names. Of the 42 rows, 41 are killed, M14 is proved
-equivalent and M40 survives. No row is waived.
+was then run once more with the one test case that it names. Of the 42 rows, 40 are killed and two (M14 and
+M40) are proved equivalent. No row is waived.
 
 Rows M26 and M31 left the table when their lines in ``fsy_fifo_store.sv`` were rewritten (``assign append_pop =
 new_direct || new_stage;`` and the second write staging place, which was removed as unreachable). Rows M31 and
@@ -480,7 +480,7 @@ event. Neither shows at the top level, because the registers forward only mapped
 receiver's idle events repeat the buffer and T of its current frame. Each is killed by a test of its own unit
 that sends only what the port tables allow. ``test_drift_mutants`` (toplevel ``fsy_shift_table``) reads and
 writes just below and above the window, and ``test_drift_mutants_lanes`` (toplevel ``fsy_lane_buffers``) sends
-idle events of all zeros. M40 changes no value, as the table below explains.
+idle events of all zeros. M40 is proved equivalent below.
 
 Rows M33, M38, M41 and M44 change no record in the tests that they name. They are killed by an assertion of
 their unit (``ReadBeforeWrite``, ``OffsetsInRange``, ``EntriesWithHits`` and ``WriteInFrame``), which the
@@ -501,9 +501,11 @@ simulator reports as a failure of the run.
        on ``fsy_compactor`` before and after the change. It proves all 2,715
        partitions equal in about 30 minutes with four jobs.
    * - M40
-     - survived
+     - equivalent
      - The row widens the carry into the upper 28 bits of a counter to 36
        bits before the add. The sum is still assigned to the 28-bit
        ``high_sum``, and the low 28 bits of a sum depend only on the low 28
-       bits of its operands, so the counter takes the same value. The proof
-       with ``scripts/mutants.py equiv M40`` has not finished yet.
+       bits of its operands, so the counter takes the same value. You check
+       the proof with ``scripts/mutants.py equiv M40``, which runs eqy on
+       ``fsy_counters``. It proves all 621 partitions equal in 11 minutes
+       with five jobs on a busy machine.
