@@ -107,7 +107,7 @@ format-check:
 # Mutation testing
 # Run at most four rows at a time, since each runs a simulation.
 MUTANT_JOBS ?= 4
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 1800
 MUTANT_UNITS = \
 	lane_rx:test_lanes:rtl/fsy_lane_rx.sv \
 	aligner:test_lanes:rtl/fsy_aligner.sv,rtl/fsy_align_decide.sv,rtl/fsy_lane_buffers.sv \

@@ -463,9 +463,9 @@ machine, in three runs of at most three rows at a time that took 1,509 CPU secon
 was then run once more with the one test case that it names. Of the 42 rows, 40 are killed and two (M14 and
 M40) are proved equivalent. No row is waived.
 
-Rows M26 and M31 left the table when their lines in ``fsy_fifo_store.sv`` were rewritten (``assign append_pop =
-new_direct || new_stage;`` and the second write staging place, which was removed as unreachable). Rows M31 and
-M32 were drawn for the same unit in their places.
+Row M26 left the table when its line in ``fsy_fifo_store.sv`` (``assign append_pop = new_direct || new_stage;``)
+was rewritten, and row M31 was drawn for the same unit in its place. Row M31 left in turn when the second write
+staging place, which it mutated, was removed as unreachable, and row M32 was drawn in its place.
 
 Three rows were first not killed and are now killed by tests added for them. M17 (a scrub active out of reset)
 left the linker bench waiting without a bound, so the bench's waits now have cycle bounds and a watchdog. M21
