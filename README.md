@@ -2,19 +2,24 @@
 
 Forsythia-TF is a Level-1 track trigger for one sector of a drift chamber with six superlayers of six
 layers. It takes one hit frame per 32 cycles on six 64-bit lanes, finds superlayer segments by shift-and-sum,
-pairs them into region segments, links them through a road table and fits each road with a linear fit. Every
+pairs them into region segments, links them through a road table and fits each road with a linear fit. Drift
+times sent in the lane frames refine each segment's position to 1/16 of a cell before the fit. Every
 frame leaves as one status record and up to 16 track records on a 64-bit AXI4-Stream port, at one fixed
 latency. Registers and tables are reached over AXI4-Lite. The design is hand-written SystemVerilog for one
 480 MHz clock in ASAP7.
 
-This is release 1.0, which the BUILD register gives as major version 1, minor version 0. Its open items are
-listed in `doc/known_issues.rst`.
+This is release 1.1, which adds drift-time refinement and which the BUILD register gives as major version 1,
+minor version 1. Its open items are listed in `doc/known_issues.rst`.
 
 ```
  lanes x6 --> lane_rx x6 --> aligner --> wire_mask --> noise_filter --> seg_finder x6 --> suppressor x6
-                                                                                             |
- AXI4-Stream <-- out_fifo <-- record_fmt <-- track_fitter <-- road_linker <-- compactor <-- region_pairer x3
-                                                 |                |
+                                |                                                            |
+                                | entry lists                                                v
+                                +-----------------------> drift_refine <-- compactor <-- region_pairer x3
+                                                              |                |
+                                                  corrections v                v
+ AXI4-Stream <-- out_fifo <-- record_fmt <--------------- track_fitter <-- road_linker
+
  AXI4-Lite --> axil_slave --> regs --+-- config bus to shift table, masks, roads, coefficients, spy
                                      +-- counters, error log, interrupt, scrubber, spy buffer
 ```
@@ -28,7 +33,11 @@ listed in `doc/known_issues.rst`.
 - Segment finder with a run-time table of 16 slope patterns (8 in the small build), one pattern per cycle.
 - Neighbour suppression, region pairing over 16 phi offsets, 8 region segments kept per region.
 - Road linker over two SECDED-protected banks of 8,192 roads, one wide read per inner segment.
-- Linear track fit from 1,024 SECDED-protected coefficient classes, rounded and saturated to 16 bits.
+- Optional time beats in each lane frame, with up to 24 drift-time entries, checked by the CRC.
+- Drift-time refinement of both superlayer segments of every kept region segment, from programmable nominal
+  crossings and a distance table, beside the road linker so that it adds no latency.
+- Linear track fit from 1,024 SECDED-protected coefficient classes on offsets in 1/16 cell, rounded and
+  saturated to 16 bits.
 - Hitless bank swaps, background scrubbing, error log, interrupt and a spy buffer for one frame.
 - A 64-frame output FIFO that drops whole frames and reports every dropped or lost frame in a gap record.
 - Two builds from one source: large (256 wires per layer) and small (128 wires per layer).
