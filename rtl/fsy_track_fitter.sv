@@ -43,8 +43,8 @@ module fsy_track_fitter
   localparam int unsigned TERMS_PER_CODE = FIT_TERMS + 1;
   localparam int unsigned WIDE_OFFSET_W = FIT_OFFSET_W + 1;
   localparam int unsigned PRODUCT_W = COEF_W + FIT_OFFSET_W;
-  localparam int unsigned PIECES = 3;
-  localparam int unsigned PIECE_W = 5;
+  localparam int unsigned PIECES = 4;
+  localparam int unsigned PIECE_W = 4;
   localparam int unsigned TOP_PIECE_W = FIT_OFFSET_W - (PIECES - 1) * PIECE_W;
   localparam int unsigned PIECE_PRODUCT_W = COEF_W + PIECE_W + 1;
   localparam int unsigned ACC_W = PRODUCT_W + 3;
@@ -203,9 +203,10 @@ module fsy_track_fitter
   end
 
   // Multiply stage
-  // Each 16 x 14 product is taken in three pieces of the offset, two unsigned 5-bit pieces
-  // and the signed top 4 bits, and the pieces are added in the next stage. A whole 16 x 9
-  // product with its carry chain already missed 480 MHz at the slow corner.
+  // Each 16 x 14 product is taken in four pieces of the offset, three unsigned 4-bit pieces
+  // and the signed top 2 bits, and the pieces are added in the next stage. A whole 16 x 9
+  // product with its carry chain already missed 480 MHz at the slow corner, and 5-bit pieces
+  // missed it by a few ps in the large build.
   coef_t          [CODES-1:0]                            base_split_q;
   piece_product_t [CODES-1:0][FIT_TERMS-1:0][PIECES-1:0] piece_q;
   logic                                                  split_sec_q;
@@ -239,18 +240,28 @@ module fsy_track_fitter
 
   // Product stage
   coef_t    [CODES-1:0]                base_q;
+  product_t [CODES-1:0][FIT_TERMS-1:0] product_d;
   product_t [CODES-1:0][FIT_TERMS-1:0] product_q;
   logic                                product_sec_q;
   logic                                product_ded_q;
+
+  // Add the pieces at their weights
+  always_comb begin
+    for (int unsigned c = 0; c < CODES; c++) begin
+      for (int unsigned t = 0; t < FIT_TERMS; t++) begin
+        product_d[c][t] = '0;
+        for (int unsigned k = 0; k < PIECES; k++) begin
+          product_d[c][t] += product_t'(piece_q[c][t][k]) <<< (k * PIECE_W);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (token_q[STORE_DELAY].valid) begin
       for (int unsigned c = 0; c < CODES; c++) begin
         base_q[c] <= base_split_q[c];
-        for (int unsigned t = 0; t < FIT_TERMS; t++) begin
-          product_q[c][t] <= (product_t'(piece_q[c][t][2]) <<< (2 * PIECE_W)) +
-              (product_t'(piece_q[c][t][1]) <<< PIECE_W) + product_t'(piece_q[c][t][0]);
-        end
+        product_q[c] <= product_d[c];
       end
     end
   end
