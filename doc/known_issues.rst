@@ -121,10 +121,16 @@ Weaknesses
    * - Synthesis closure rests on the tool's aim
      - Synthesis aims at 88% of the period. Without that aim it spends all slack that its layout estimate
        allows and the netlist missed by about 230 ps. The clock in the constraints is unchanged.
-   * - Synthesis slack of the large build is thin
-     - The large build meets 480 MHz with 7 ps to spare (the event register to a sector counter in the
-       register block), with ideal clocks and wire loads by fan-out. Wires between units have not been shown
-       by a layout of the whole block, and hold is not timed in synthesis.
+   * - Synthesis slack of the large build is modest
+     - The large build meets 480 MHz with 31.9 ps to spare (``make synth``), on the refinement unit's set
+       select, which fans out to every entry compare. The counter paths that set the 7 ps of release 1.0 now
+       have their increments registered. The figures use ideal clocks and wire loads by fan-out, and the
+       synthesis report's layout estimate of the same netlist gives -41.3 ps. Wires between units of the
+       large build have not been shown by a layout, and hold is not timed in synthesis.
+   * - The spy buffer's unit layout meets setup by 7.3 ps
+     - In ``make pnr PNR_UNIT=fsy_spy`` the path from ``release_i`` through the write select and the SECDED
+       encoder into the hit RAM's data pins meets WC setup by 7.3 ps, behind a chain of hold buffers that the
+       macro's 50 ps hold requirement brings. Registering the hit RAM's write data would give margin back.
    * - Port budgets are assumptions
      - The specification gives no I/O timing. The constraints assume 400 ps of input and output delay, a
        minimum input delay of 40 ps and 100 ps of setup uncertainty.

@@ -102,30 +102,34 @@ is laid out as the four modules that `fsy_top` instantiates (`fsy_axil_slave`, `
 `fsy_spy`), and the two-register reset synchronizer is not laid out. `make pnr PNR_UNIT=fsy_top` lays out
 the whole small build with the same settings and constraints, and its row closes the table.
 
-The table gives one `make pnr` run of every unit on the released RTL and constraints. Slack is in ps, and the
-cell count includes the buffers that placement, clock tree and hold repair add. Run times are wall-clock times
-of the layout flow with 1 or 2 threads on a shared 8-core machine.
+The table gives one `make pnr` run of every unit and constraints. The last column names the release whose
+RTL was laid out. The units that drift-time refinement added or changed were laid out again on the release
+1.1 RTL. The other units changed only in the width of the frame control they pass on (one bit for the
+refinement enable) and were not laid out again. Slack is in ps, and the cell count includes the buffers that
+placement, clock tree and hold repair add. Run times are wall-clock times of the layout flow with 1 to 3
+threads on a shared 8-core machine, which for the release 1.1 rows was heavily loaded.
 
-| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
-| `fsy_lane_rx` | 2,114 | 0 | 318 | 48.0% | 277.2 | 27.4 | 951.8 | 14.8 | 0 | 0 | proved | 86 |
-| `fsy_aligner` | 111,495 | 0 | 14,643 | 50.7% | 343.4 | 31.8 | 1075.7 | 2.1 | 0 | 0 | proved | 485 |
-| `fsy_wire_mask` | 210,291 | 0 | 26,528 | 57.2% | 437.3 | -142.6 | 1062.8 | -93.8 | 0 | 0 | proved | 568 |
-| `fsy_noise_filter` | 120,573 | 0 | 13,934 | 25.5% | 491.5 | -241.3 | 1082.9 | -140.9 | 0 | 0 | proved | 353 |
-| `fsy_shift_table` | 1,662 | 0 | 233 | 48.3% | 961.6 | 11.2 | 1298.9 | 9.3 | 0 | 0 | proved | 99 |
-| `fsy_seg_finder` | 29,709 | 0 | 3,285 | 57.7% | 844.5 | 48.1 | 1241.5 | 13.2 | 0 | 0 | proved | 154 |
-| `fsy_suppressor` | 29,618 | 0 | 3,445 | 57.6% | 920.2 | 45.3 | 1282.1 | 9.6 | 0 | 0 | proved | 139 |
-| `fsy_region_pairer` | 86,241 | 0 | 9,264 | 60.7% | 524.1 | 53.5 | 1103.5 | 14.0 | 0 | 0 | proved | 427 |
-| `fsy_compactor` | 72,027 | 0 | 7,655 | 32.5% | 373.2 | 56.8 | 1038.6 | 15.7 | 0 | 0 | proved | 636 |
-| `fsy_road_linker` | 31,142 | 8 | 31,286 | 41.3% | 729.7 | 41.6 | 1202.5 | 8.1 | 0 | 0 | proved | 230 |
-| `fsy_track_fitter` | 24,497 | 11 | 40,641 | 40.9% | 291.7 | 40.3 | 953.1 | 8.3 | 0 | 0 | proved | 237 |
-| `fsy_record_fmt` | 48,422 | 0 | 6,413 | 45.5% | 357.3 | 54.6 | 1015.6 | 13.8 | 0 | 0 | proved | 213 |
-| `fsy_out_fifo` | 8,959 | 6 | 17,977 | 40.8% | 503.1 | 45.2 | 1062.1 | 10.1 | 0 | 0 | proved | 143 |
-| `fsy_axil_slave` | 835 | 0 | 104 | 62.8% | 782.6 | 17.2 | 988.7 | 13.7 | 0 | 0 | proved | 82 |
-| `fsy_regs` | 30,240 | 0 | 4,121 | 45.3% | 360.7 | 43.7 | 1007.4 | 8.1 | 0 | 0 | proved | 185 |
-| `fsy_scrubber` | 569 | 0 | 78 | 49.0% | 1088.4 | 3.6 | 1345.0 | 5.5 | 0 | 0 | proved | 68 |
-| `fsy_spy` | 20,612 | 4 | 13,413 | 44.4% | 30.5 | 37.7 | 821.3 | 0.3 | 0 | 0 | proved | 168 |
-| `fsy_top` (whole small build) | 850,616 | 29 | 208,575 | 41.6% | 139.9 | 29.6 | 875.8 | 0.7 | 0 | 0 | by unit | 5,167 |
+| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) | RTL |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | --- |
+| `fsy_lane_rx` | 2,144 | 0 | 321 | 48.5% | 335.2 | 30.8 | 1189.9 | 10.4 | 0 | 0 | proved | 114 | 1.1 |
+| `fsy_aligner` | 158,141 | 0 | 20,689 | 50.3% | 320.3 | 38.5 | 1021.0 | 6.7 | 0 | 0 | proved | 497 | 1.1 |
+| `fsy_wire_mask` | 210,291 | 0 | 26,528 | 57.2% | 437.3 | -142.6 | 1062.8 | -93.8 | 0 | 0 | proved | 568 | 1.0 |
+| `fsy_noise_filter` | 120,573 | 0 | 13,934 | 25.5% | 491.5 | -241.3 | 1082.9 | -140.9 | 0 | 0 | proved | 353 | 1.0 |
+| `fsy_shift_table` | 4,938 | 0 | 695 | 48.3% | 962.7 | 46.1 | 1291.2 | 20.6 | 0 | 0 | proved | 128 | 1.1 |
+| `fsy_seg_finder` | 29,709 | 0 | 3,285 | 57.7% | 844.5 | 48.1 | 1241.5 | 13.2 | 0 | 0 | proved | 154 | 1.0 |
+| `fsy_suppressor` | 29,618 | 0 | 3,445 | 57.6% | 920.2 | 45.3 | 1282.1 | 9.6 | 0 | 0 | proved | 139 | 1.0 |
+| `fsy_region_pairer` | 86,241 | 0 | 9,264 | 60.7% | 524.1 | 53.5 | 1103.5 | 14.0 | 0 | 0 | proved | 427 | 1.0 |
+| `fsy_compactor` | 72,027 | 0 | 7,655 | 32.5% | 373.2 | 56.8 | 1038.6 | 15.7 | 0 | 0 | proved | 636 | 1.0 |
+| `fsy_drift_refine` | 76,681 | 0 | 8,920 | 54.6% | 282.2 | 45.1 | 968.5 | 10.5 | 0 | 0 | proved | 595 | 1.1 |
+| `fsy_road_linker` | 30,369 | 8 | 31,356 | 41.1% | 798.3 | 41.5 | 1233.2 | 8.5 | 0 | 0 | proved | 476 | 1.1 |
+| `fsy_track_fitter` | 32,657 | 11 | 41,691 | 40.9% | 348.0 | 32.6 | 979.0 | 7.5 | 0 | 0 | proved | 240 | 1.1 |
+| `fsy_record_fmt` | 48,757 | 0 | 6,438 | 45.1% | 394.2 | 55.5 | 1032.3 | 14.5 | 0 | 0 | proved | 346 | 1.1 |
+| `fsy_out_fifo` | 8,959 | 6 | 17,977 | 40.8% | 503.1 | 45.2 | 1062.1 | 10.1 | 0 | 0 | proved | 143 | 1.0 |
+| `fsy_axil_slave` | 835 | 0 | 104 | 62.8% | 782.6 | 17.2 | 988.7 | 13.7 | 0 | 0 | proved | 82 | 1.0 |
+| `fsy_regs` | 30,874 | 0 | 4,221 | 44.9% | 449.6 | 40.8 | 1054.1 | 8.1 | 0 | 0 | proved | 113 | 1.1 |
+| `fsy_scrubber` | 569 | 0 | 78 | 49.0% | 1088.4 | 3.6 | 1345.0 | 5.5 | 0 | 0 | proved | 68 | 1.0 |
+| `fsy_spy` | 26,528 | 6 | 17,086 | 44.2% | 7.3 | 40.3 | 825.8 | 1.6 | 0 | 0 | proved | 1,206 | 1.1 |
+| `fsy_top` (whole small build) | 850,616 | 29 | 208,575 | 41.6% | 139.9 | 29.6 | 875.8 | 0.7 | 0 | 0 | by unit | 5,167 | 1.0 |
 
 The whole small build was laid out once, on the RTL of commit 9846f7b, which holds the release 1.0 logic with
 the new ports of drift-time refinement tied off. Synthesis gave 764,904 cells and 144,999 flip-flops, and the
