@@ -330,6 +330,72 @@ sent.
        log has room, with a frame entry formed during the burst, and with three places left loses exactly
        the entries that do not fit
 
+Drift-time refinement tests
+---------------------------
+
+Every module below runs on both builds and checks records bit-exactly against the model through the
+scoreboard. Review findings D1 to D3 are named where a test covers them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - What it checks
+   * - ``test_drift``
+     - ``test_drift_random``
+     - Random frames with time beats, T from 0 to 6 mixed per lane, refinement and tracking on
+   * -
+     - ``test_drift_resolution``
+     - At least 1,000 generated tracks with a time on every hit. The test prints the RMS error of the refined
+       layer-0 estimate and of the cell position against the generator's true position and fails unless the
+       refined RMS is at most half the unrefined
+   * -
+     - ``test_drift_off_gives_the_unrefined_fit``
+     - Refinement off and time beats off each give the records of the unrefined fit, and refinement on
+       changes them
+   * -
+     - ``test_old_format_flags``
+     - A sender of the old format with flag bits 0x03 keeps working while TIME_EN is clear (D2)
+   * -
+     - ``test_drift_full_rate``
+     - Six lanes of back-to-back frames with six time beats at one frame per 32 cycles, with 8 region
+       segments per region and 16 tracks, at latency 152 on every frame
+   * -
+     - ``test_spy_entries``
+     - The spy's entry window holds the captured frame's entry lists
+   * - ``test_drift_cases``
+     - ``test_time_header_bit_error``
+     - A single-bit error in T, in its complement, and T = 7 cost only that lane frame, and the lane's next
+       frame is clean (D2)
+   * -
+     - ``test_short_frame_after_long``
+     - A frame with T = 2, 1 or 0 after one with T = 6 in the same lane buffer uses no stale entry (D3)
+   * -
+     - ``test_first_track_last_segments``
+     - Inner segment 0's road names middle and outer segment 7 with both caps reached, and track 0 carries its
+       own frame's corrections over ten frames whose bins differ (D1)
+   * -
+     - ``test_entry_corners``
+     - Entries that name no hit, duplicates, layers 6 and 7, wires past the edge and at the first and last
+       wire, a CRC error in a time beat, and late and skewed lanes, whose entry lists are read from the spy
+   * -
+     - ``test_mask_swap_in_flight``
+     - A mask swap with frames in flight, each frame refined with its own bank, and writes to the draining
+       bank's nominal and distance windows refused until the refinement has left it
+   * -
+     - ``test_spy_entry_lists``
+     - Entry lists of a frame frozen by request at full rate, read back while traffic continues
+   * -
+     - ``test_reset_with_time_beats``
+     - A reset during time beats, then a register read and lane headers in the first cycle after it
+   * - ``test_drift_mutants``
+     - ``test_shift_window_bounds``
+     - The shift table store alone answers error just outside its window (mutation row M34)
+   * - ``test_drift_mutants_lanes``
+     - ``test_time_beats_from_completion``
+     - The lane buffers alone take T only from a completion (mutation row M43)
+
 Netlist checks
 --------------
 
