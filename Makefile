@@ -145,13 +145,18 @@ mutants-draw:
 COVERAGE_TARGET ?= 90
 COVERAGE_DIR = $(BUILD_DIR)/coverage
 
-# Run only the module runs that reach a line or branch arm that no other run
-# reaches, which are the large build of COVERAGE_TESTS and the small build of
-# COVERAGE_TESTS_SMALL. Measured with every module run on both builds, the
-# other runs add nothing but one noise filter line (the widest bleed), which
-# test_segments reaches at a cost of 450 CPU seconds under Verilator.
-COVERAGE_TESTS ?= test_lanes test_regs test_spy test_tracks seg fifo
-COVERAGE_TESTS_SMALL ?= linker
+# Run only the module runs that reach a line or branch arm that the others
+# miss, which are the large build of COVERAGE_TESTS and the small build of
+# COVERAGE_TESTS_SMALL. The set was chosen from every module run on both builds
+# under Verilator as the cheapest one that reaches all they reach together,
+# except three points: two noise filter lines of the widest bleed, which only
+# test_segments reaches (about 500 CPU seconds), and the row wrap of a full
+# scrub pass, which only the large build of test_scrub reaches (about 650).
+# test_scrub runs on the small build, which reaches its table store races for
+# the cost of a second Verilator model.
+COVERAGE_TESTS ?= test_regs test_spy test_lanes test_drift_cases test_drift_coverage \
+	test_drift_mutants test_drift_mutants_lanes seg fifo
+COVERAGE_TESTS_SMALL ?= linker test_scrub
 COVERAGE_RUN = $(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
 	BUILD_DIR=$(COVERAGE_DIR)
 

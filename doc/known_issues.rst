@@ -149,10 +149,17 @@ Weaknesses
    * - The output FIFO proof is bounded
      - Frame-order conservation through the output FIFO is proved to depth 14 at a two-frame FIFO. An
        unbounded proof did not converge in 30 minutes. The aligner's order proof is unbounded.
-   * - ``test_segments`` is left out of ``make coverage``
-     - Its 5,000-track runs take about 450 CPU seconds under Verilator with coverage. Only one line
-       (``fsy_noise_filter.sv``, bleed width 3) is reached by it alone, and one line of ``fsy_crc32_64.sv``
-       is reached by no run.
+   * - ``test_segments`` and the large build of ``test_scrub`` are left out of ``make coverage``
+     - Under Verilator with coverage, ``test_segments`` takes about 500 CPU seconds and is the only run that
+       reaches two lines of ``fsy_noise_filter.sv`` (bleed width 3). The large build of ``test_scrub`` takes
+       about 650 and is the only run that reaches the row wrap of a full scrub pass (one branch arm of
+       ``fsy_scrubber.sv``). One line of ``fsy_crc32_64.sv`` is reached by no run.
+   * - ``make coverage`` fails while the refinement unit's range check runs under Verilator
+     - The ``CorrectionOutOfRange`` assertion of ``fsy_drift_refine.sv`` tests ``int'($signed(value)) inside
+       {[CORR_MIN : CORR_MAX]}`` under a logical operator. Verilator 5.052 evaluates that term as false for
+       every value, so the assertion stops the first refined frame of ``test_drift``, ``test_drift_cases``
+       and ``test_stress`` on both builds, while the simulator passes them. With the range written as two
+       comparisons, all three modules pass under Verilator on both builds.
    * - The coverage run's selection was measured once
      - Coverage runs only the module runs that reach some line no other run reaches, as measured at one
        commit. A new line reached only by a run left out shows as missed, and only a drop below 90% fails CI.

@@ -460,3 +460,40 @@ against them, and counter bins from the counters read at the end of a run.
      - Single-bit errors counted in each store, a full region list, 16 tracks, a full FIFO, an overrun, a
        late frame, a merged gap record and a release after a floor wait
      - ``test_stress``
+
+Line and branch coverage
+------------------------
+
+``make coverage`` runs a selection of module runs under Verilator with line coverage and reports the lines
+and branch arms of ``rtl/`` against a target of 90% each. The guide "Proofs and coverage" describes how the
+points are counted and excluded. The selection holds ``test_regs``, ``test_spy``, ``test_lanes``,
+``test_drift_cases``, ``test_drift_coverage``, ``test_drift_mutants``, ``test_drift_mutants_lanes`` and the
+finder and FIFO benches on the large build, and the linker bench and ``test_scrub`` on the small build. It was
+chosen from one run of every module on both builds under Verilator, as the cheapest set that reaches every
+point those runs reach together, save the three points that ``doc/known_issues.rst`` lists. For that choice,
+``test_drift``, ``test_drift_cases`` and ``test_stress`` were run on a copy of the RTL whose refinement range
+check was written as two comparisons, because the committed check stops them under Verilator.
+
+The figures below come from one run of ``make coverage`` on the committed RTL, which took 1,111 CPU seconds.
+The check failed, because ``test_drift_cases`` stops at its first refined frame under Verilator (see
+``doc/known_issues.rst``). The spy entries window reads that this module makes after that point are the
+missed lines of ``fsy_regs.sv`` and ``fsy_spy.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points in ``rtl/``
+     - Covered
+     - Total
+     - Coverage
+     - Measured by
+   * - Lines
+     - 2,886
+     - 2,897
+     - 99.6%
+     - ``make coverage``
+   * - Branch arms
+     - 1,845
+     - 1,851
+     - 99.7%
+     - ``make coverage``
