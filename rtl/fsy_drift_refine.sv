@@ -400,9 +400,11 @@ module fsy_drift_refine
   always_comb begin
     for (int r = 0; r < REGIONS; r++) begin
       read_unwritten[r] = !written_q[corr_slot_i][r][corr_index_i[r]];
+      // Compare the range by hand, since Verilator takes a negated inside range as false
       for (int kind = 0; kind < KINDS; kind++) begin
         corr_out_of_range[r][kind] = corr_d[r][kind].refined &&
-            !(int'($signed(corr_d[r][kind].value)) inside {[CORR_MIN : CORR_MAX]});
+            (int'($signed(corr_d[r][kind].value)) < CORR_MIN ||
+             int'($signed(corr_d[r][kind].value)) > CORR_MAX);
       end
     end
   end
