@@ -154,12 +154,6 @@ Weaknesses
        reaches two lines of ``fsy_noise_filter.sv`` (bleed width 3). The large build of ``test_scrub`` takes
        about 650 and is the only run that reaches the row wrap of a full scrub pass (one branch arm of
        ``fsy_scrubber.sv``). One line of ``fsy_crc32_64.sv`` is reached by no run.
-   * - ``make coverage`` fails while the refinement unit's range check runs under Verilator
-     - The ``CorrectionOutOfRange`` assertion of ``fsy_drift_refine.sv`` tests ``int'($signed(value)) inside
-       {[CORR_MIN : CORR_MAX]}`` under a logical operator. Verilator 5.052 evaluates that term as false for
-       every value, so the assertion stops the first refined frame of ``test_drift``, ``test_drift_cases``
-       and ``test_stress`` on both builds, while the simulator passes them. With the range written as two
-       comparisons, all three modules pass under Verilator on both builds.
    * - The coverage run's selection was measured once
      - Coverage runs only the module runs that reach some line no other run reaches, as measured at one
        commit. A new line reached only by a run left out shows as missed, and only a drop below 90% fails CI.
