@@ -129,33 +129,15 @@ packets. ``make formal`` runs it with the aligner proof and prints its outcome a
 Coverage
 --------
 
-``make coverage`` runs every top-level and unit test module, on both builds where a module asks for it,
-under Verilator with line coverage, and merges the data of all runs with ``verilator_coverage``. Verilator's
-line coverage gives one point for each block and one for each arm of every ``if`` and ``case``. The report
-counts the block points as lines and the arm points as branches, for the files in ``rtl/``. The simulation
-models in ``rtl/sim/`` do not count. The target fails when either figure is below 90%. A test that fails
-still adds its coverage, and the regression result is printed above the report.
+``make coverage`` runs a selection of module runs under Verilator with line coverage, and merges the data of
+all runs with ``verilator_coverage``. The verification plan, section "Line and branch coverage", names the
+selection and gives the figures. Verilator's line coverage gives one point for each block and one for each arm
+of every ``if`` and ``case``. The report counts the block points as lines and the arm points as branches, for
+the files in ``rtl/``. The simulation models in ``rtl/sim/`` do not count. The target fails when either figure
+is below 90%, and it fails when a test of the selection fails under Verilator.
 
 Each exclusion is a line of ``dv/coverage_exclusions.txt``: a path under ``rtl/``, an optional line or line
 range, and the reason. An exclusion without a reason, or one that matches no coverage point, fails the
 target. The report prints each file's figures and writes the missed lines to
 ``build/coverage/missed_lines.txt``.
 
-The last full measurement merged 15 of the 16 runs. ``test_segments`` ran past its time-out of 1,800 seconds
-under Verilator with coverage on a loaded machine and wrote no data.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Points in ``rtl/``
-     - Covered
-     - Total
-     - Coverage
-   * - Lines
-     - 2,619
-     - 2,641
-     - 99.2%
-   * - Branches
-     - 2,031
-     - 2,069
-     - 98.2%

@@ -27,9 +27,13 @@ Verilator runs
 --------------
 
 Every test module was run once under Verilator with ``make test SIM=verilator`` and again with
-``BUILD=small``, on the tree before the drift-time tests and the tests added with them were committed. A
-module that failed was run again once its fix had been committed. The counts are tests passed and failed,
-with the tests that the module skips on that build left out.
+``BUILD=small``, first on the tree before the drift-time tests were committed and then, for the coverage
+selection, on every module with the drift-time tests. A module that failed was run again once its fix had
+been committed. ``test_drift``, ``test_drift_cases`` and ``test_stress`` stopped under Verilator on the
+refinement unit's range assertion, which Verilator evaluated wrongly. They passed on both builds on a copy of
+the RTL with the range written as two compares, which is the committed form since, and ``test_drift_cases``
+passed again on the committed RTL on the large build. The counts are tests passed and failed, with the tests
+that the module skips on that build left out.
 
 .. list-table::
    :header-rows: 1
@@ -79,6 +83,21 @@ with the tests that the module skips on that build left out.
    * - ``seg.test_seg``
      - 5 passed
      - 5 passed
+   * - ``test_drift``
+     - 6 passed
+     - 6 passed
+   * - ``test_drift_cases``
+     - 7 passed
+     - 7 passed
+   * - ``test_drift_coverage``
+     - 2 passed
+     - not run on this build
+   * - ``test_drift_mutants``
+     - 1 passed
+     - 1 passed
+   * - ``test_drift_mutants_lanes``
+     - 1 passed
+     - 1 passed
 
 Top-level tests
 ---------------
@@ -333,8 +352,8 @@ sent.
 Drift-time refinement tests
 ---------------------------
 
-Every module below runs on both builds and checks records bit-exactly against the model through the
-scoreboard. Review findings D1 to D3 are named where a test covers them.
+Every module below runs on both builds, except ``test_drift_coverage`` on the large build only, and checks
+records bit-exactly against the model through the scoreboard where it sends frames. Review findings D1 to D3 are named where a test covers them.
 
 .. list-table::
    :header-rows: 1
@@ -389,6 +408,13 @@ scoreboard. Review findings D1 to D3 are named where a test covers them.
    * -
      - ``test_reset_with_time_beats``
      - A reset during time beats, then a register read and lane headers in the first cycle after it
+   * - ``test_drift_coverage``
+     - ``test_drift_tables_read_back``
+     - The nominal crossings and distance table of both mask banks read back after reset and after a write
+       to bank 1, with bank 0 left alone (large build)
+   * -
+     - ``test_spy_unused_blocks``
+     - The spy window's unused blocks read zero with SLVERR and refuse writes (large build)
    * - ``test_drift_mutants``
      - ``test_shift_window_bounds``
      - The shift table store alone answers error just outside its window (mutation row M34)
