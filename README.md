@@ -55,6 +55,9 @@ says otherwise. The targets are the requirements' figures.
 | Quantity | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Latency, last input beat to last output beat, 8 segments per region and 16 tracks per frame at one frame per 32 cycles | one value, at most 160 cycles | 152 cycles on all 48 frames | `make test TESTS=test_tracks` (`test_latency_caps`) |
+| The same with six time beats on every lane frame (32 beats, no idle cycle) and refinement on, both builds | one value, at most 160 cycles | 152 cycles on all 48 frames of each build | `make test TESTS=test_drift` (`test_drift_full_rate`) |
+| RMS error of a segment's layer-0 position, 1,002 generated tracks with a drift time on every hit | refined at most half the unrefined (cell) figure | 0.1037 cell refined against 0.2889 cell (ratio 0.36) | `make test TESTS=test_drift` (`test_drift_resolution`) |
+| The same on the small build | refined at most half the unrefined figure | 0.0785 cell against 0.2855 cell (ratio 0.27) | `make test TESTS=test_drift BUILD=small` (`test_drift_resolution`) |
 | Segment misses, 5,000 tracks per superlayer, 5% per-layer inefficiency, threshold 4 | within the binomial 99% interval around 11.15, which is 4 to 21 | 10, 9, 11, 10, 6, 10 | `make test TESTS=test_segments` (`test_efficiency`) |
 | Segment efficiency with 10% of one superlayer's wires dead and masked | within 1% of the clean run | 0.9984 against 0.9984 clean | `make test TESTS=test_segments` (`test_dead_wires`) |
 | Fake segments per frame in that superlayer | printed | 0.384 with dead wires, 0.028 clean | `make test TESTS=test_segments` (`test_dead_wires`) |
@@ -62,36 +65,38 @@ says otherwise. The targets are the requirements' figures.
 | The same on the small build | at least 99% | 1.0000 (1,197 of 1,197) | `make test TESTS=test_pairing BUILD=small` |
 | Fake region segments per frame in that run | printed | 0.000 in both builds | `make test TESTS=test_pairing` |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
-| Regression, top-level and unit tests, both builds | every test passes | 107 passed, 0 failed | `make test` |
-| Reference model self-tests | every test passes | 52 passed | `make test-model` |
-| Line and branch coverage of `rtl/` | 90% each | 99.9% of lines (2,556 of 2,558), 99.8% of branches (1,661 of 1,665) | `make coverage` |
-| Proofs of frame-order conservation | every task passes | 5 of 5: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles | `make formal` |
-| Layout of the small build, unit by unit, at 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 15 of 17 units met; the noise filter and the wire mask miss hold at input ports (best -241 ps and -143 ps at WC), every unit routed with no DRC violation and proved equal | `make pnr` |
-| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +7.3 ps, TNS 0, 1,414,933 cells, 262,479 flip-flops, 290,190 um2 with 29 RAM macros | `make synth` |
-| The same on the small build | no negative slack | worst +122.6 ps, TNS 0, 766,016 cells, 144,999 flip-flops, 199,683 um2 with 29 RAM macros | `make synth BUILD=small` |
-| Synthesized netlist equal to the RTL, both builds | proved | every unit and every parameter set proved, and the top against its units (a whole build is too large for one proof); the units changed last were proved again on the released RTL with `make equiv`, and every routed unit of the small build with `make pnr` | `make equiv-units` |
+| Regression, top-level and unit tests, both builds | every test passes | 158 passed, 0 failed | `make test` |
+| Reference model self-tests | every test passes | 73 passed | `make test-model` |
+| Line and branch coverage of `rtl/` | 90% each | 99.9% (2,894 of 2,897) of lines, 99.8% (1,847 of 1,851) of branches | `make coverage` |
+| Proofs of frame-order conservation and of the receiver's overrun rule | every task passes | 5 of 5: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles | `make formal` |
+| Layout of the small build, unit by unit, at 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 16 of 18 units met, the 9 new and changed units on the release 1.1 RTL; the noise filter and the wire mask miss hold at input ports in their release 1.0 layouts (best -241 ps and -143 ps at WC), every unit routed with no DRC violation and proved equal | `make pnr` |
+| Layout of the whole small build at 480 MHz, release 1.0 logic | the same, proved unit by unit | met: every net routed, no DRC violation, worst setup +139.9 ps (WC), worst hold +0.7 ps (BC), ports timed against an ideal clock | `make pnr PNR_UNIT=fsy_top` |
+| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +31.9 ps, TNS 0, 1,536,967 cells, 282,657 flip-flops, 308,262 um2 with 31 RAM macros | `make synth` |
+| The same on the small build | no negative slack | worst +109.6 ps, TNS 0, 869,565 cells, 164,686 flip-flops, 216,883 um2 with 31 RAM macros | `make synth BUILD=small` |
+| Synthesized netlist equal to the RTL | proved | release 1.1: every routed unit of the small build that was laid out again, proved with `make pnr`; release 1.0: every unit and parameter set of both builds and the top against its units. `make equiv-units` was not run on release 1.1 | `make pnr`, `make equiv-units` |
 | Synthesized small build from an unknown start | every control output known after reset | met | `make gatelevel` (`test_reset_from_unknown`) |
-| Synthesized small build, frames to records | bit-exact with the model | met: 4 frames with 6 tracks bit-exact at latency 152, in 2,668 s of simulation |  `make gatelevel` (`test_tracks_gate_level`) |
-| Mutation table, 30 deliberate one-line bugs | each killed, at most two waived | 29 killed, 1 proved equivalent | `make mutants` |
-| Whole of CI on 2 cores | about half an hour | 26 minutes, 115 passed, 0 failed | `.ci/run` |
+| Synthesized small build, frames to records | bit-exact with the model | met: 4 frames with 6 tracks bit-exact at latency 152, with time beats and refinement off, in 2,125 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
+| Mutation table, 42 deliberate one-line bugs (12 on the lines of drift-time refinement) | each killed, at most two waived | 40 killed, 2 proved equivalent | `make mutants` |
+| Whole of CI on 2 cores | about half an hour | 39 minutes, 166 passed, 0 failed | `.ci/run` |
 
-Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone with an
-empty HOME, held to 2 cores, which took 26 minutes. Synthesis, layout, equivalence and the gate-level test
-run outside CI. The gate-level tests ran on a small-build netlist synthesized before the BUILD register's
-version field was set to 1.0, which is the only RTL change since. The synthesis figures were measured on the
-released RTL, and `make synth` took 558 seconds
-for the large build and 304 for the small one with 4 threads. `.ci/run` prints each check's CPU time (user
-and system, children included), and that run gave these:
+Every figure in the table above that CI checks was measured by one run of `.ci/run` on the release 1.1 RTL, in
+a fresh clone with an empty HOME, held to 2 cores, which took 39 minutes. That is more than the half hour that
+CI aims at, because the regression grew to 158 tests and the mutation table to 42 rows. Synthesis, layout,
+equivalence and the gate-level tests run outside CI. The synthesis and layout figures were measured on the
+release 1.1 RTL before the refinement unit's range assertion was written as two compares, a change that
+synthesis drops with the assertion, and `make synth` took 456 seconds for the large build and 164 for the
+small one with 6 threads. The gate-level tests ran on a small-build netlist synthesized from the release 1.1
+RTL. `.ci/run` prints each check's CPU time (user and system, children included), and that run gave these:
 
 | Check | CPU seconds | Measured by |
 | --- | --- | --- |
-| Lint, both builds | 32 | `make lint` |
-| Elaboration, both builds | 9 | `make elab` |
-| Regression, 107 tests | 983 | `make test` |
-| Model self-tests | 12 | `make test-model` |
-| Proofs, 5 tasks, beside the regression | 684 | `make formal` |
-| Mutation table, 30 rows | 510 | `make mutants` |
-| Coverage | 747 | `make coverage` |
+| Lint, both builds | 33 | `make lint` |
+| Elaboration, both builds | 10 | `make elab` |
+| Regression, 158 tests | 1,692 | `make test` |
+| Model self-tests | 23 | `make test-model` |
+| Proofs, 5 tasks, beside the regression | 869 | `make formal` |
+| Mutation table, 42 rows | 809 | `make mutants` |
+| Coverage | 1,095 | `make coverage` |
 
 ## Layout
 
