@@ -41,6 +41,11 @@ Checks not run
        violation, and setup and hold were met at WC and BC, hold by only 0.7 ps at BC. It took 90 minutes and
        10.4 GB. Its routed netlist is proved only through the units, and its ports were timed against an
        ideal clock. The large build has about 1.4 million cells after synthesis and was not tried.
+   * - ``make equiv-units`` on release 1.1
+     - The units that drift-time refinement added or changed were proved equal to their RTL after layout of
+       the small build (``make pnr``). ``make equiv-units``, which proves every unit of a build and the top
+       against its units, was not run on release 1.1, so the large build's units and the top's wiring of the
+       new unit are not proved.
    * - Equivalence of a whole build's netlist
      - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
@@ -118,6 +123,9 @@ Weaknesses
      - The specification gives the cycle in which a counter counts its event, but not the beat cycles under
        backpressure, and the reference model's counters are not cycle-exact. The tests check counters within
        windows and the beats against the port.
+   * - CI takes 39 minutes on 2 cores
+     - CI aims at half an hour on a 2-core machine. One run of ``.ci/run`` held to 2 cores took 39 minutes,
+       because the regression grew to 158 tests and the mutation table to 42 rows with drift-time refinement.
    * - Synthesis closure rests on the tool's aim
      - Synthesis aims at 88% of the period. Without that aim it spends all slack that its layout estimate
        allows and the netlist missed by about 230 ps. The clock in the constraints is unchanged.

@@ -500,10 +500,8 @@ point those runs reach together, save the three points that ``doc/known_issues.r
 ``test_drift``, ``test_drift_cases`` and ``test_stress`` were run on a copy of the RTL whose refinement range
 check was written as two comparisons, because the committed check stops them under Verilator.
 
-The figures below come from one run of ``make coverage`` on the committed RTL, which took 1,111 CPU seconds.
-The check failed, because ``test_drift_cases`` stops at its first refined frame under Verilator (see
-``doc/known_issues.rst``). The spy entries window reads that this module makes after that point are the
-missed lines of ``fsy_regs.sv`` and ``fsy_spy.sv``.
+The figures below come from the run of ``make coverage`` in one run of ``.ci/run`` on the release 1.1 RTL,
+held to 2 cores, which took 1,095 CPU seconds. Every module of the selection passed under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -514,12 +512,12 @@ missed lines of ``fsy_regs.sv`` and ``fsy_spy.sv``.
      - Coverage
      - Measured by
    * - Lines
-     - 2,886
+     - 2,894
      - 2,897
-     - 99.6%
+     - 99.9%
      - ``make coverage``
    * - Branch arms
-     - 1,845
+     - 1,847
      - 1,851
-     - 99.7%
+     - 99.8%
      - ``make coverage``
