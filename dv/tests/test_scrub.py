@@ -767,25 +767,36 @@ class test_scrub_coef_bus_race(BusRaceTest):
     STORE = "coef"
 
 
-@pyuvm.test()
-class test_scrub_frame_race(ScrubTest):
-    """Frame reads of road rows in the cycles in which the scrubber corrects them.
+class FrameRaceTest(ScrubTest):
+    """Frames whose table reads sweep across the scrub of the words they read.
 
-    Bank 0 is active with tracking on and holds 36 rows in walk order, each read by one frame
-    with one track and each with a single-bit upset in all eight entries. Two locator words
-    give the walk's position and pace. Frame j is sent so that its anchor lies 128 - 8j cycles
-    after the predicted scrub of its row's first word, so that the frames' row reads sweep
-    across the whole scrub of their rows for any pipeline delay up to the latency. Every record
-    must stay bit-exact at the latency, every upset word must be corrected and counted once in
-    SCRUB_SEC, and ROAD_SEC must fall strictly between none and all of the words read. Because
-    the log overflows here, its entries are not compared.
+    Bank 0 is active with tracking on, and frame j reads row FIRST_ROW + j of the road store with
+    one track. Every word that the frames read in STORE carries a single-bit upset, and two locator
+    words give the walk's position and pace. Frame j is sent so that its anchor lies one row's scrub
+    time less DRIFT j cycles after the predicted scrub of its first word, so that the reads sweep
+    across the whole scrub of their rows for any pipeline delay up to the latency. Every record must
+    stay bit-exact at the latency, every upset word must be corrected and counted once in SCRUB_SEC,
+    and the store's pipeline count must fall strictly between none and all of the words read.
+    Because the log overflows here, its entries are not compared.
     """
 
-    SEED = 37
     FRAMES = 36
     FIRST_ROW = 8
-    CLASS = 5
+    STORE = "road"
+    COUNTER = "ROAD_SEC"
+    QUIET_COUNTERS = ()
     DRIFT = 8
+
+    def classes(self):
+        raise NotImplementedError
+
+    def row_words(self, index, middle, outer):
+        """Road entries of frame index's row, given its middle and outer positions."""
+        raise NotImplementedError
+
+    def scrubbed_row(self, index, key):
+        """Row of STORE that frame index reads."""
+        raise NotImplementedError
 
     async def body(self):
         self.start_scrub_run()
@@ -795,7 +806,7 @@ class test_scrub_frame_race(ScrubTest):
         await self.wait_init()
         await self.scrub_control(False)
 
-        # One frame per row, the inner segment's key giving the row
+        # One frame per road row, the inner segment's key giving the row
         roads = np.zeros((build.positions, build.slope_bins, P.ROAD_ENTRIES), dtype=np.uint32)
         frames, rows = [], []
         for index in range(self.FRAMES):
@@ -805,127 +816,35 @@ class test_scrub_frame_race(ScrubTest):
             inner, middle, outer = F.run_frame(hits, F.Tables(build), cfg, tracking=False).region_lists
             key = (inner[0].position, inner[0].lo_axial >> 1)
             assert key == (position, slope_bin), f"frame {index} reads row {key}, not {(position, slope_bin)}"
-            roads[key][0] = F.encode_road(middle[0].position, 1, outer[0].position, 1, self.CLASS)
-            for entry in range(1, P.ROAD_ENTRIES):
-                roads[key][entry] = F.encode_road((middle[0].position + 9) % build.positions, 1,
-                                                  outer[0].position, 1, self.CLASS)
+            roads[key] = self.row_words(index, middle[0].position, outer[0].position)
             frames.append(hits)
-            rows.append(SC.road_row(build, 0, *key))
-        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(self.rng, [self.CLASS]))
+            rows.append(self.scrubbed_row(index, key))
+        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(self.rng, self.classes()))
         await self.swap(cfg, F.Tables(build), 1, RG.TRACK_EN)
         await self.loader.load_tables(0, tables)
         await self.swap(cfg, tables, 0, RG.TRACK_EN)
 
-        # Upset every entry of the frames' rows and two locator words
-        locators = [("road", 0, 2), ("road", 0, 3)]
-        words = [("road", entry, row) for row in rows for entry in range(P.ROAD_ENTRIES)]
+        # Upset every word the frames read and two locator words
+        store = self.STORE
+        per_row = SC.RAMS[store]
+        locators = [(store, 0, 2), (store, 0, 3)]
+        words = [(store, ram, row) for row in rows for ram in range(per_row)]
         for location in locators + words:
             self.flip(location, [int(self.rng.integers(0, 39))])
         await Timer(1, unit="ps")
         for location in locators:
             self.watch.add(location)
         await self.scrub_control(True)
-        found = await self.wait_words(locators, self.word_bound("road", 4), "locators")
+        found = await self.wait_words(locators, self.word_bound(store, 4), "locators")
         self.watch.stop()
-        pace = (found[1] - found[0]) / P.ROAD_ENTRIES
+        pace = (found[1] - found[0]) / per_row
         self.logger.info(f"locator words scrubbed in cycles {found}, {pace:g} cycles per word")
 
-        # Send frame j with its anchor 128 - 8j cycles after its row's predicted scrub
+        # Send each frame ahead of its row's predicted scrub by DRIFT cycles more than the last
         anchors = []
+        row_cycles = per_row * SC.row_period(1)
         for index, (hits, row) in enumerate(zip(frames, rows)):
-            scrub = found[0] + round(pace * (row - locators[0][2]) * P.ROAD_ENTRIES)
-            anchor = scrub + SC.RAMS["road"] * SC.row_period(1) - self.DRIFT * index
-            self.run.send([hits], start=anchor - build.hit_beats - 1)
-            anchors.append(anchor)
-        await self.bench.wait_until(max(anchors) + 4 * SC.RAMS["road"] * SC.row_period(1))
-        await self.scrub_control(False)
-        await self.drain()
-
-        # Check records, corrected words and counters
-        expected, _ = self.check_stream(bank_schedule(self.changes), frames=2 + self.FRAMES)
-        tracks = sum(status.track_count for _, status, _ in expected.frames)
-        left = [location for location in locators + words
-                if SC.scrub_word(HY.stored_word(dut, *location))[1] != SD.NONE]
-        counters = await self.bus.sector_counters()
-        CV.sample_ecc_counters(counters)
-        self.logger.info(f"{self.FRAMES} frames with {tracks} tracks, SCRUB_SEC {counters['SCRUB_SEC']} "
-                         f"for {len(locators) + len(words)} upset words, ROAD_SEC {counters['ROAD_SEC']} "
-                         f"of {len(words)} words read, {len(left)} words left upset")
-        assert tracks == self.FRAMES, f"{tracks} tracks in {self.FRAMES} frames"
-        assert not left, f"{len(left)} words left upset, first {left[:4]}"
-        assert counters["SCRUB_SEC"] == len(locators) + len(words), counters
-        assert 0 < counters["ROAD_SEC"] < len(words), \
-            f"ROAD_SEC {counters['ROAD_SEC']}: the frame reads did not meet the scrub of their rows"
-
-
-@pyuvm.test()
-class test_scrub_coef_frame_race(ScrubTest):
-    """Frame reads of coefficient classes in the cycles in which the scrubber corrects them.
-
-    Bank 0 is active with tracking on. Each of 36 frames has one track whose class is its own,
-    and the classes follow each other in walk order, each with a single-bit upset in all 11
-    words. Two locator words give the walk's position and pace. Frame j is sent so that its
-    anchor lies 176 - 12j cycles after the predicted scrub of its class's first word, so that
-    the fits sweep across the whole scrub of their classes for any pipeline delay up to the
-    latency. Every record must stay bit-exact at the latency, every upset word must be
-    corrected and counted once in SCRUB_SEC, and COEF_SEC must fall strictly between none and
-    all of the words the tracks read. Because the log overflows here, its entries are not
-    compared.
-    """
-
-    SEED = 39
-    FRAMES = 36
-    FIRST_ROW = 8
-    FIRST_CLASS = 8
-    DRIFT = 12
-
-    async def body(self):
-        self.start_scrub_run()
-        build = self.build
-        dut = self.bench.dut
-        cfg = tracking_config()
-        await self.wait_init()
-        await self.scrub_control(False)
-
-        # One frame per class, each reading its own road row
-        roads = np.zeros((build.positions, build.slope_bins, P.ROAD_ENTRIES), dtype=np.uint32)
-        classes = [self.FIRST_CLASS + index for index in range(self.FRAMES)]
-        frames = []
-        for index, class_id in enumerate(classes):
-            position, slope_bin = divmod(self.FIRST_ROW + index, build.slope_bins)
-            hits = TS.directed_track(TS.empty_plane(build), build, (2 * position, 60, 90),
-                                     (2 * slope_bin, 6, 6), (8, 8, 8))
-            inner, middle, outer = F.run_frame(hits, F.Tables(build), cfg, tracking=False).region_lists
-            key = (inner[0].position, inner[0].lo_axial >> 1)
-            assert key == (position, slope_bin), f"frame {index} reads row {key}, not {(position, slope_bin)}"
-            roads[key][0] = F.encode_road(middle[0].position, 1, outer[0].position, 1, class_id)
-            frames.append(hits)
-        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(self.rng, classes))
-        await self.swap(cfg, F.Tables(build), 1, RG.TRACK_EN)
-        await self.loader.load_tables(0, tables)
-        await self.swap(cfg, tables, 0, RG.TRACK_EN)
-
-        # Upset every word of the frames' classes and two locator words
-        locators = [("coef", 0, 2), ("coef", 0, 3)]
-        words = [("coef", word, SC.coef_row(0, class_id)) for class_id in classes
-                 for word in range(P.COEF_WORDS)]
-        for location in locators + words:
-            self.flip(location, [int(self.rng.integers(0, 39))])
-        await Timer(1, unit="ps")
-        for location in locators:
-            self.watch.add(location)
-        await self.scrub_control(True)
-        found = await self.wait_words(locators, self.word_bound("coef", 4), "locators")
-        self.watch.stop()
-        pace = (found[1] - found[0]) / P.COEF_WORDS
-        self.logger.info(f"locator words scrubbed in cycles {found}, {pace:g} cycles per word")
-
-        # Send frame j with its anchor 176 - 12j cycles after its class's predicted scrub
-        anchors = []
-        row_cycles = SC.RAMS["coef"] * SC.row_period(1)
-        for index, (hits, class_id) in enumerate(zip(frames, classes)):
-            row = SC.coef_row(0, class_id)
-            scrub = found[0] + round(pace * (row - locators[0][2]) * P.COEF_WORDS)
+            scrub = found[0] + round(pace * (row - locators[0][2]) * per_row)
             anchor = scrub + row_cycles - self.DRIFT * index
             self.run.send([hits], start=anchor - build.hit_beats - 1)
             anchors.append(anchor)
@@ -941,13 +860,64 @@ class test_scrub_coef_frame_race(ScrubTest):
                 if SC.scrub_word(HY.stored_word(dut, *location))[1] != SD.NONE]
         counters = await self.bus.sector_counters()
         CV.sample_ecc_counters(counters)
-        reads = tracks * P.COEF_WORDS
         self.logger.info(f"{self.FRAMES} frames with {tracks} tracks, SCRUB_SEC {counters['SCRUB_SEC']} "
-                         f"for {len(locators) + len(words)} upset words, COEF_SEC {counters['COEF_SEC']} "
-                         f"of {reads} words read, {len(left)} words left upset")
+                         f"for {len(locators) + len(words)} upset words, {self.COUNTER} "
+                         f"{counters[self.COUNTER]} of {len(words)} words read, {len(left)} words left upset")
         assert tracks == self.FRAMES, f"{tracks} tracks in {self.FRAMES} frames"
         assert not left, f"{len(left)} words left upset, first {left[:4]}"
         assert counters["SCRUB_SEC"] == len(locators) + len(words), counters
-        assert counters["ROAD_SEC"] == 0, counters
-        assert 0 < counters["COEF_SEC"] < reads, \
-            f"COEF_SEC {counters['COEF_SEC']}: the fits did not meet the scrub of their classes"
+        for name in self.QUIET_COUNTERS:
+            assert counters[name] == 0, counters
+        assert 0 < counters[self.COUNTER] < len(words), \
+            f"{self.COUNTER} {counters[self.COUNTER]}: the reads did not meet the scrub of their rows"
+
+
+@pyuvm.test()
+class test_scrub_frame_race(FrameRaceTest):
+    """Frame reads of road rows in the cycles in which the scrubber corrects them.
+
+    All 36 frames fit one class, and the eight entries of each row carry the upsets, the seven
+    past the first with a middle window that no segment fills. The anchors lie 128 - 8j cycles
+    after the scrub of each row's first word.
+    """
+
+    SEED = 37
+    CLASS = 5
+
+    def classes(self):
+        return [self.CLASS]
+
+    def row_words(self, index, middle, outer):
+        decoy = F.encode_road((middle + 9) % self.build.positions, 1, outer, 1, self.CLASS)
+        return [F.encode_road(middle, 1, outer, 1, self.CLASS)] + [decoy] * (P.ROAD_ENTRIES - 1)
+
+    def scrubbed_row(self, index, key):
+        return SC.road_row(self.build, 0, *key)
+
+
+@pyuvm.test()
+class test_scrub_coef_frame_race(FrameRaceTest):
+    """Frame reads of coefficient classes in the cycles in which the scrubber corrects them.
+
+    Each of the 36 frames has one track of its own class, the classes follow each other in walk
+    order, and the 11 words of each class carry the upsets. The anchors lie 176 - 12j cycles
+    after the scrub of each class's first word. No road word is upset, so ROAD_SEC stays zero.
+    """
+
+    SEED = 39
+    FIRST_CLASS = 8
+    STORE = "coef"
+    COUNTER = "COEF_SEC"
+    QUIET_COUNTERS = ("ROAD_SEC",)
+    DRIFT = 12
+
+    def classes(self):
+        return [self.FIRST_CLASS + index for index in range(self.FRAMES)]
+
+    def row_words(self, index, middle, outer):
+        words = [0] * P.ROAD_ENTRIES
+        words[0] = F.encode_road(middle, 1, outer, 1, self.FIRST_CLASS + index)
+        return words
+
+    def scrubbed_row(self, index, key):
+        return SC.coef_row(0, self.FIRST_CLASS + index)
