@@ -143,6 +143,34 @@ class Bench(pyuvm.uvm_component):
         self.quiet_until = self.release_at + 1
         return self.release_at + 2
 
+    async def read_across_reset(self, address, settle=10):
+        """Present a register read from the planned reset release until the block accepts it.
+
+        Return the accepting cycle and (data, response), after `settle` cycles out of reset.
+        """
+        dut = self.dut
+        release = self.release_at
+        state = {"accepted": None, "data": None}
+
+        def reader(cycle):
+            if cycle == release:
+                dut.s_axil_araddr_i.value = address
+                dut.s_axil_arprot_i.value = 0
+                dut.s_axil_arvalid_i.value = 1
+                dut.s_axil_rready_i.value = 1
+            elif state["accepted"] is not None and state["accepted"] == cycle - 1:
+                dut.s_axil_arvalid_i.value = 0
+            if cycle >= release and state["accepted"] is None and int(dut.s_axil_arready_o.value):
+                state["accepted"] = cycle
+            elif state["accepted"] is not None and state["data"] is None and \
+                    int(dut.s_axil_rvalid_o.value):
+                state["data"] = (int(dut.s_axil_rdata_o.value), int(dut.s_axil_rresp_o.value))
+
+        self.on_cycle.append(reader)
+        await self.wait_until(release + 2 + settle)
+        self.on_cycle.remove(reader)
+        return state["accepted"], state["data"]
+
     async def reset(self, cycles=4):
         out = self.plan_reset(self.cycle + 1, cycles)
         await self.wait_until(out)

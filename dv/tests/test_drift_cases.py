@@ -650,7 +650,6 @@ class test_reset_with_time_beats(DriftTest):
     async def body(self):
         self.start_drift()
         bench = self.bench
-        dut = bench.dut
         self.hits, lists, lanes = DS.track_layout(self.build, self.rng, self.tables, self.cfg)
         await self.load_tracks([lists], [[(0, 0, 0)]])
         await self.drift_ctrl(DRIFT_ON)
@@ -664,23 +663,6 @@ class test_reset_with_time_beats(DriftTest):
         release = out - 2
         self.logger.info(f"reset from cycle {reset_at} to {release}, out of reset at {out}")
 
-        # Present a DRIFT_CTRL read before the block leaves reset
-        state = {"accepted": None, "data": None}
-
-        def reader(cycle):
-            if cycle == release:
-                dut.s_axil_araddr_i.value = DS.DRIFT_CTRL
-                dut.s_axil_arprot_i.value = 0
-                dut.s_axil_arvalid_i.value = 1
-                dut.s_axil_rready_i.value = 1
-            elif state["accepted"] is not None and state["accepted"] == cycle - 1:
-                dut.s_axil_arvalid_i.value = 0
-            if cycle >= release and state["accepted"] is None and int(dut.s_axil_arready_o.value):
-                state["accepted"] = cycle
-            elif state["accepted"] is not None and state["data"] is None and \
-                    int(dut.s_axil_rvalid_o.value):
-                state["data"] = (int(dut.s_axil_rdata_o.value), int(dut.s_axil_rresp_o.value))
-
         # Send old-format frames from the first cycle out of reset
         before = [list(items) for items in self.run.lanes]
         before_schedule = self.schedule
@@ -689,10 +671,9 @@ class test_reset_with_time_beats(DriftTest):
         self.track = 0
         after_numbers, _, _ = self.run.send_timed(
             [DS.plain_frame(self.hits, DS.time_flags(3)) for _ in range(self.AFTER)], start=out)
-        bench.on_cycle.append(reader)
-        await bench.wait_until(out + 10)
-        bench.on_cycle.remove(reader)
-        accepted, data = state["accepted"], state["data"]
+
+        # Present a DRIFT_CTRL read before the block leaves reset
+        accepted, data = await bench.read_across_reset(DS.DRIFT_CTRL)
         self.logger.info(f"DRIFT_CTRL read presented in reset accepted in cycle {accepted}, "
                          f"answer {data}")
         await bench.wait_cycles(2)

@@ -301,7 +301,6 @@ class test_reset_mid_traffic(FsyTest):
     async def body(self):
         regs = self.bus.load_regs()
         bench = self.bench
-        dut = bench.dut
         plan = plan_frames(self, 24, first_number=200, seed=51)
         lanes = plan.lanes()
         reset_at = plan.frames[10][0].cycles[12]
@@ -311,26 +310,7 @@ class test_reset_mid_traffic(FsyTest):
         self.logger.info(f"reset from cycle {reset_at} to {release}, out of reset at {out}")
 
         # Present a read before the block leaves reset
-        state = {"accepted": None, "data": None}
-
-        def reader(cycle):
-            if cycle == release:
-                dut.s_axil_araddr_i.value = regs.ID
-                dut.s_axil_arprot_i.value = 0
-                dut.s_axil_arvalid_i.value = 1
-                dut.s_axil_rready_i.value = 1
-            elif state["accepted"] is not None and state["accepted"] == cycle - 1:
-                dut.s_axil_arvalid_i.value = 0
-            if cycle >= release and state["accepted"] is None and int(dut.s_axil_arready_o.value):
-                state["accepted"] = cycle
-            elif state["accepted"] is not None and state["data"] is None and \
-                    int(dut.s_axil_rvalid_o.value):
-                state["data"] = (int(dut.s_axil_rdata_o.value), int(dut.s_axil_rresp_o.value))
-
-        bench.on_cycle.append(reader)
-        await bench.wait_until(out + 10)
-        bench.on_cycle.remove(reader)
-        accepted, data = state["accepted"], state["data"]
+        accepted, data = await bench.read_across_reset(regs.ID)
         self.logger.info(f"read presented at reset accepted in cycle {accepted}, answer {data}")
         assert accepted == out, f"read accepted in cycle {accepted}, first cycle out of reset is {out}"
         assert data == (0x46535954, OKAY), data
