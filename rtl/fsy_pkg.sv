@@ -51,6 +51,25 @@ package fsy_pkg;
   localparam int unsigned FIT_OFFSET_W = 14;
   localparam int unsigned FIT_SCALE = FIT_FRAC + SUBCELL_BITS;
 
+  // Segment sharing with the neighbouring sectors, edge 0 lower and edge 1 upper
+  localparam int unsigned EDGES = 2;
+  localparam int unsigned EDGE_LOWER = 0;
+  localparam int unsigned EDGE_UPPER = 1;
+  localparam int unsigned BAND = 8;
+  localparam int unsigned BAND_REGIONS = 2;
+  localparam int unsigned BAND_SOURCES = 4;
+  localparam int unsigned BAND_FIELD_W = 6;
+  localparam int unsigned BAND_BITS = BAND_REGIONS * BAND * BAND_FIELD_W;
+  localparam int unsigned SHARE_BEATS = 3;
+  localparam int unsigned SHARE_TOLERANCE = 12;
+  localparam logic [15:0] SHARE_MARKER = 16'hF5C3;
+  localparam int unsigned EXT_POS_W = 9;
+
+  // Schedule of the halo from the compactor's done: the last send beat leaves in that cycle, and the
+  // frame's halo is valid HALO_DELAY cycles later
+  localparam int unsigned SEND_LAST_DELAY = 0;
+  localparam int unsigned HALO_DELAY = SEND_LAST_DELAY + SHARE_TOLERANCE + 3;
+
   // Field widths, fixed across builds so record layouts never change
   localparam int unsigned WIRE_W = 8;
   localparam int unsigned POS_W = 7;
@@ -62,7 +81,7 @@ package fsy_pkg;
   localparam int unsigned SUM_W = 4;
   localparam int unsigned CLASS_W = 10;
   localparam int unsigned ROAD_ADDR_W = POS_W + BIN_W + ENTRY_W;
-  localparam int unsigned OFFSET_W = 9;
+  localparam int unsigned OFFSET_W = 10;
   localparam int unsigned COEF_W = 16;
   localparam int unsigned CODE_W = 16;
   localparam int unsigned FRAME_W = 32;
@@ -145,6 +164,12 @@ package fsy_pkg;
 
   localparam int unsigned TUSER_W = $bits(tuser_t);
 
+  // Sharing control, part of the frame snapshot
+  typedef struct packed {
+    logic [EDGES-1:0] receive;
+    logic send;
+  } share_cfg_t;
+
   // Datapath registers, snapshotted per frame at release
   typedef struct packed {
     logic [SUPERLAYERS-1:0][COUNT_W-1:0] sl_min;
@@ -155,6 +180,7 @@ package fsy_pkg;
     logic [SLOPE_W-1:0] slope_tol;
     logic track_on;
     logic refine_on;
+    share_cfg_t share;
   } cfg_t;
 
   // Frame control that travels with every start strobe
@@ -258,6 +284,42 @@ package fsy_pkg;
 
   typedef rseg_t [SEG_CAP-1:0] rseg_list_t;
 
+  // Band field of one two-cell position next to an edge
+  typedef struct packed {
+    logic valid;
+    logic wire_bit;
+    logic [PHI_W-1:0] phi;
+  } band_field_t;
+
+  // Band of one edge, middle region in 0 and outer in 1, position j of the band in [j]
+  typedef band_field_t [BAND_REGIONS-1:0][BAND-1:0] band_t;
+
+  // Halo state of one edge of a frame
+  typedef enum logic [1:0] {
+    HALO_NONE = 2'd0,
+    HALO_MISSING = 2'd1,
+    HALO_BAD = 2'd2,
+    HALO_DEGRADED = 2'd3
+  } halo_cause_e;
+
+  typedef struct packed {
+    logic present;
+    logic complete;
+    halo_cause_e cause;
+    band_t band;
+  } halo_t;
+
+  typedef halo_t [EDGES-1:0] halo_pair_t;
+
+  // Receive port events, one counter each
+  typedef struct packed {
+    logic replaced;
+    logic missing;
+    logic late;
+    logic bad;
+    logic good;
+  } share_events_t;
+
   // Time entry of a lane frame
   typedef struct packed {
     logic valid;
@@ -303,6 +365,7 @@ package fsy_pkg;
   // Linker to fitter
   typedef struct packed {
     logic [FIT_TERMS-1:0][OFFSET_W-1:0] offset;
+    logic [REGIONS-1:0] halo;
     logic [REGIONS-1:0][SEG_INDEX_W-1:0] rseg_index;
     logic [CLASS_W-1:0] class_id;
     road_addr_t road;
@@ -340,7 +403,8 @@ package fsy_pkg;
   } status0_t;
 
   typedef struct packed {
-    logic [2:0] reserved;
+    logic reserved;
+    logic [EDGES-1:0] halo_complete;
     logic mask_bank;
     logic table_bank;
     logic [4:0] track_count;
@@ -447,12 +511,14 @@ package fsy_pkg;
     logic late_frame;
     logic frame_sent;
     logic track_sent;
+    share_events_t [EDGES-1:0] share;
   } count_events_t;
 
   // Frame summary bits
-  localparam int unsigned SUMMARY_W = 11;
+  localparam int unsigned SUMMARY_W = 15;
 
   typedef struct packed {
+    halo_cause_e [EDGES-1:0] halo;
     logic late;
     logic coef_ded;
     logic coef_sec;
@@ -540,6 +606,7 @@ package fsy_pkg;
     cfg.slope_tol = SLOPE_TOL_DEFAULT;
     cfg.track_on = 1'b0;
     cfg.refine_on = 1'b0;
+    cfg.share = '0;
     return cfg;
   endfunction
 

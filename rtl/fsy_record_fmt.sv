@@ -208,6 +208,7 @@ module fsy_record_fmt
 
   assign status1 = '{
           reserved: '0,
+          halo_complete: '0,
           mask_bank: head.mask_bank,
           table_bank: head.table_bank,
           track_count: tracking ? head.tracks : '0,
@@ -216,6 +217,7 @@ module fsy_record_fmt
       };
 
   assign summary = '{
+          halo: '{default: HALO_NONE},
           late: late,
           coef_ded: status0.coef_ded,
           coef_sec: tracking && head.fit.coef_sec,
