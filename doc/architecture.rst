@@ -440,6 +440,71 @@ Planned budget from the anchor trailer at the port:
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
 
+Segment sharing
+---------------
+
+Two units carry the halo. ``fsy_share_tx`` keeps the frame number and lane codes of every released frame by
+slot, takes the middle and outer bands from the pairers' per-cell results at the pairers' done, and sends
+one packet on each send port a fixed time later. It also times every frame's deadline and hands it to the two
+receive ports. ``fsy_share_rx`` (two instances, parameter ``EDGE``) checks its port's beats and CRC, keeps
+the two packet buffers and their deadline ages, and at each deadline copies the frame's packet into its halo
+register. The linker, the formatter and the spy read the halo registers.
+
+Schedule, with C the cycle of the compactor's ``done_o`` for the frame (release + S + 16, so 32 cycles after
+the release in the large build and 24 in the small build):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - C - 3
+     - Pairers' done, bands and header fields formed
+   * - C - 2, C - 1, C
+     - Header, band and last beat on both send ports (``SEND_LAST_DELAY`` = 0)
+   * - C + 12
+     - Last receive cycle of a packet that the frame uses (K = ``SHARE_TOLERANCE`` = 12)
+   * - C + 15
+     - ``halo_valid_o`` of both receive ports with the frame's halos (``HALO_DELAY``)
+   * - C + 15 on
+     - The linker's window tests of the frame, one inner row a cycle
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and port
+     - Type
+     - Description
+   * - tx ``release_i``, ``release_ctl_i``, ``release_info_i``
+     - 1, ``frame_ctl_t``, ``frame_info_t``
+     - The aligner's release
+   * - tx ``pair_done_i``, ``pair_ctl_i``, ``band_cells_i``
+     - 1, ``frame_ctl_t``, 2 x ``rseg_cell_t [WIRES]``
+     - The pairers' done and the per-cell results of the middle and outer pairers
+   * - tx ``lower_valid_o``, ``lower_data_o``, ``upper_valid_o``, ``upper_data_o``
+     - 1, 64, 1, 64
+     - Send ports
+   * - tx ``deadline_o``, ``deadline_ctl_o``, ``deadline_frame_o``
+     - 1, ``frame_ctl_t``, 32
+     - A frame's deadline, to both receive ports
+   * - rx ``valid_i``, ``data_i``
+     - 1, 64
+     - Receive port
+   * - rx ``deadline_i``, ``deadline_ctl_i``, ``deadline_frame_i``
+     - 1, ``frame_ctl_t``, 32
+     - From the send unit
+   * - rx ``halo_valid_o``, ``halo_ctl_o``, ``halo_o``
+     - 1, ``frame_ctl_t``, ``halo_t``
+     - The frame's halo of this edge at C + 15, held until the next ``halo_valid_o``
+   * - rx ``events_o``
+     - ``share_events_t``
+     - Counter events
+
+The linker takes both halos with ``halo_valid_i``. A frame's halo register is rewritten at the next frame's
+deadline, at least 24 cycles later, and the linker reads it only in the window tests of the frame, which
+end within 10 cycles of ``halo_valid_o``. The formatter keeps the complete bits and causes by slot, and the
+spy captures the halos at ``halo_valid_o``.
+
 Memories
 --------
 

@@ -131,6 +131,16 @@ document counts rising edges.
      - out
      - 1
      - Level interrupt
+   * - ``share_lower_valid_o``, ``share_lower_data_o`` [63:0], ``share_upper_valid_o``,
+       ``share_upper_data_o`` [63:0]
+     - out
+     -
+     - Segment-sharing send ports (see Segment sharing)
+   * - ``share_lower_valid_i``, ``share_lower_data_i`` [63:0], ``share_upper_valid_i``,
+       ``share_upper_data_i`` [63:0]
+     - in
+     -
+     - Segment-sharing receive ports
 
 Reset
 -----
@@ -138,12 +148,14 @@ Reset
 ``rst_ni`` is asserted asynchronously and released through a two-stage synchronizer, so the block leaves
 reset on the second rising edge after ``rst_ni`` rises. While the block is in reset, including those two
 cycles, ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``, ``s_axil_bvalid_o``,
-``s_axil_rvalid_o``, ``m_axis_tvalid_o`` and ``irq_o`` are low and lane beats are ignored. A request that is
+``s_axil_rvalid_o``, ``m_axis_tvalid_o``, ``irq_o`` and the share send ports' valid are low, and lane
+beats and share beats are ignored. A request that is
 already presented when the block leaves reset is accepted in the first cycle after.
 
 A reset clears every register to its reset value and every counter to zero, empties the output FIFO and the
-error log, returns every lane receiver to hunting, forgets the expected frame number, restores the default
-shift table in both banks, clears both mask banks, makes bank 0 active for tables and masks, disarms the spy
+error log, returns every lane receiver to hunting, forgets the expected frame number, empties the share packet
+buffers and forgets their past deadlines, restores the default
+shift table in both banks, clears both mask banks, sets both road banks to absolute window mode, makes bank 0 active for tables and masks, disarms the spy
 buffer, and starts the memory initializer. Frames in flight are lost without records. The initializer writes
 zero data with valid check bits to every row of the road and coefficient stores (both banks) and clears the
 spy buffer, then sets ``STATUS.INIT_DONE``, within 2,200 cycles. Table window accesses made before that are
@@ -567,9 +579,11 @@ is set. Otherwise the status record sets ``tracking_off`` and the frame has no t
 
 For each kept inner segment in list order, the eight road entries at key ``{wa div 2, lo_a div 2}`` of the
 frame's table bank are read. Entry e matches when it decodes without a double-bit error, its valid bit is set,
-its middle window holds a kept middle segment and its outer window holds a kept outer segment. A window with
+its middle window holds a middle candidate and its outer window holds an outer candidate. A window with
 low position ``low`` and length field ``len`` covers positions ``low`` to ``low + len`` (length 1 to 8).
-The matched middle and outer segments are the kept segments with the lowest position in their windows.
+The candidates are the kept segments of the region, and with segment sharing the halo segments (see
+Linking with the halo, which also gives the window start in relative mode). The matched middle and outer
+segments are the candidates with the lowest position in their windows.
 Matches are ordered by inner segment, then entry. The first 16 are the frame's tracks, and the track overflow
 flag is set when there were more. The row of every kept inner segment is read, also after the 16th track. An
 entry with a double-bit error is ignored, and a double-bit error in any of the eight entries of a row that the
@@ -580,7 +594,8 @@ Track fitter
 
 Each track reads the 21 coefficients of its class from the frame's table bank. The offsets are 14-bit signed
 values in 1/16 cell, measured from references that all roads share. ``c_ra`` and ``c_rs`` are the corrections
-of the axial and stereo segments of the track's region segment in region r (in, mid, out):
+of the axial and stereo segments of the track's region segment in region r (in, mid, out), zero for a halo
+segment, whose ``wa`` lies in the extended range:
 
 .. list-table::
    :header-rows: 1
@@ -607,6 +622,221 @@ offsets with 8 fractional bits, so coefficient tables keep their meaning with re
 frame uses that frame's own corrections. The saturation bit of the track is set when any of the three codes saturated. A
 double-bit error in any of the class's eleven words sets the track's three codes to zero, sets its
 ``coef_error`` bit (with the saturation bit clear) and sets ``coef_ded`` in the status record.
+
+Segment sharing
+---------------
+
+Sectors tile the wire coordinate and form a ring, so every block has two neighbours. This sector's wire 0 lies
+next to wire W-1 of the *lower* neighbour, and its wire W-1 next to wire 0 of the *upper* neighbour, with the
+hexagonal stagger continuing across the edge. A track whose inner region segment lies near an edge can have
+its middle or outer region segment in the neighbour. Each block therefore sends the region segments of its
+two edge bands to its neighbours, receives theirs, and links its own inner segments against its own middle
+and outer segments and the neighbours' bands, which together are the frame's *halo*.
+
+A track is reported only by the block that owns its inner region segment, so a track is never reported by
+two blocks. Region segments are not paired across an edge: the axial and stereo segments of a region segment
+lie in one sector. Inner segments of the halo are not linked, and halo segments get no drift-time
+correction. With ``SHARE_CTRL`` at its reset value the send ports stay idle and every record is what it is
+without this feature.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``share_lower_valid_o``, ``share_lower_data_o``
+     - out
+     - 1, 64
+     - Send port toward the lower neighbour (the band of this sector's lower edge)
+   * - ``share_upper_valid_o``, ``share_upper_data_o``
+     - out
+     - 1, 64
+     - Send port toward the upper neighbour (the band of this sector's upper edge)
+   * - ``share_lower_valid_i``, ``share_lower_data_i``
+     - in
+     - 1, 64
+     - Receive port from the lower neighbour, which sends the band of its upper edge
+   * - ``share_upper_valid_i``, ``share_upper_data_i``
+     - in
+     - 1, 64
+     - Receive port from the upper neighbour, which sends the band of its lower edge
+
+The ports have no backpressure. In a ring, block i's upper send port drives block i+1's lower receive port,
+and block i's lower send port drives block i-1's upper receive port. While the block is in reset the send
+ports are low and the receive ports ignore their beats.
+
+Bands and packets
+~~~~~~~~~~~~~~~~~
+
+The *band* of an edge is the 8 two-cell positions nearest to it: positions 0 to 7 at the lower edge and
+P-8 to P-1 at the upper edge, in both builds. Band position j (0 to 7) is position j at the lower edge and
+P-8+j at the upper edge. The band is taken from the region pairer's results before the compactor's cap, so a
+region segment in the band is shared even when the cap drops it at home. For region r (1 middle, 2 outer)
+and band position j, the field is 6 bits: valid (bit 5), bit 0 of ``wa`` (bit 4) and p (bits 3:0). A
+position holds at most one region segment, because two neighbouring axial cells never both survive. A field
+without a region segment is zero.
+
+A packet is three beats on consecutive cycles. The 96-bit band vector holds the field of region r and band
+position j in bits 6f+5 to 6f with f = 8 (r - 1) + j.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Content
+   * - Header
+     - 63:48
+     - Share marker ``0xF5C3``
+   * -
+     - 47:44
+     - Lane-OK bits of superlayers 2 to 5, superlayer s in bit 44+s-2: set when the sender's lane code of
+       that superlayer was OK for the frame
+   * -
+     - 43:41
+     - Zero when sent, ignored when received
+   * -
+     - 40
+     - Edge described: 0 the sender's lower edge, 1 its upper edge
+   * -
+     - 39:32
+     - Zero when sent, ignored when received
+   * -
+     - 31:0
+     - Sector frame number
+   * - Band
+     - 63:0
+     - Band vector bits 63:0
+   * - Last
+     - 31:0
+     - Band vector bits 95:64
+   * -
+     - 63:32
+     - CRC-32 of the header, the band beat and bits 31:0 of the last beat
+
+The CRC is the lane frames' CRC over those 20 bytes, each beat least significant byte first. In Python it is
+``zlib.crc32(header.to_bytes(8, "little") + band.to_bytes(8, "little") + (last & 0xFFFFFFFF).to_bytes(4,
+"little"))``.
+
+Sending
+~~~~~~~
+
+Every released frame whose ``SHARE_CTRL.SEND_EN`` snapshot is set sends one packet on each send port: the
+lower port sends the lower edge's band with edge 0 and the upper port the upper edge's band with edge 1.
+Frames are sent in release order, with at least 21 idle cycles between packets. The packet's timing depends
+on its release only. Its *send cycle* ``t_send``, in which its last beat is on the ports, is
+``t_anchor + 40`` in the large build and ``t_anchor + 32`` in the small build for a frame that every lane
+completes within its window and that waits for no earlier release. A frame released w cycles later sends w
+cycles later. A frame released with ``SEND_EN`` clear has a send cycle too, which the receive deadline below
+uses, but sends nothing.
+
+Receiving
+~~~~~~~~~
+
+Each receive port checks its beats. A valid beat that arrives while the port expects no packet is taken as a
+header. A header is good when it carries the share marker and the edge that the port expects (1 at the
+lower receive port, 0 at the upper one). The two beats after a good header must arrive in the next two
+cycles, and the last one must carry the right CRC. Then the packet is *good*. Otherwise the packet is *bad*:
+a header with the wrong marker or edge, a good header followed by a cycle without a beat, or a wrong CRC. A
+bad packet is counted and discarded, and the port expects a new header from the next cycle on, so a valid
+beat after a gap is taken as a header again.
+
+Good packets are kept in two packet buffers per port. Frame numbers are matched by equality only, never
+by order, because the sector number may restart.
+
+Each released frame F has a *deadline* at each receive port, the cycle ``t_send + K`` with K = 12, where
+``t_send`` is F's own send cycle. A packet *arrives* in the cycle its last beat is sampled. At F's deadline
+the packet numbered F, if a buffer holds one that arrived no later than the deadline, becomes F's halo of
+that edge and its buffer is freed. A packet that is not used at the deadline of F, and that had arrived
+before the deadline of the frame released before F, is freed at F's deadline, so every packet is freed at
+the latest at the second deadline after its arrival. A packet up to one frame early is therefore still used,
+and one for a frame that this block never releases holds a buffer no longer than two deadlines. The buffers
+act in the same way whatever ``SHARE_CTRL`` holds.
+
+A good packet is handled in the cycle it arrives:
+
+1. It is *late* when its number equals the number of one of the last two frames whose deadlines lie before
+   its arrival. It is discarded and counted late.
+2. Otherwise it is counted good. When a buffer holds a packet with the same number, the new packet replaces
+   it. When both buffers hold packets, it replaces the one that arrived earlier. Either replacement is
+   counted as replaced.
+3. Otherwise it takes a free buffer.
+
+A packet of frame F is thus used when it arrives no later than ``t_send + K`` and is late when it arrives
+later, with no cycle left open. A packet sent by a neighbour with the same schedule and an anchor up to K
+cycles later, over a link of a few cycles, is in time.
+
+Halo
+~~~~
+
+At the deadline, each edge of the frame gets a halo state, which is kept with the frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Receive enable of the edge (frame snapshot) and packet
+     - Present
+     - Complete
+     - Cause
+   * - Clear
+     - no
+     - no
+     - none (0)
+   * - Set, packet with all four lane-OK bits set
+     - yes
+     - yes
+     - none (0)
+   * - Set, packet with a lane-OK bit clear
+     - yes
+     - no
+     - degraded (3)
+   * - Set, no packet, and the port counted a bad packet after the previous deadline and no later than
+       this one
+     - no
+     - no
+     - bad (2)
+   * - Set, no packet, otherwise
+     - no
+     - no
+     - missing (1)
+
+The halo segments of a present edge take part in linking. A degraded halo is used as it is. The causes go
+into the frame summary, the complete bits into status beat 1, and every enabled edge without a present
+halo counts as missing. With ``SHARE_CTRL.RECV_LOWER_EN`` or ``RECV_UPPER_EN`` clear, the frame uses no halo
+of that edge, and its packet, if any, is still taken from the buffers at the deadline.
+
+The halo extends the positions to -8 to P+7. Band position j of the lower neighbour's packet is position
+j - 8, and band position j of the upper neighbour's packet is position P + j. A halo segment's axial wire is
+``wa = 2 x position + bit`` in this extended range, so the lower halo holds wires -16 to -1 and the upper
+halo wires W to W+15, and its p is the field's p.
+
+Linking with the halo
+~~~~~~~~~~~~~~~~~~~~~
+
+Each road bank has a window mode, absolute (the reset value) or relative, written like a road and swapped
+with the roads by ``TABLE_SWAP`` (see Windows and Banks and swaps). For an inner segment at position k, a
+road window with low position field L (7 bits) starts at
+
+* ``L_eff = L`` in absolute mode, and
+* ``L_eff = k + sext7((L - k) mod 128)`` in relative mode, where sext7 reads a 7-bit value as signed
+  (-64 to 63).
+
+The window covers positions ``L_eff`` to ``L_eff + len`` in the extended range. In relative mode a window
+within 63 positions of k means what it means in absolute mode, and a window may reach the halo. In absolute
+mode only the upper halo can be reached. The candidates of a middle or outer window are the kept segments of
+the region and the halo segments of that region from the present edges. The matched segment is the
+candidate with the lowest position in the window, as without sharing, and the lower halo lies below
+position 0. A window beyond the halo, or in the halo of an edge that is not present, finds nothing there.
+The road format, the road count and the order of the tracks do not change.
+
+A halo segment's corrections are zero and it is not refined, so a track through a halo segment has track
+beat bit 63 clear. The fitter uses its ``wa`` and p in the extended coordinates, so for example
+``x2 = 16 (wa_mid - wa_in) - c_in_a`` for a halo middle segment. Every offset stays within 14 bits signed.
 
 Output records
 --------------
@@ -688,7 +918,11 @@ Status beat 1
      - Table bank of the frame
    * - 60
      - Mask bank of the frame
-   * - 63:61
+   * - 61
+     - Lower halo complete
+   * - 62
+     - Upper halo complete
+   * - 63
      - Zero
 
 With tracking off, the track count, track overflow, ``road_ded`` and ``coef_ded`` are zero.
@@ -718,7 +952,8 @@ Track beat
    * - 62
      - ``coef_error``
    * - 63
-     - Refined: all six superlayer segments of the track were refined
+     - Refined: all six superlayer segments of the track were refined (never for a track through a halo
+       segment)
 
 Gap beat
 ~~~~~~~~
@@ -730,7 +965,7 @@ Latency
 ~~~~~~~
 
 The last beat of a frame packet is transferred exactly ``L = 152`` cycles after ``t_anchor``, at any track
-count, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
+count, with segment sharing on or off, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
 frame's own input-loss gap record, one beat just ahead of the status beat, does not count as older. When all
 lanes complete within the window, ``t_anchor`` is the last input beat of the frame, so the latency from the
 last input beat to the last output beat is L for every frame.
@@ -881,7 +1116,7 @@ Register map
      - SPY_TRIGGER
      - RW
      - 0
-     - 10:0 frame summary bits that freeze an armed spy buffer
+     - 14:0 frame summary bits that freeze an armed spy buffer
    * - 0x03C
      - SPY_FRAME
      - RO
@@ -901,7 +1136,7 @@ Register map
      - LOG_HEAD1
      - RO
      - 0
-     - Oldest entry, 31 valid, 30:28 kind, 15:0 summary
+     - Oldest entry, 31 valid, 30:28 kind, 14:0 summary
    * - 0x04C
      - LOG_POP
      - WO
@@ -913,6 +1148,12 @@ Register map
      - 0
      - 0 TIME_EN, time beats in lane frames, taken by each receiver at each header. 1 REFINE_EN,
        drift-time refinement, taken by each frame at its release
+   * - 0x054
+     - SHARE_CTRL
+     - RW
+     - 0
+     - 0 SEND_EN, 1 RECV_LOWER_EN, 2 RECV_UPPER_EN (see Segment sharing). Datapath bits, taken by each
+       frame at its release
    * - 0x100
      - Lane counters
      - RO
@@ -923,6 +1164,11 @@ Register map
      - RO
      - 0
      - Counter k at 0x200 + 4 k
+   * - 0x300
+     - Share counters
+     - RO
+     - 0
+     - Receive port e (0 lower, 1 upper), counter k at 0x300 + 0x20 e + 4 k
 
 Out-of-range fields are refused, never clamped. The whole write then has no effect.
 
@@ -1003,6 +1249,26 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
      - 20
      - TRACKS_SENT (track records transferred)
 
+Each receive port has five share counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Share counter
+   * - 0
+     - GOOD: packets that passed the checks and were not late
+   * - 1
+     - BAD: packets discarded by the checks (marker, edge, missing beat, CRC)
+   * - 2
+     - LATE: good packets discarded as late
+   * - 3
+     - MISSING: frames with the edge enabled and no packet at the deadline
+   * - 4
+     - REPLACED: stored packets replaced by a newer one
+
+A share counter counts its event in the same way as a sector counter, two register stages after it.
+
 An event passes two register stages in the register block before its counter counts it. FRAMES_SENT counts a
 frame packet when its last beat is transferred and TRACKS_SENT counts each track beat transferred. A beat
 transferred at edge t is counted at edge t + 4, so a read whose address is accepted at edge t + 3 or later
@@ -1042,6 +1308,10 @@ Each released frame has a summary word, used by the error log and the spy trigge
      - Coefficient single-bit, double-bit error read by the frame
    * - 10
      - The frame was late (``LATE_FRAMES``)
+   * - 12:11
+     - Cause of the lower halo: 0 none (complete, or the edge disabled), 1 missing, 2 bad, 3 degraded
+   * - 14:13
+     - Cause of the upper halo, coded the same way
 
 The log holds 32 entries, oldest first. A frame whose summary is not zero adds an entry (kind 0, LOG_HEAD0 the
 frame number, summary as above) when its packet enters the FIFO, also when the FIFO then drops it. Entries
@@ -1090,6 +1360,9 @@ the event happens. Writing 1 clears a bit, and an event in the same cycle wins, 
      - Lane sequence error or restart
    * - 10
      - Cadence error
+   * - 11
+     - Halo not complete on an enabled edge (a frame summary with a halo cause), set with the frame's other
+       summary causes
 
 Register write against a hardware update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1125,6 +1398,9 @@ Windows
    * - Roads
      - 0x20000 + 0x8000 bank + 4 (64 position + 8 bin + entry), position below P, bin below S/2
      - Road entry
+   * - Road window mode
+     - 0x30000 + 4 bank
+     - Bit 0 the window mode of the road bank: 0 absolute, 1 relative (see Linking with the halo)
    * - Coefficients
      - 0x40000 + 0x10000 bank + 0x40 class + 4 j, j below 11
      - Coefficients 2j (bits 15:0) and 2j+1 (bits 31:16); word 10 holds coefficient 20 and reads zero above
@@ -1143,6 +1419,10 @@ Windows
    * - Spy entries
      - 0x84000 + 0x40 lane + 4 j, j below 12
      - Entry places 2j (bits 15:0) and 2j+1 (bits 31:16) of the lane's entry list
+   * - Spy halos
+     - 0x85000 + 0x10 edge + 4 j, j below 4
+     - Words 0 to 2 the band vector of the halo, bits 32j+31 to 32j, as received (zero when the packet was
+       not present). Word 3: bit 0 present, bit 1 complete, bits 3:2 cause
 
 Road entry: bit 0 valid, 7:1 middle low position, 10:8 middle length minus 1, 17:11 outer low position,
 20:18 outer length minus 1, 30:21 class, 31 zero.
@@ -1153,7 +1433,7 @@ coefficients, 14 azimuth base, 15 to 20 azimuth coefficients.
 Banks and swaps
 ~~~~~~~~~~~~~~~
 
-Roads and coefficients form one table bank pair and swap together. Masks, shift tables, nominal crossings and
+Roads, their window modes and coefficients form one table bank pair and swap together. Masks, shift tables, nominal crossings and
 distance tables form the other pair. Each pair has an active bank, which new frames use, and a shadow bank, which you write.
 
 Writing ``CTRL.TABLE_SWAP`` (or ``MASK_SWAP``) makes the swap pending. The shadow bank becomes active for
@@ -1206,7 +1486,8 @@ Spy buffer
 
 Writing ``CTRL.SPY_ARM`` arms the spy buffer and unfreezes it. While armed it captures every released frame:
 the raw hit beats after zero-fill and before the masks, the entry lists, the superlayer segment bitmaps, the
-kept region lists and the status beats. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
+kept region lists, the two halos and the status beats. A halo's band vector is captured when the edge is
+present, also when the packet was degraded. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
 first frame that ``CTRL.SPY_REQUEST`` reaches, is frozen. ``SPY_REQUEST`` also arms the buffer when it is
 not armed. Both commands and SPY_TRIGGER reach frames by the rule for register writes (Sector frame
 assembly), so an arm, a request or a trigger answered after a window has closed applies from the next frame
@@ -1274,3 +1555,13 @@ Error cases
      - Frame dropped whole, gap record as described.
    * - AXI-Lite unmapped address, partial strobes, read-only target, out-of-range field, bank not writable
      - SLVERR, no effect. Unmapped reads return zero.
+   * - Share beat with a wrong marker or edge where a header is expected, a missing beat, a wrong CRC
+     - Packet discarded, BAD counted, the port expects a header from the next cycle.
+   * - Good share packet for one of the last two frames whose deadline passed
+     - Discarded, LATE counted.
+   * - Good share packet with both buffers full, or with the number of a stored packet
+     - Replaces the earlier arrival (or the packet with that number), REPLACED counted.
+   * - No packet for a frame at the deadline of an enabled edge
+     - Halo not present, MISSING counted, cause bad or missing in the summary, interrupt cause 11.
+   * - Packet whose lane-OK bits are not all set
+     - Halo used, not complete, cause degraded, interrupt cause 11.
