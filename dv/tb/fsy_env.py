@@ -82,6 +82,11 @@ class Bench(pyuvm.uvm_component):
         self.dut.lane_valid_i.value = 0
         self.dut.lane_data_i.value = 0
         self.dut.m_axis_tready_i.value = 1
+        # Keep the share receive ports quiet unless a test drives them
+        for edge in ("lower", "upper"):
+            for name in (f"share_{edge}_valid_i", f"share_{edge}_data_i"):
+                if hasattr(self.dut, name):
+                    getattr(self.dut, name).value = 0
         # Start the clock low, so that its first rising edge comes after rst_ni has fallen
         Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False)
         cocotb.start_soon(self.loop())
