@@ -744,7 +744,8 @@ lower receive port, 0 at the upper one). The two beats after a good header must 
 cycles, and the last one must carry the right CRC. Then the packet is *good*. Otherwise the packet is *bad*:
 a header with the wrong marker or edge, a good header followed by a cycle without a beat, or a wrong CRC. A
 bad packet is counted and discarded, and the port expects a new header from the next cycle on, so a valid
-beat after a gap is taken as a header again.
+beat after a gap is taken as a header again. A bad packet is decided in the cycle of its header (wrong
+marker or edge), of the first missing beat, or of its last beat (wrong CRC).
 
 Good packets are kept in two packet buffers per port. Frame numbers are matched by equality only, never
 by order, because the sector number may restart.
@@ -753,7 +754,7 @@ Each released frame F has a *deadline* at each receive port, the cycle ``t_send 
 ``t_send`` is F's own send cycle. A packet *arrives* in the cycle its last beat is sampled. At F's deadline
 the packet numbered F, if a buffer holds one that arrived no later than the deadline, becomes F's halo of
 that edge and its buffer is freed. A packet that is not used at the deadline of F, and that had arrived
-before the deadline of the frame released before F, is freed at F's deadline, so every packet is freed at
+no later than the deadline of the frame released before F, is freed at F's deadline, so every packet is freed at
 the latest at the second deadline after its arrival. A packet up to one frame early is therefore still used,
 and one for a frame that this block never releases holds a buffer no longer than two deadlines. The buffers
 act in the same way whatever ``SHARE_CTRL`` holds.
@@ -795,8 +796,8 @@ At the deadline, each edge of the frame gets a halo state, which is kept with th
      - yes
      - no
      - degraded (3)
-   * - Set, no packet, and the port counted a bad packet after the previous deadline and no later than
-       this one
+   * - Set, no packet, and the port decided a bad packet after the previous frame's deadline and no later
+       than this one (after reset, since the reset)
      - no
      - no
      - bad (2)
