@@ -13,6 +13,8 @@ rtl/fsy_seg_finder.sv
 rtl/fsy_suppressor.sv
 rtl/fsy_region_pairer.sv
 rtl/fsy_compactor.sv
+rtl/fsy_share_tx.sv
+rtl/fsy_share_rx.sv
 rtl/fsy_table_store.sv
 rtl/fsy_road_store.sv
 rtl/fsy_coef_store.sv
