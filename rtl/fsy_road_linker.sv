@@ -12,6 +12,9 @@ module fsy_road_linker
     input  rseg_list_t  [          REGIONS-1:0] list_i,
     input  logic                                refine_done_i,
     input  frame_ctl_t                          refine_ctl_i,
+    input  logic                                halo_valid_i,
+    input  frame_ctl_t                          halo_ctl_i,
+    input  halo_pair_t                          halo_i,
     output logic                                match_valid_o,
     output match_t                              match_o,
     output logic        [$clog2(TRACK_CAP)-1:0] match_index_o,
@@ -28,12 +31,14 @@ module fsy_road_linker
     output logic        [                  3:0] ded_count_o
 );
 
-  // Every frame sends eight row tokens, one a cycle from start_i, whether or not a road row is
-  // read for it. A token reaches the slot stage a fixed time later, so the frame's end is known
-  // without counting reads. Matches go into one of two 16-slot buffers (by frame parity), because
-  // a frame's last matches may still leave when the next frame's first rows arrive. A frame's
-  // matches leave only after its refinement done, since the fitter reads the frame's corrections
-  // with its first track.
+  // Every frame sends eight row tokens, one a cycle, whether or not a road row is read for it. A
+  // token reaches the slot stage a fixed time later, so the frame's end is known without counting
+  // reads. The tokens leave ISSUE_DELAY cycles after start_i, so that the first window test falls
+  // in the cycle of the frame's halo_valid_i and the compactor's lists are still held in the last
+  // select cycle. Matches go into one of two 16-slot buffers (by frame parity), because a frame's
+  // last matches may still leave when the next frame's first rows arrive. A frame's matches leave
+  // only after its refinement done, since the fitter reads the frame's corrections with its first
+  // track.
 
   localparam int unsigned INDEX_W = $clog2(SEG_CAP);
   localparam int unsigned TRACK_W = $clog2(TRACK_CAP);
@@ -42,18 +47,30 @@ module fsy_road_linker
   localparam int unsigned BIN_BITS = $clog2(SLOPE_BINS);
   localparam int unsigned ROW_W = 1 + POS_BITS + BIN_BITS;
   localparam int unsigned STORE_DELAY = 3;
+  localparam int unsigned ISSUE_DELAY = HALO_DELAY - STORE_DELAY - 1;
+  localparam int unsigned DELAY_W = $clog2(ISSUE_DELAY);
   localparam int unsigned BUFFERS = 2;
   localparam int unsigned RANK_W = $clog2(ROAD_ENTRIES) + 1;
   localparam int unsigned LEN_W = 3;
   localparam int unsigned INNER = 0;
   localparam int unsigned MIDDLE = 1;
   localparam int unsigned OUTER = 2;
+  localparam int unsigned EXT_WIRE_W = EXT_POS_W + 1;
+
+  // Candidates of a window: lower halo band, kept list, upper halo band, in rising position
+  localparam int unsigned CANDIDATES = BAND + SEG_CAP + BAND;
+  localparam int unsigned KEPT_FIRST = BAND;
+  localparam int unsigned UPPER_FIRST = BAND + SEG_CAP;
+
+  typedef logic signed [EXT_POS_W-1:0] ext_pos_t;
+  typedef logic signed [EXT_WIRE_W-1:0] ext_wire_t;
 
   typedef struct packed {
     logic valid;
     logic first;
     logic last;
     logic read;
+    logic relative;
     logic [ROW_W-1:0] row;
     logic [INDEX_W-1:0] index;
     logic [WIRE_W-1:0] axial_wire;
@@ -68,10 +85,36 @@ module fsy_road_linker
     logic [OFFSET_W-1:0] middle_phi;
     logic [OFFSET_W-1:0] outer_wire;
     logic [OFFSET_W-1:0] outer_phi;
+    logic                middle_halo;
+    logic                outer_halo;
     logic [INDEX_W-1:0]  middle_index;
     logic [INDEX_W-1:0]  outer_index;
     logic [CLASS_W-1:0]  class_id;
   } entry_fit_t;
+
+  // Window mode of each road bank
+  logic [        1:0] window_mode;
+
+  // Wait for the frame's halo
+  logic               wait_active_q;
+  logic [DELAY_W-1:0] wait_count_q;
+  logic               issue_go;
+
+  assign issue_go = wait_active_q && wait_count_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_active_q <= 1'b0;
+      wait_count_q  <= '0;
+    end else if (start_i) begin
+      wait_active_q <= 1'b1;
+      wait_count_q  <= DELAY_W'(ISSUE_DELAY - 1);
+    end else if (issue_go) begin
+      wait_active_q <= 1'b0;
+    end else if (wait_active_q) begin
+      wait_count_q <= wait_count_q - 1'b1;
+    end
+  end
 
   // Issue the row tokens
   logic                     issue_active_q;
@@ -79,29 +122,28 @@ module fsy_road_linker
   frame_ctl_t               issue_ctl_q;
   logic                     issuing;
   logic       [INDEX_W-1:0] issue_index;
-  logic                     issue_bank;
-  logic                     issue_track_on;
   rseg_t                    issue_segment;
   token_t                   issue_token;
 
-  assign issuing = start_i || issue_active_q;
-  assign issue_index = start_i ? '0 : issue_index_q;
-  assign issue_bank = start_i ? ctl_i.table_bank : issue_ctl_q.table_bank;
-  assign issue_track_on = start_i ? ctl_i.cfg.track_on : issue_ctl_q.cfg.track_on;
+  assign issuing = issue_go || issue_active_q;
+  assign issue_index = issue_go ? '0 : issue_index_q;
   assign issue_segment = list_i[INNER][issue_index];
 
   always_comb begin
     issue_token = '0;
     issue_token.valid = issuing;
-    issue_token.first = start_i;
+    issue_token.first = issue_go;
     issue_token.last = issue_index == INDEX_W'(SEG_CAP - 1);
-    issue_token.read = issuing && issue_track_on && issue_segment.valid;
+    issue_token.read = issuing && issue_ctl_q.cfg.track_on && issue_segment.valid;
+    issue_token.relative = window_mode[issue_ctl_q.table_bank];
     issue_token.index = issue_index;
     issue_token.axial_wire = issue_segment.axial_wire;
     issue_token.phi = issue_segment.phi;
     issue_token.pos = issue_segment.axial_wire[WIRE_W-1:1];
     issue_token.bin = issue_segment.lo_axial[SLOPE_W-1:1];
-    issue_token.row = {issue_bank, issue_token.pos[POS_BITS-1:0], issue_token.bin[BIN_BITS-1:0]};
+    issue_token.row = {
+      issue_ctl_q.table_bank, issue_token.pos[POS_BITS-1:0], issue_token.bin[BIN_BITS-1:0]
+    };
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,6 +188,7 @@ module fsy_road_linker
       .read_road_o  (road),
       .read_single_o(road_single),
       .read_double_o(road_double),
+      .window_mode_o(window_mode),
       .sec_count_o  (sec_count_o),
       .ded_count_o  (ded_count_o),
       .cfg_req_i    (cfg_req_i),
@@ -161,36 +204,83 @@ module fsy_road_linker
 
   assign token_window = token_q[STORE_DELAY];
 
-  function automatic logic in_window(input logic [POS_W-1:0] position, input logic [POS_W-1:0] low,
-                                     input logic [LEN_W-1:0] length);
-    logic [POS_W:0] distance;
-    distance = {1'b0, position} - {1'b0, low};
-    return !distance[POS_W] && distance[POS_W-1:0] <= POS_W'(length);
+  // Start a window at L, or near the inner position in relative mode
+  function automatic ext_pos_t window_start(input logic relative, input logic [POS_W-1:0] inner,
+                                            input logic [POS_W-1:0] low);
+    logic [POS_W-1:0] step;
+    step = low - inner;
+    if (relative) begin
+      return ext_pos_t'({1'b0, inner}) + ext_pos_t'($signed(step));
+    end
+    return ext_pos_t'({1'b0, low});
   endfunction
 
-  logic [ROAD_ENTRIES-1:0]              usable;
-  logic [ROAD_ENTRIES-1:0][SEG_CAP-1:0] middle_hit;
-  logic [ROAD_ENTRIES-1:0][SEG_CAP-1:0] outer_hit;
+  function automatic logic in_window(input ext_pos_t position, input ext_pos_t start,
+                                     input logic [LEN_W-1:0] length);
+    ext_wire_t distance;
+    distance = ext_wire_t'(position) - ext_wire_t'(start);
+    return !distance[EXT_WIRE_W-1] && distance[EXT_WIRE_W-2:0] <= (EXT_WIRE_W - 1)'(length);
+  endfunction
+
+  // Place every candidate in the extended positions
+  ext_pos_t  [REGIONS-1:1][CANDIDATES-1:0]            candidate_pos;
+  logic      [REGIONS-1:1][CANDIDATES-1:0]            candidate_valid;
+  ext_wire_t [REGIONS-1:1][CANDIDATES-1:0]            candidate_wire;
+  logic      [REGIONS-1:1][CANDIDATES-1:0][PHI_W-1:0] candidate_phi;
 
   always_comb begin
-    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
-      usable[e] = token_window.read && road[e].valid && !road_double[e];
+    for (int unsigned r = MIDDLE; r <= OUTER; r++) begin
+      for (int unsigned j = 0; j < BAND; j++) begin
+        band_field_t lower;
+        band_field_t upper;
+        lower = halo_i[EDGE_LOWER].band[r-1][j];
+        upper = halo_i[EDGE_UPPER].band[r-1][j];
+        candidate_pos[r][j] = ext_pos_t'(int'(j) - int'(BAND));
+        candidate_valid[r][j] = halo_i[EDGE_LOWER].present && lower.valid;
+        candidate_wire[r][j] = ext_wire_t'(2 * (int'(j) - int'(BAND))) | ext_wire_t'(lower.wire_bit);
+        candidate_phi[r][j] = lower.phi;
+        candidate_pos[r][UPPER_FIRST+j] = ext_pos_t'(POSITIONS + j);
+        candidate_valid[r][UPPER_FIRST+j] = halo_i[EDGE_UPPER].present && upper.valid;
+        candidate_wire[r][UPPER_FIRST+j] = ext_wire_t'(2 * (POSITIONS + j)) |
+            ext_wire_t'(upper.wire_bit);
+        candidate_phi[r][UPPER_FIRST+j] = upper.phi;
+      end
       for (int unsigned j = 0; j < SEG_CAP; j++) begin
-        middle_hit[e][j] = list_i[MIDDLE][j].valid && in_window(
-            list_i[MIDDLE][j].axial_wire[WIRE_W-1:1], road[e].middle_low, road[e].middle_len);
-        outer_hit[e][j] = list_i[OUTER][j].valid && in_window(
-            list_i[OUTER][j].axial_wire[WIRE_W-1:1], road[e].outer_low, road[e].outer_len);
+        candidate_pos[r][KEPT_FIRST+j]   = ext_pos_t'({1'b0, list_i[r][j].axial_wire[WIRE_W-1:1]});
+        candidate_valid[r][KEPT_FIRST+j] = list_i[r][j].valid;
+        candidate_wire[r][KEPT_FIRST+j]  = ext_wire_t'({1'b0, list_i[r][j].axial_wire});
+        candidate_phi[r][KEPT_FIRST+j]   = list_i[r][j].phi;
       end
     end
   end
 
-  token_t                                 select_token_q;
-  logic   [ROAD_ENTRIES-1:0]              usable_q;
-  logic   [ROAD_ENTRIES-1:0][SEG_CAP-1:0] middle_hit_q;
-  logic   [ROAD_ENTRIES-1:0][SEG_CAP-1:0] outer_hit_q;
-  logic   [ROAD_ENTRIES-1:0][CLASS_W-1:0] class_q;
-  logic                                   select_sec_q;
-  logic                                   select_ded_q;
+  logic [ROAD_ENTRIES-1:0]                 usable;
+  logic [ROAD_ENTRIES-1:0][CANDIDATES-1:0] middle_hit;
+  logic [ROAD_ENTRIES-1:0][CANDIDATES-1:0] outer_hit;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+      ext_pos_t middle_start;
+      ext_pos_t outer_start;
+      usable[e] = token_window.read && road[e].valid && !road_double[e];
+      middle_start = window_start(token_window.relative, token_window.pos, road[e].middle_low);
+      outer_start = window_start(token_window.relative, token_window.pos, road[e].outer_low);
+      for (int unsigned c = 0; c < CANDIDATES; c++) begin
+        middle_hit[e][c] = candidate_valid[MIDDLE][c] &&
+            in_window(candidate_pos[MIDDLE][c], middle_start, road[e].middle_len);
+        outer_hit[e][c] = candidate_valid[OUTER][c] &&
+            in_window(candidate_pos[OUTER][c], outer_start, road[e].outer_len);
+      end
+    end
+  end
+
+  token_t                                    select_token_q;
+  logic   [ROAD_ENTRIES-1:0]                 usable_q;
+  logic   [ROAD_ENTRIES-1:0][CANDIDATES-1:0] middle_hit_q;
+  logic   [ROAD_ENTRIES-1:0][CANDIDATES-1:0] outer_hit_q;
+  logic   [ROAD_ENTRIES-1:0][   CLASS_W-1:0] class_q;
+  logic                                      select_sec_q;
+  logic                                      select_ded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,8 +306,8 @@ module fsy_road_linker
     end
   end
 
-  // Select stage: lowest kept segment of each window, offsets and rank
-  function automatic logic [SEG_CAP-1:0] lowest_one(input logic [SEG_CAP-1:0] bits);
+  // Select stage: lowest candidate of each window, offsets and rank
+  function automatic logic [CANDIDATES-1:0] lowest_one(input logic [CANDIDATES-1:0] bits);
     return bits & (~bits + 1'b1);
   endfunction
 
@@ -225,51 +315,58 @@ module fsy_road_linker
     return OFFSET_W'(phi) - OFFSET_W'(PHI_CENTER);
   endfunction
 
-  logic       [ROAD_ENTRIES-1:0]             entry_match;
-  entry_fit_t [ROAD_ENTRIES-1:0]             entry_fit;
-  logic       [ROAD_ENTRIES-1:0][RANK_W-1:0] entry_rank;
+  logic       [ROAD_ENTRIES-1:0]                 entry_match;
+  entry_fit_t [ROAD_ENTRIES-1:0]                 entry_fit;
+  logic       [ROAD_ENTRIES-1:0][    RANK_W-1:0] entry_rank;
+  logic       [ROAD_ENTRIES-1:0][CANDIDATES-1:0] middle_pick;
+  logic       [ROAD_ENTRIES-1:0][CANDIDATES-1:0] outer_pick;
 
   always_comb begin
     for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
-      logic [SEG_CAP-1:0] middle_pick;
-      logic [SEG_CAP-1:0] outer_pick;
-      logic [ WIRE_W-1:0] middle_wire;
-      logic [  PHI_W-1:0] middle_phi;
-      logic [ WIRE_W-1:0] outer_wire;
-      logic [  PHI_W-1:0] outer_phi;
-      logic [INDEX_W-1:0] middle_index;
-      logic [INDEX_W-1:0] outer_index;
+      ext_wire_t               inner_wire;
+      ext_wire_t               middle_wire;
+      logic      [  PHI_W-1:0] middle_phi;
+      ext_wire_t               outer_wire;
+      logic      [  PHI_W-1:0] outer_phi;
+      logic      [INDEX_W-1:0] middle_index;
+      logic      [INDEX_W-1:0] outer_index;
 
       entry_match[e] = usable_q[e] && |middle_hit_q[e] && |outer_hit_q[e];
 
       // Pick the matched segments
-      middle_pick = lowest_one(middle_hit_q[e]);
-      outer_pick = lowest_one(outer_hit_q[e]);
+      middle_pick[e] = lowest_one(middle_hit_q[e]);
+      outer_pick[e] = lowest_one(outer_hit_q[e]);
       middle_wire = '0;
       middle_phi = '0;
       outer_wire = '0;
       outer_phi = '0;
       middle_index = '0;
       outer_index = '0;
+      for (int unsigned c = 0; c < CANDIDATES; c++) begin
+        middle_wire |= candidate_wire[MIDDLE][c] & {EXT_WIRE_W{middle_pick[e][c]}};
+        middle_phi |= candidate_phi[MIDDLE][c] & {PHI_W{middle_pick[e][c]}};
+        outer_wire |= candidate_wire[OUTER][c] & {EXT_WIRE_W{outer_pick[e][c]}};
+        outer_phi |= candidate_phi[OUTER][c] & {PHI_W{outer_pick[e][c]}};
+      end
       for (int unsigned j = 0; j < SEG_CAP; j++) begin
-        middle_wire |= list_i[MIDDLE][j].axial_wire & {WIRE_W{middle_pick[j]}};
-        middle_phi |= list_i[MIDDLE][j].phi & {PHI_W{middle_pick[j]}};
-        middle_index |= INDEX_W'(j) & {INDEX_W{middle_pick[j]}};
-        outer_wire |= list_i[OUTER][j].axial_wire & {WIRE_W{outer_pick[j]}};
-        outer_phi |= list_i[OUTER][j].phi & {PHI_W{outer_pick[j]}};
-        outer_index |= INDEX_W'(j) & {INDEX_W{outer_pick[j]}};
+        middle_index |= INDEX_W'(j) & {INDEX_W{middle_pick[e][KEPT_FIRST+j]}};
+        outer_index |= INDEX_W'(j) & {INDEX_W{outer_pick[e][KEPT_FIRST+j]}};
       end
 
       // Form the offsets from the common references
-      entry_fit[e].middle_wire = OFFSET_W'(middle_wire) - OFFSET_W'(select_token_q.axial_wire);
+      inner_wire = ext_wire_t'({1'b0, select_token_q.axial_wire});
+      entry_fit[e].middle_wire = OFFSET_W'(middle_wire - inner_wire);
       entry_fit[e].middle_phi = phi_offset(middle_phi);
-      entry_fit[e].outer_wire = OFFSET_W'(outer_wire) - OFFSET_W'(select_token_q.axial_wire);
+      entry_fit[e].outer_wire = OFFSET_W'(outer_wire - inner_wire);
       entry_fit[e].outer_phi = phi_offset(outer_phi);
+      entry_fit[e].middle_halo = |middle_pick[e][KEPT_FIRST-1:0] ||
+          |middle_pick[e][CANDIDATES-1:UPPER_FIRST];
+      entry_fit[e].outer_halo = |outer_pick[e][KEPT_FIRST-1:0] ||
+          |outer_pick[e][CANDIDATES-1:UPPER_FIRST];
       entry_fit[e].middle_index = middle_index;
       entry_fit[e].outer_index = outer_index;
       entry_fit[e].class_id = class_q[e];
     end
-
   end
 
   // Rank each entry among the row's matches
@@ -341,6 +438,7 @@ module fsy_road_linker
       entry_out[e].offset[3] = slot_fit_q[e].middle_phi;
       entry_out[e].offset[4] = slot_fit_q[e].outer_wire;
       entry_out[e].offset[5] = slot_fit_q[e].outer_phi;
+      entry_out[e].halo = {slot_fit_q[e].outer_halo, slot_fit_q[e].middle_halo, 1'b0};
       entry_out[e].rseg_index[INNER] = slot_token_q.index;
       entry_out[e].rseg_index[MIDDLE] = slot_fit_q[e].middle_index;
       entry_out[e].rseg_index[OUTER] = slot_fit_q[e].outer_index;
@@ -497,12 +595,16 @@ module fsy_road_linker
   logic unused_fields;
 
   always_comb begin
-    unused_fields = ^{issue_segment, slot_token_q.read, slot_token_q.row, refine_ctl_i.mask_bank,
-                     refine_ctl_i.table_bank, refine_ctl_i.cfg};
+    unused_fields = ^{issue_segment, slot_token_q.read, slot_token_q.relative, slot_token_q.row,
+                     refine_ctl_i.mask_bank, refine_ctl_i.table_bank, refine_ctl_i.cfg,
+                     halo_ctl_i.mask_bank, halo_ctl_i.table_bank, halo_ctl_i.cfg};
+    for (int unsigned e = 0; e < EDGES; e++) begin
+      unused_fields ^= ^{halo_i[e].complete, halo_i[e].cause};
+    end
     for (int unsigned r = 0; r < REGIONS; r++) begin
       for (int unsigned j = 0; j < SEG_CAP; j++) begin
         unused_fields ^= ^{list_i[r][j].sum, list_i[r][j].lo_stereo, list_i[r][j].hits_axial,
-                         list_i[r][j].hits_stereo, list_i[r][j].axial_wire[0]};
+                         list_i[r][j].hits_stereo};
         if (r != INNER) begin
           unused_fields ^= ^list_i[r][j].lo_axial;
         end
@@ -510,8 +612,54 @@ module fsy_road_linker
     end
   end
 
+  // Track the frame's halo from its halo_valid_i to its last select cycle
+  logic halo_due_q;
+  logic halo_held_q;
+  logic halo_ready;
+  logic lists_in_use;
+
+  assign halo_ready = halo_valid_i || halo_held_q;
+
+  always_comb begin
+    lists_in_use = wait_active_q || issue_active_q || select_token_q.valid;
+    for (int unsigned d = 0; d <= STORE_DELAY; d++) begin
+      lists_in_use |= token_q[d].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halo_due_q  <= 1'b0;
+      halo_held_q <= 1'b0;
+    end else begin
+      if (start_i) begin
+        halo_due_q <= 1'b1;
+      end else if (halo_valid_i) begin
+        halo_due_q <= 1'b0;
+      end
+      if (halo_valid_i) begin
+        halo_held_q <= 1'b1;
+      end else if (select_token_q.valid && select_token_q.last) begin
+        halo_held_q <= 1'b0;
+      end
+    end
+  end
+
+  // Matched halo segments come from a present edge
+  logic [ROAD_ENTRIES-1:0] halo_pick_absent;
+
+  always_comb begin
+    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+      halo_pick_absent[e] = entry_match[e] &&
+          ((|middle_pick[e][KEPT_FIRST-1:0] || |outer_pick[e][KEPT_FIRST-1:0]) &&
+           !halo_i[EDGE_LOWER].present ||
+           (|middle_pick[e][CANDIDATES-1:UPPER_FIRST] || |outer_pick[e][CANDIDATES-1:UPPER_FIRST]) &&
+           !halo_i[EDGE_UPPER].present);
+    end
+  end
+
   // Frame and order checks
-  `FSY_ASSERT_NEVER(StartWhileIssuing, start_i && issue_active_q, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(StartWhileListsRead, start_i && lists_in_use, clk_i, rst_ni)
   `FSY_ASSERT(ReadAligned, token_window.read == road_valid, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(FillIntoBusyBuffer,
                     slot_token_q.valid && slot_token_q.first && closed_q[fill_buffer_q], clk_i,
@@ -540,5 +688,14 @@ module fsy_road_linker
       clk_i, rst_ni)
   `FSY_ASSERT(RefineBeforeNextFrame, start_i |-> pending_q == '0, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(RefineKnown, refine_done_i, clk_i, rst_ni)
+
+  // Halo checks
+  `FSY_ASSERT(WindowAfterHalo, token_window.valid |-> halo_ready, clk_i, rst_ni)
+  `FSY_ASSERT(HaloOfWaitingFrame,
+              halo_valid_i |-> halo_due_q && halo_ctl_i.slot == issue_ctl_q.slot, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(HaloOverwrittenInUse, halo_valid_i && halo_held_q, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(StartBeforeHalo, start_i && halo_due_q, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(HaloPickAbsent, |halo_pick_absent, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(HaloKnown, halo_valid_i, clk_i, rst_ni)
 
 endmodule
