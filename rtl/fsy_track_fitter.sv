@@ -120,6 +120,7 @@ module fsy_track_fitter
   // Carry the tokens and cell offsets over the store read
   fit_token_t [STAGES:0] token_q;
   offset_t [1:0][FIT_TERMS-1:0] offset_q;
+  logic [REGIONS-1:0] halo_q;
   rseg_corr_t [REGIONS-1:0] corr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,10 +131,14 @@ module fsy_track_fitter
     end
   end
 
+  // Give a halo segment no correction, whatever the read returned for its index
   always_ff @(posedge clk_i) begin
     offset_q <= {offset_q[0], match_i.offset};
+    halo_q   <= match_i.halo;
     if (token_q[0].valid) begin
-      corr_q <= corr_i;
+      for (int unsigned r = 0; r < REGIONS; r++) begin
+        corr_q[r] <= halo_q[r] ? '0 : corr_i[r];
+      end
     end
   end
 
@@ -425,6 +430,7 @@ module fsy_track_fitter
   `FSY_ASSERT(CtlSteadyInFrame, match_valid_i && $past(match_valid_i) |-> link_ctl_i == $past
                                 (link_ctl_i), clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(InputsKnown, {match_valid_i, link_done_i}, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(InnerHalo, match_valid_i && match_i.halo[INNER], clk_i, rst_ni)
 
   // Correction and offset checks
   logic [REGIONS-1:0][1:0] corr_legal;
