@@ -32,11 +32,15 @@ CHECK_W = 7
 RSEG_W = 37
 LIST_W = P.SEG_CAP * RSEG_W
 MATCH_INDEX_LSB = 23
-MATCH_OFFSET_LSB = 32
-CFG_W = 44
+MATCH_HALO_LSB = 32
+MATCH_OFFSET_LSB = 35
+OFFSET_W = 10
+CFG_W = 47
 CTL_TABLE_BANK_LSB = CFG_W
 CTL_SLOT_LSB = CFG_W + 2
-TRACK_ON_BIT = 1
+TRACK_ON_BIT = 4
+# The receive ports give a frame's halo this many cycles after the compactor's done
+HALO_DELAY = 15
 # Refinement done at most this many cycles after start keeps a full frame's last match on time
 REFINE_BUDGET = 13
 
@@ -210,8 +214,10 @@ def unpack_match(value):
     indexes = tuple((value >> (MATCH_INDEX_LSB + 3 * region)) & 7 for region in range(P.REGIONS))
     offsets = []
     for index in range(P.FIT_TERMS):
-        field = (value >> (MATCH_OFFSET_LSB + 9 * index)) & 0x1FF
-        offsets.append(field - 512 if field & 0x100 else field)
+        field = (value >> (MATCH_OFFSET_LSB + OFFSET_W * index)) & ((1 << OFFSET_W) - 1)
+        offsets.append(field - (1 << OFFSET_W) if field >> (OFFSET_W - 1) else field)
+    halo = (value >> MATCH_HALO_LSB) & 7
+    assert halo == 0, f"halo marks {halo:#x} without a halo"
     return (tuple(offsets), class_id, position, slope_bin, entry), indexes
 
 
@@ -266,6 +272,9 @@ class Bench:
         dut.list_i.value = 0
         dut.refine_done_i.value = 0
         dut.refine_ctl_i.value = 0
+        dut.halo_valid_i.value = 0
+        dut.halo_ctl_i.value = 0
+        dut.halo_i.value = 0
         dut.cfg_req_i.value = 0
         dut.scrub_req_i.value = 0
         await ClockCycles(dut.clk_i, 3)
@@ -327,6 +336,7 @@ class Bench:
         dut.list_i.value = lists_value
         self.starts.append(self.cycle)
         cocotb.start_soon(self.refine(ctl, self.refine_delay(len(self.starts) - 1)))
+        cocotb.start_soon(self.halo(ctl, 0))
         await FallingEdge(dut.clk_i)
         dut.start_i.value = 0
         await ClockCycles(dut.clk_i, gap - 1)
@@ -341,6 +351,17 @@ class Bench:
         dut.refine_ctl_i.value = ctl
         await FallingEdge(dut.clk_i)
         dut.refine_done_i.value = 0
+
+    async def halo(self, ctl, value):
+        """Give the frame's halos HALO_DELAY cycles after its start, held until the next."""
+        dut = self.dut
+        await ClockCycles(dut.clk_i, HALO_DELAY)
+        await FallingEdge(dut.clk_i)
+        dut.halo_valid_i.value = 1
+        dut.halo_ctl_i.value = ctl
+        dut.halo_i.value = value
+        await FallingEdge(dut.clk_i)
+        dut.halo_valid_i.value = 0
 
     async def drain(self, frames):
         for _ in range(200):
