@@ -5,9 +5,7 @@
 module fsy_counters
   import fsy_pkg::*;
   import fsy_reg_pkg::*;
-#(
-    localparam int unsigned COUNTERS = LANES * LANE_COUNTERS + SECTOR_COUNTERS
-) (
+(
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  count_events_t                                 events_i,
@@ -15,7 +13,6 @@ module fsy_counters
     output logic          [COUNTERS-1:0][AXIL_DATA_W-1:0] counters_o
 );
 
-  localparam int unsigned SECTOR_FIRST = LANES * LANE_COUNTERS;
   localparam int unsigned INC_W = 4;
 
   logic [COUNTERS-1:0][INC_W-1:0] counter_inc;
@@ -55,6 +52,18 @@ module fsy_counters
     counter_inc[SECTOR_FIRST+CNT_LATE_FRAMES] = INC_W'(events_i.late_frame);
     counter_inc[SECTOR_FIRST+CNT_FRAMES_SENT] = INC_W'(events_i.frame_sent);
     counter_inc[SECTOR_FIRST+CNT_TRACKS_SENT] = INC_W'(events_i.track_sent);
+    for (int edge_index = 0; edge_index < EDGES; edge_index++) begin
+      counter_inc[SHARE_FIRST+SHARE_COUNTERS*edge_index+SHARE_CNT_GOOD] =
+          INC_W'(events_i.share[edge_index].good);
+      counter_inc[SHARE_FIRST+SHARE_COUNTERS*edge_index+SHARE_CNT_BAD] =
+          INC_W'(events_i.share[edge_index].bad);
+      counter_inc[SHARE_FIRST+SHARE_COUNTERS*edge_index+SHARE_CNT_LATE] =
+          INC_W'(events_i.share[edge_index].late);
+      counter_inc[SHARE_FIRST+SHARE_COUNTERS*edge_index+SHARE_CNT_MISSING] =
+          INC_W'(events_i.share[edge_index].missing);
+      counter_inc[SHARE_FIRST+SHARE_COUNTERS*edge_index+SHARE_CNT_REPLACED] =
+          INC_W'(events_i.share[edge_index].replaced);
+    end
   end
 
   // Register the increments beside the counters

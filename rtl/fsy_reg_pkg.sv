@@ -26,7 +26,8 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOG_HEAD1 = 20'h00048;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOG_POP = 20'h0004C;
   localparam logic [AXIL_ADDR_W-1:0] REG_DRIFT_CTRL = 20'h00050;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LAST = REG_DRIFT_CTRL;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SHARE_CTRL = 20'h00054;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LAST = REG_SHARE_CTRL;
 
   // Register values
   localparam logic [AXIL_DATA_W-1:0] BUILD_VALUE = {VERSION, 8'(SLOPES), 16'(WIRES)};
@@ -55,6 +56,11 @@ package fsy_reg_pkg;
   // DRIFT_CTRL fields
   localparam int unsigned DRIFT_TIME_EN = 0;
   localparam int unsigned DRIFT_REFINE_EN = 1;
+
+  // SHARE_CTRL fields
+  localparam int unsigned SHARE_SEND_EN = 0;
+  localparam int unsigned SHARE_RECV_LOWER_EN = 1;
+  localparam int unsigned SHARE_RECV_UPPER_EN = 2;
 
   // Threshold fields and ranges
   localparam int unsigned SL_MIN_FIELD_W = 3;
@@ -91,7 +97,8 @@ package fsy_reg_pkg;
   localparam int unsigned IRQ_LATE_FRAME = 8;
   localparam int unsigned IRQ_SEQUENCE = 9;
   localparam int unsigned IRQ_CADENCE = 10;
-  localparam int unsigned IRQ_CAUSES = 11;
+  localparam int unsigned IRQ_HALO = 11;
+  localparam int unsigned IRQ_CAUSES = 12;
 
   // LOG fields
   localparam int unsigned LOG_COUNT_W = 6;
@@ -106,6 +113,8 @@ package fsy_reg_pkg;
   localparam int unsigned LANE_COUNTERS = 8;
   localparam logic [AXIL_ADDR_W-1:0] SECTOR_COUNTER_BASE = 20'h00200;
   localparam int unsigned SECTOR_COUNTERS = 21;
+  localparam logic [AXIL_ADDR_W-1:0] SHARE_COUNTER_BASE = 20'h00300;
+  localparam int unsigned SHARE_COUNTERS = 5;
 
   localparam int unsigned LANE_CNT_CRC = 0;
   localparam int unsigned LANE_CNT_TIMEOUT = 1;
@@ -138,6 +147,17 @@ package fsy_reg_pkg;
   localparam int unsigned CNT_FRAMES_SENT = 19;
   localparam int unsigned CNT_TRACKS_SENT = 20;
 
+  localparam int unsigned SHARE_CNT_GOOD = 0;
+  localparam int unsigned SHARE_CNT_BAD = 1;
+  localparam int unsigned SHARE_CNT_LATE = 2;
+  localparam int unsigned SHARE_CNT_MISSING = 3;
+  localparam int unsigned SHARE_CNT_REPLACED = 4;
+
+  // Counter file: lane counters, sector counters, then share counters by receive port
+  localparam int unsigned SECTOR_FIRST = LANES * LANE_COUNTERS;
+  localparam int unsigned SHARE_FIRST = SECTOR_FIRST + SECTOR_COUNTERS;
+  localparam int unsigned COUNTERS = SHARE_FIRST + EDGES * SHARE_COUNTERS;
+
   // Table windows
   localparam logic [AXIL_ADDR_W-1:0] SHIFT_BASE = 20'h01000;
   localparam logic [1:0] SHIFT_PART_PATTERNS = 2'd0;
@@ -147,6 +167,7 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] MASK_BASE = 20'h04000;
   localparam int unsigned MASK_SL_WORDS = 48;
   localparam logic [AXIL_ADDR_W-1:0] ROAD_BASE = 20'h20000;
+  localparam logic [AXIL_ADDR_W-1:0] ROAD_MODE_BASE = 20'h30000;
   localparam logic [AXIL_ADDR_W-1:0] COEF_BASE = 20'h40000;
 
   // Spy windows
@@ -155,7 +176,9 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] SPY_LISTS_BASE = 20'h82000;
   localparam logic [AXIL_ADDR_W-1:0] SPY_STATUS_BASE = 20'h83000;
   localparam logic [AXIL_ADDR_W-1:0] SPY_ENTRIES_BASE = 20'h84000;
+  localparam logic [AXIL_ADDR_W-1:0] SPY_HALOS_BASE = 20'h85000;
   localparam int unsigned SPY_STATUS_WORDS = 4;
+  localparam int unsigned SPY_HALO_WORDS = 4;
   localparam int unsigned SPY_ENTRY_WORDS = ENTRY_PLACES * $bits(time_entry_t) / AXIL_DATA_W;
 
   // Window word counts in this build

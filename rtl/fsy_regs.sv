@@ -87,9 +87,7 @@ module fsy_regs
     output logic irq_o
 );
 
-  localparam int unsigned COUNTERS = LANES * LANE_COUNTERS + SECTOR_COUNTERS;
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
-  localparam int unsigned SECTOR_FIRST = LANES * LANE_COUNTERS;
   localparam int unsigned LOG_SOURCES = 4;
   localparam logic [LOG_SUMMARY_W-1:0] LOG_DOUBLE = 16'h0002;
 
@@ -128,6 +126,7 @@ module fsy_regs
   logic                                                    track_en_q;
   logic                                                    time_en_q;
   logic                                                    refine_en_q;
+  share_cfg_t                                              share_q;
   logic          [       SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
   logic          [           REGIONS-1:0][      SUM_W-1:0] region_min_q;
   logic          [           COUNT_W-1:0]                  dead_credit_q;
@@ -253,6 +252,14 @@ module fsy_regs
         counter_index = COUNTER_INDEX_W'(SECTOR_FIRST + 32'(request_addr[7:2]));
       end
 
+      // Share counters
+      if (request_addr[AXIL_ADDR_W-1:8] == SHARE_COUNTER_BASE[AXIL_ADDR_W-1:8] &&
+          32'(request_addr[7:5]) < EDGES && 32'(request_addr[4:2]) < SHARE_COUNTERS) begin
+        is_counter = 1'b1;
+        counter_index = COUNTER_INDEX_W'(SHARE_FIRST + SHARE_COUNTERS * 32'(request_addr[7:5]) +
+                                         32'(request_addr[4:2]));
+      end
+
       // Shift table window with its nominal crossings and distance table
       if (request_addr[AXIL_ADDR_W-1:9] == SHIFT_BASE[AXIL_ADDR_W-1:9]) begin
         window_target = CFG_SHIFT;
@@ -280,6 +287,13 @@ module fsy_regs
         window_mapped = 32'(request_addr[14:8]) < POSITIONS && 32'(request_addr[7:5]) < SLOPE_BINS;
       end
 
+      // Window mode word of each road bank, served by the road store
+      if (request_addr[AXIL_ADDR_W-1:3] == ROAD_MODE_BASE[AXIL_ADDR_W-1:3]) begin
+        window_target = CFG_ROAD;
+        window_bank   = request_addr[2];
+        window_mapped = 1'b1;
+      end
+
       // Coefficient window
       if (request_addr[AXIL_ADDR_W-1:17] == COEF_BASE[AXIL_ADDR_W-1:17]) begin
         window_target = CFG_COEF;
@@ -301,6 +315,7 @@ module fsy_regs
           SPY_ENTRIES_BASE[14:12]:
           window_mapped = 32'(request_addr[11:6]) < LANES &&
               32'(request_addr[5:2]) < SPY_ENTRY_WORDS;
+          SPY_HALOS_BASE[14:12]: window_mapped = 32'(request_addr[11:2]) < EDGES * SPY_HALO_WORDS;
           default: window_mapped = 1'b0;
         endcase
       end
@@ -391,6 +406,12 @@ module fsy_regs
         register_rdata[DRIFT_TIME_EN] = time_en_q;
         register_rdata[DRIFT_REFINE_EN] = refine_en_q;
       end
+      REG_SHARE_CTRL: begin
+        register_writable = 1'b1;
+        register_rdata[SHARE_SEND_EN] = share_q.send;
+        register_rdata[SHARE_RECV_LOWER_EN] = share_q.receive[EDGE_LOWER];
+        register_rdata[SHARE_RECV_UPPER_EN] = share_q.receive[EDGE_UPPER];
+      end
       default: register_mapped = 1'b0;
     endcase
   end
@@ -465,6 +486,7 @@ module fsy_regs
       track_en_q <= 1'b0;
       time_en_q <= 1'b0;
       refine_en_q <= 1'b0;
+      share_q <= '0;
       sl_min_q <= {SUPERLAYERS{SL_MIN_DEFAULT}};
       region_min_q <= {REGIONS{REGION_MIN_DEFAULT}};
       dead_credit_q <= DEAD_CREDIT_DEFAULT;
@@ -508,6 +530,11 @@ module fsy_regs
           REG_DRIFT_CTRL: begin
             time_en_q   <= request_wdata[DRIFT_TIME_EN];
             refine_en_q <= request_wdata[DRIFT_REFINE_EN];
+          end
+          REG_SHARE_CTRL: begin
+            share_q.send <= request_wdata[SHARE_SEND_EN];
+            share_q.receive[EDGE_LOWER] <= request_wdata[SHARE_RECV_LOWER_EN];
+            share_q.receive[EDGE_UPPER] <= request_wdata[SHARE_RECV_UPPER_EN];
           end
           default: ;
         endcase
@@ -742,6 +769,7 @@ module fsy_regs
     irq_events[IRQ_LATE_FRAME] = events_q.late_frame;
     irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart);
     irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;
+    irq_events[IRQ_HALO] = summary_valid_q && summary_q.halo != '0;
   end
 
   // Set, clear and raise the interrupt, the event winning over the clear
@@ -766,6 +794,7 @@ module fsy_regs
     cfg_o.slope_tol = slope_tol_q;
     cfg_o.track_on = track_en_q && init_done_q;
     cfg_o.refine_on = refine_en_q;
+    cfg_o.share = share_q;
   end
 
   assign timeout_o = timeout_q;
