@@ -37,7 +37,16 @@ module fsy_top
     output logic [AXIL_DATA_W-1:0] s_axil_rdata_o,
     output logic [            1:0] s_axil_rresp_o,
 
-    output logic irq_o
+    output logic irq_o,
+
+    output logic                 share_lower_valid_o,
+    output logic [BEAT_BITS-1:0] share_lower_data_o,
+    output logic                 share_upper_valid_o,
+    output logic [BEAT_BITS-1:0] share_upper_data_o,
+    input  logic                 share_lower_valid_i,
+    input  logic [BEAT_BITS-1:0] share_lower_data_i,
+    input  logic                 share_upper_valid_i,
+    input  logic [BEAT_BITS-1:0] share_upper_data_i
 );
 
   // Reset synchronizer
@@ -544,6 +553,32 @@ module fsy_top
       .log_o          (spy_log)
   );
 
+  // Segment sharing
+  logic [EDGES-1:0] halo_valid;
+  frame_ctl_t [EDGES-1:0] halo_ctl;
+  halo_pair_t halo;
+  share_events_t [EDGES-1:0] share_events;
+
+  assign share_lower_valid_o = 1'b0;
+  assign share_lower_data_o = '0;
+  assign share_upper_valid_o = 1'b0;
+  assign share_upper_data_o = '0;
+  assign halo_valid = '0;
+  assign halo_ctl = '0;
+  assign halo = '0;
+  assign share_events = '0;
+
+  logic unused_share;
+  assign unused_share = ^{
+          share_lower_valid_i,
+          share_lower_data_i,
+          share_upper_valid_i,
+          share_upper_data_i,
+          halo_valid,
+          halo_ctl,
+          halo
+      };
+
   // Counter events
   count_events_t count_events;
 
@@ -588,6 +623,7 @@ module fsy_top
     count_events.late_frame = late_frame;
     count_events.frame_sent = frame_sent;
     count_events.track_sent = track_sent;
+    count_events.share = share_events;
   end
 
   // Register bus
