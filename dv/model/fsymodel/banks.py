@@ -15,6 +15,7 @@ DISTANCE_BASE = 0x01080
 DISTANCE_WORDS = 2
 MASK_BASE = 0x04000
 ROAD_BASE = 0x20000
+MODE_BASE = 0x30000
 COEF_BASE = 0x40000
 ROAD_WORD_MASK = 0x7FFFFFFF
 COEF_WORD10_MASK = 0xFFFF
@@ -89,6 +90,8 @@ def decode_window(address, build):
         if position >= build.positions or slope_bin >= build.slope_bins:
             return None
         return ("table", bank, "road", (position, slope_bin, entry))
+    if MODE_BASE <= address < MODE_BASE + 8:
+        return ("table", (address - MODE_BASE) >> 2, "mode", 0)
     if COEF_BASE <= address < COEF_BASE + 0x20000:
         offset = address - COEF_BASE
         bank, class_id, j = offset >> 16, (offset & 0xFFFF) >> 6, \
@@ -120,6 +123,10 @@ def road_address(bank, position, slope_bin, entry):
                                             + entry)
 
 
+def mode_address(bank):
+    return MODE_BASE + 4 * bank
+
+
 def coef_address(bank, class_id, j):
     return COEF_BASE + 0x10000 * bank + 0x40 * class_id + 4 * j
 
@@ -128,7 +135,7 @@ class TableBanks:
     """Both banks of every table, as bus words and as frame tables.
 
     Reset contents: the default shift table in both banks, clear masks, zero
-    roads and coefficients. Upsets are kept as error levels per stored word
+    roads and coefficients, absolute window mode. Upsets are kept as error levels per stored word
     (road_errors, coef_errors) since bus reads return corrected data.
     """
 
@@ -143,6 +150,7 @@ class TableBanks:
         self.dead = [np.zeros(plane, dtype=bool) for _ in range(2)]
         self.hot = [np.zeros(plane, dtype=bool) for _ in range(2)]
         self.roads = [np.zeros(road_shape, dtype=np.uint32) for _ in range(2)]
+        self.modes = [F.ABSOLUTE, F.ABSOLUTE]
         self.coefs = [np.zeros((P.CLASSES, P.COEFS), dtype=np.int16)
                       for _ in range(2)]
         self.road_errors = [np.zeros(road_shape, dtype=np.int8)
@@ -163,7 +171,8 @@ class TableBanks:
                         roads=self.roads[table_bank].copy(),
                         coefs=self.coefs[table_bank].copy(),
                         road_errors=self.road_errors[table_bank].copy(),
-                        coef_errors=self.coef_errors[table_bank].copy())
+                        coef_errors=self.coef_errors[table_bank].copy(),
+                        road_mode=self.modes[table_bank])
 
     def store(self, address, data):
         """Write a window word with no bank check; False when unmapped."""
@@ -186,6 +195,8 @@ class TableBanks:
         elif store == "road":
             self.roads[bank][index] = data & ROAD_WORD_MASK
             self.road_errors[bank][index] = 0
+        elif store == "mode":
+            self.modes[bank] = data & 1
         else:
             class_id, j = index
             low, high = data & 0xFFFF, data >> 16 & 0xFFFF
@@ -215,6 +226,8 @@ class TableBanks:
             return int(sum(int(b) << i for i, b in enumerate(bits)))
         if store == "road":
             return int(self.roads[bank][index])
+        if store == "mode":
+            return self.modes[bank]
         class_id, j = index
         row = self.coefs[bank][class_id].astype(np.int32) & 0xFFFF
         high = int(row[2 * j + 1]) if 2 * j + 1 < P.COEFS else 0
@@ -236,9 +249,11 @@ class TableBanks:
         return (0, RG.SLVERR) if value is None else (value, RG.OKAY)
 
     def window_writes(self, bank, roads=None, coefs=None, shift=None,
-                      nominal=None, distance=None):
+                      nominal=None, distance=None, mode=None):
         """Return [(address, word)] that load whole tables into a bank."""
         writes = []
+        if mode is not None:
+            writes.append((mode_address(bank), int(mode)))
         if shift is not None:
             writes += [(shift_address(bank, k), P.pack_shift_pattern(row))
                        for k, row in enumerate(shift)]

@@ -6,6 +6,7 @@ import numpy as np
 
 from . import drift as DR
 from . import params as P
+from . import share as SH
 
 
 def shifted(array, offset):
@@ -212,6 +213,7 @@ class Match:
     indexes: tuple = (0, 0, 0)
     corrections: tuple = (0,) * P.FIT_TERMS
     refined: bool = False
+    halo: tuple = (False, False, False)
 
     @property
     def road_address(self):
@@ -226,13 +228,55 @@ def lowest_in_window(segments, low, length):
     return None
 
 
-def link(lists, roads, road_ded, wires, corrections=None):
+# Road bank window modes
+ABSOLUTE = 0
+RELATIVE = 1
+LOW_BITS = 7
+
+
+def window_start(low, position, mode):
+    """Start of a road window for an inner segment at `position`."""
+    if mode == ABSOLUTE:
+        return low
+    delta = (low - position) % (1 << LOW_BITS)
+    if delta >= 1 << (LOW_BITS - 1):
+        delta -= 1 << LOW_BITS
+    return position + delta
+
+
+def candidates(kept, halo):
+    """Lower halo, kept list and upper halo as (segment, index, halo) rows.
+
+    A kept segment's index is its place in the kept list and a halo
+    segment's its band position.
+    """
+    lower, upper = halo if halo is not None else ([], [])
+    return ([(s, s.band_position, True) for s in lower]
+            + [(s, index, False) for index, s in enumerate(kept)]
+            + [(s, s.band_position, True) for s in upper])
+
+
+def lowest_candidate(rows, low, length):
+    """The row with the lowest position in the window, or None."""
+    for row in rows:
+        if low <= row[0].position < low + length:
+            return row
+    return None
+
+
+def link(lists, roads, road_ded, wires, corrections=None, halo=None,
+         mode=ABSOLUTE):
     """Road linker. Return (matches, overflow, road double-bit flag).
 
     corrections, from drift.refine_lists, gives each match its fit offset
-    corrections and refined flag.
+    corrections and refined flag. halo, from share.halo_segments, gives per
+    region the lower and upper halo segments, and mode is the table bank's
+    window mode.
     """
     inner, middle, outer = lists
+    halo = halo or [None] * P.REGIONS
+    middle_rows = candidates(middle, halo[1])
+    outer_rows = candidates(outer, halo[2])
     matches = []
     overflow = False
     ded_seen = False
@@ -245,18 +289,25 @@ def link(lists, roads, road_ded, wires, corrections=None):
             entry = decode_road(roads[position, slope_bin, entry_index])
             if not entry["valid"]:
                 continue
-            mid_index = lowest_in_window(middle, entry["middle_low"],
-                                         entry["middle_len"])
-            out_index = lowest_in_window(outer, entry["outer_low"],
-                                         entry["outer_len"])
-            if mid_index is None or out_index is None:
+            mid_row = lowest_candidate(
+                middle_rows, window_start(entry["middle_low"], position, mode),
+                entry["middle_len"])
+            out_row = lowest_candidate(
+                outer_rows, window_start(entry["outer_low"], position, mode),
+                entry["outer_len"])
+            if mid_row is None or out_row is None:
                 continue
             if len(matches) == P.TRACK_CAP:
                 overflow = True
                 continue
-            mid, out = middle[mid_index], outer[out_index]
+            (mid, mid_index, mid_halo), (out, out_index, out_halo) = \
+                mid_row, out_row
             indexes = (inner_index, mid_index, out_index)
-            pairs = [corrections[region][index] if corrections else
+            marks = (False, mid_halo, out_halo)
+
+            # Halo segments carry no corrections
+            pairs = [corrections[region][index]
+                     if corrections and not marks[region] else
                      (DR.UNREFINED, DR.UNREFINED)
                      for region, index in enumerate(indexes)]
             offsets = (segment.wire - wires // 2,
@@ -268,7 +319,7 @@ def link(lists, roads, road_ded, wires, corrections=None):
             matches.append(Match(
                 offsets, entry["class_id"], position, slope_bin, entry_index,
                 indexes, DR.fit_corrections(pairs),
-                all(a.refined and s.refined for a, s in pairs)))
+                all(a.refined and s.refined for a, s in pairs), marks))
     return matches, overflow, ded_seen
 
 
@@ -334,6 +385,7 @@ class Tables:
     coef_errors: np.ndarray = None
     nominal: np.ndarray = None
     distance: np.ndarray = None
+    road_mode: int = ABSOLUTE
 
     def __post_init__(self):
         b = self.build
@@ -417,6 +469,7 @@ class FrameResult:
     coef_sec_words: int = 0
     coef_ded_words: int = 0
     corrections: list = None
+    halos: tuple = None
 
     @property
     def road_sec(self):
@@ -449,11 +502,14 @@ def count_reads(result, tables, matches):
         result.coef_sec_words += int((words == 1).sum())
 
 
-def run_frame(hits, tables, cfg, tracking=True, entries=None):
+def run_frame(hits, tables, cfg, tracking=True, entries=None, halos=None,
+              road_mode=None):
     """Run one frame (superlayers, layers, wires) through the whole datapath.
 
     entries holds the six lanes' entry lists handed over at release; the
-    frame is refined when cfg["refine_on"] is set.
+    frame is refined when cfg["refine_on"] is set. halos holds the frame's
+    lower and upper share.Halo, and road_mode overrides the table bank's
+    window mode.
     """
     wires = tables.build.wires
     segments = segment_stage(hits, tables, cfg)
@@ -468,16 +524,17 @@ def run_frame(hits, tables, cfg, tracking=True, entries=None):
         counts.append(count)
         overflows.append(overflow)
     result = FrameResult(sl_count, lists, counts, overflows,
-                         segments=segments, cells=cells)
+                         segments=segments, cells=cells, halos=halos)
     result.corrections = DR.refine_lists(
         lists, entries, tables.shift, tables.nominal, tables.distance,
         bool(cfg.get("refine_on", False)) and entries is not None)
     if not (tracking and cfg["track_on"]):
         result.tracking_off = True
         return result
+    mode = tables.road_mode if road_mode is None else road_mode
     matches, result.track_overflow, result.road_ded = link(
         lists, tables.roads, tables.road_uncorrectable(), wires,
-        result.corrections)
+        result.corrections, SH.halo_segments(tables.build, halos), mode)
     coef_ded = tables.coef_uncorrectable()
     result.tracks = [fit(m, tables.coefs, coef_ded) for m in matches]
     result.coef_ded = any(t.coef_error for t in result.tracks)

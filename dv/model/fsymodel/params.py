@@ -97,6 +97,7 @@ def default_config():
         "slope_tol": 7,
         "track_on": False,
         "refine_on": False,
+        "share_ctrl": 0,
     }
 
 
@@ -118,11 +119,15 @@ def unpack_shift_pattern(word):
 
 
 REGISTER_DEFAULTS = {"SL_MIN": 0x24924, "REGION_MIN": 0x888, "DEAD_CREDIT": 2,
-                     "FILTER": 0x22, "SLOPE_TOL": 7, "CTRL": 0, "DRIFT_CTRL": 0}
+                     "FILTER": 0x22, "SLOPE_TOL": 7, "CTRL": 0, "DRIFT_CTRL": 0,
+                     "SHARE_CTRL": 0}
 
 # DRIFT_CTRL bits
 TIME_EN = 1 << 0
 REFINE_EN = 1 << 1
+
+# SHARE_CTRL: SEND_EN, RECV_LOWER_EN, RECV_UPPER_EN
+SHARE_CTRL_MASK = 0x7
 
 
 def config_from_registers(registers, init_done=True):
@@ -138,4 +143,5 @@ def config_from_registers(registers, init_done=True):
         "slope_tol": values["SLOPE_TOL"] & 15,
         "track_on": bool(values["CTRL"] & 1) and init_done,
         "refine_on": bool(values["DRIFT_CTRL"] & REFINE_EN),
+        "share_ctrl": values["SHARE_CTRL"] & SHARE_CTRL_MASK,
     }

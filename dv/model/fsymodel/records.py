@@ -47,6 +47,7 @@ class Status:
     track_count: int = 0
     table_bank: int = 0
     mask_bank: int = 0
+    halo_complete: list = field(default_factory=lambda: [False, False])
 
     def pack(self):
         beat0 = self.frame & MASK32
@@ -64,7 +65,9 @@ class Status:
         for region in range(P.REGIONS):
             beat1 |= min(self.region_count[region], 15) << (42 + 4 * region)
         beat1 |= (self.track_count << 54 | self.table_bank << 59
-                  | self.mask_bank << 60)
+                  | self.mask_bank << 60
+                  | int(self.halo_complete[0]) << 61
+                  | int(self.halo_complete[1]) << 62)
         return beat0, beat1
 
     @classmethod
@@ -82,7 +85,8 @@ class Status:
             sl_count=[beat1 >> (7 * sl) & 127 for sl in range(6)],
             region_count=[beat1 >> (42 + 4 * r) & 15 for r in range(3)],
             track_count=beat1 >> 54 & 31, table_bank=beat1 >> 59 & 1,
-            mask_bank=beat1 >> 60 & 1)
+            mask_bank=beat1 >> 60 & 1,
+            halo_complete=[bit(beat1, 61), bit(beat1, 62)])
 
 
 def signed16(value):

@@ -5,6 +5,7 @@ from dataclasses import dataclass
 
 from . import params as P
 from . import records as R
+from . import share as SH
 from .stream import LANE_COUNTERS
 
 OKAY = 0
@@ -34,9 +35,12 @@ LOG_HEAD0 = 0x044
 LOG_HEAD1 = 0x048
 LOG_POP = 0x04C
 DRIFT_CTRL = 0x050
+SHARE_CTRL = 0x054
 LANE_COUNTER_BASE = 0x100
 LANE_COUNTER_STRIDE = 0x20
 SECTOR_COUNTER_BASE = 0x200
+SHARE_COUNTER_BASE = 0x300
+SHARE_COUNTER_STRIDE = 0x20
 
 ID_VALUE = 0x46535954
 VERSION = 0x11
@@ -52,6 +56,11 @@ SPY_REQUEST = 1 << 12
 # DRIFT_CTRL bits
 TIME_EN = P.TIME_EN
 REFINE_EN = P.REFINE_EN
+
+# SHARE_CTRL bits
+SEND_EN = SH.SEND_EN
+RECV_LOWER_EN = SH.RECV_LOWER_EN
+RECV_UPPER_EN = SH.RECV_UPPER_EN
 
 # STATUS bits
 INIT_DONE = 1 << 0
@@ -74,7 +83,8 @@ IRQ_SPY_FROZEN = 7
 IRQ_LATE_FRAME = 8
 IRQ_SEQUENCE = 9
 IRQ_CADENCE = 10
-IRQ_CAUSES = 11
+IRQ_HALO = 11
+IRQ_CAUSES = 12
 IRQ_MASK = (1 << IRQ_CAUSES) - 1
 
 # Frame summary bits
@@ -89,7 +99,10 @@ SUM_ROAD_DED = 7
 SUM_COEF_SEC = 8
 SUM_COEF_DED = 9
 SUM_LATE = 10
-SUMMARY_MASK = (1 << 11) - 1
+SUM_LOWER_HALO = 11
+SUM_UPPER_HALO = 13
+SUM_HALO_MASK = 0xF << SUM_LOWER_HALO
+SUMMARY_MASK = (1 << 15) - 1
 
 # Error log
 LOG_DEPTH = 32
@@ -117,6 +130,10 @@ def lane_counter_address(lane, k):
 
 def sector_counter_address(k):
     return SECTOR_COUNTER_BASE + 4 * k
+
+
+def share_counter_address(edge, k):
+    return SHARE_COUNTER_BASE + SHARE_COUNTER_STRIDE * edge + 4 * k
 
 
 @dataclass(frozen=True)
@@ -177,6 +194,7 @@ REGISTERS = (
     Register("LOG_HEAD1", LOG_HEAD1, "RO"),
     Register("LOG_POP", LOG_POP, "WO"),
     Register("DRIFT_CTRL", DRIFT_CTRL, "RW", 0, TIME_EN | REFINE_EN),
+    Register("SHARE_CTRL", SHARE_CTRL, "RW", 0, P.SHARE_CTRL_MASK),
 )
 BY_OFFSET = {r.offset: r for r in REGISTERS}
 BY_NAME = {r.name: r for r in REGISTERS}
@@ -230,7 +248,11 @@ def frame_summary(released, result, late=None):
         SUM_COEF_DED: result.coef_ded,
         SUM_LATE: late,
     }
-    return sum(int(bool(value)) << bit for bit, value in flags.items())
+    summary = sum(int(bool(value)) << bit for bit, value in flags.items())
+    halos = getattr(released, "halos", None) or ()
+    for halo, bit in zip(halos, (SUM_LOWER_HALO, SUM_UPPER_HALO)):
+        summary |= halo.cause << bit
+    return summary
 
 
 @dataclass
@@ -272,6 +294,8 @@ class RegisterFile:
         self.lane_counters = [[0] * len(LANE_COUNTERS)
                               for _ in range(P.LANES)]
         self.sector_counters = [0] * len(SECTOR_COUNTERS)
+        self.share_counters = [[0] * len(SH.COUNTERS)
+                               for _ in range(SH.EDGES)]
         self.log = deque()
         self.log_lost = 0
         self.init_done = True
@@ -352,6 +376,13 @@ class RegisterFile:
         if SECTOR_COUNTER_BASE <= address < sector_counter_address(
                 len(SECTOR_COUNTERS)):
             return self.sector_counters[(address - SECTOR_COUNTER_BASE) // 4]
+        share_end = share_counter_address(SH.EDGES, 0)
+        if SHARE_COUNTER_BASE <= address < share_end:
+            edge, k = divmod(address - SHARE_COUNTER_BASE,
+                             SHARE_COUNTER_STRIDE)
+            k //= 4
+            return self.share_counters[edge][k] if k < len(SH.COUNTERS) \
+                else None
         register = BY_OFFSET.get(address)
         if register is None:
             return None
@@ -394,6 +425,15 @@ class RegisterFile:
                 name)
         counters[index] = min(counters[index] + amount, MASK32)
 
+    def count_share(self, edge, name):
+        """Add to a receive port's share counter."""
+        counters = self.share_counters[edge]
+        index = SH.COUNTERS.index(name)
+        counters[index] = min(counters[index] + 1, MASK32)
+
+    def share_counter(self, edge, name):
+        return self.share_counters[edge][SH.COUNTERS.index(name)]
+
     def counter(self, name, lane=None):
         if lane is None:
             return self.sector_counters[SECTOR_COUNTERS.index(name)]
@@ -425,6 +465,8 @@ class RegisterFile:
             self.lane_counters = [[0] * len(LANE_COUNTERS)
                                   for _ in range(P.LANES)]
             self.sector_counters = [0] * len(SECTOR_COUNTERS)
+            self.share_counters = [[0] * len(SH.COUNTERS)
+                                   for _ in range(SH.EDGES)]
             self.clear_due = False
 
     def counters_by_name(self):
@@ -432,3 +474,7 @@ class RegisterFile:
         return (dict(zip(SECTOR_COUNTERS, self.sector_counters)),
                 [dict(zip(LANE_COUNTERS, lane))
                  for lane in self.lane_counters])
+
+    def share_counters_by_name(self):
+        """Return [{share counter name: value}] per receive port."""
+        return [dict(zip(SH.COUNTERS, port)) for port in self.share_counters]

@@ -188,6 +188,8 @@ class Replay:
             for bit, cause in causes:
                 if summary >> bit & 1:
                     rf.irq_event(cause)
+            if summary & RG.SUM_HALO_MASK:
+                rf.irq_event(RG.IRQ_HALO)
             trigger = self.in_force(released.close)
             if self.spy.offer(released, status, result, summary, trigger):
                 self.frozen = index
@@ -197,6 +199,9 @@ class Replay:
     def late_frame(self, cycle):
         self.registers.count("late_frames")
         self.registers.irq_event(RG.IRQ_LATE_FRAME)
+
+    def share_counter(self, edge, name):
+        return lambda cycle: self.registers.count_share(edge, name)
 
     def log_entry(self, entry):
         return lambda cycle: self.registers.log_add(entry)
@@ -260,6 +265,8 @@ def expected_registers(frames, stats, fifo=None, events=(), build=P.LARGE,
         causes = (LANE_CAUSES if lane is not None else SECTOR_CAUSES).get(
             name, ())
         replay.at(cycle, EVENT_PHASE, replay.counter(name, lane, causes))
+    for cycle, edge, name in stats.get("share_events", ()):
+        replay.at(cycle, EVENT_PHASE, replay.share_counter(edge, name))
 
     # Frame results, lateness and log entries
     formed = {}

@@ -7,12 +7,15 @@ import numpy as np
 from . import frame as F
 from . import lanes as LN
 from . import params as P
+from . import share as SH
 
 HITS_BASE = 0x80000
 SEGMENTS_BASE = 0x81000
 REGIONS_BASE = 0x82000
 STATUS_BASE = 0x83000
 ENTRIES_BASE = 0x84000
+HALOS_BASE = 0x85000
+HALO_STRIDE = 0x10
 ENTRY_WORDS = LN.ENTRY_PLACES // 2
 ROW_STRIDE = 0x40
 RSEG_BITS = 37
@@ -66,6 +69,17 @@ def entries_address(lane, j):
     return ENTRIES_BASE + ROW_STRIDE * lane + 4 * j
 
 
+def halos_address(edge, j):
+    return HALOS_BASE + HALO_STRIDE * edge + 4 * j
+
+
+def halo_words(halo):
+    """The four spy words of a halo: band vector, then the state word."""
+    band = halo.band if halo is not None and halo.present else 0
+    state = halo.word if halo is not None else 0
+    return [band >> (32 * j) & 0xFFFFFFFF for j in range(3)] + [state]
+
+
 def mapped(address, build):
     """True when a spy window address holds a word."""
     address &= ~3
@@ -81,6 +95,8 @@ def mapped(address, build):
         return offset < 16
     if base == ENTRIES_BASE:
         return row < P.LANES and within < 4 * ENTRY_WORDS
+    if base == HALOS_BASE:
+        return offset < HALO_STRIDE * SH.EDGES
     return False
 
 
@@ -94,6 +110,7 @@ class Capture:
     region_lists: list
     status: tuple
     entries: list = None
+    halos: tuple = None
 
     def words(self, build):
         """Return {address: word} for every mapped spy window word."""
@@ -120,6 +137,10 @@ class Capture:
             for j in range(ENTRY_WORDS):
                 words[entries_address(lane, j)] = (places[2 * j]
                                                    | places[2 * j + 1] << 16)
+        halos = self.halos or (None, None)
+        for edge, halo in enumerate(halos):
+            for j, word in enumerate(halo_words(halo)):
+                words[halos_address(edge, j)] = word
         return words
 
 
@@ -131,7 +152,8 @@ def capture(released, status, result):
     return Capture(released.frame, hit_beats,
                    np.asarray(result.segments.valid, dtype=bool),
                    [list(kept) for kept in result.region_lists],
-                   status.pack(), [list(places) for places in entries])
+                   status.pack(), [list(places) for places in entries],
+                   getattr(released, "halos", None))
 
 
 class Spy:

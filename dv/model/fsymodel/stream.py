@@ -9,6 +9,7 @@ from . import frame as F
 from . import lanes as LN
 from . import params as P
 from . import records as R
+from . import share as SH
 
 HUNT, RECEIVE, IDLE = "hunt", "receive", "idle"
 SKEW_WINDOW = 8
@@ -164,6 +165,11 @@ class Released:
     late: bool = False
     late_unspecified: bool = False
     entries: list = None
+    send_cycle: int = None
+    deadline: int = None
+    share_ctrl: int = 0
+    packets: dict = None
+    halos: tuple = None
 
 
 class Aligner:
@@ -276,7 +282,9 @@ class Aligner:
         if late:
             self.count("late_frames", release)
         return Released(number, cycle, anchor, release, codes, seq, restart,
-                        gap, hits, late, entries=entries)
+                        gap, hits, late, entries=entries,
+                        send_cycle=SH.send_cycle(self.build, release),
+                        deadline=SH.deadline_cycle(self.build, release))
 
     def sector_number(self, numbers):
         if not numbers:
@@ -331,15 +339,44 @@ class EntryOrder:
         return entry, behind
 
 
+def frame_records(released, snapshot, halos=None):
+    """Run a released frame; return (status, result)."""
+    frame_cfg, frame_tables, table_bank, mask_bank = snapshot
+    result = F.run_frame(released.hits, frame_tables, frame_cfg,
+                         entries=released.entries, halos=halos)
+    status = R.Status(
+        released.frame, released.lane_code, released.lane_seq,
+        result.region_overflow, result.track_overflow, result.road_ded,
+        result.coef_ded, result.tracking_off, released.restart,
+        result.sl_count, result.region_count, len(result.tracks),
+        table_bank, mask_bank)
+    if halos is not None:
+        status.halo_complete = [halo.complete for halo in halos]
+    return status, result
+
+
+def send_packets(released, result):
+    """Both packets of a frame whose SEND_EN snapshot is set, by edge."""
+    lane_ok = SH.lane_ok_bits(released.lane_code)
+    return {edge: SH.packet(released.frame, edge, lane_ok,
+                            SH.band(result, edge))
+            for edge in (SH.LOWER, SH.UPPER)}
+
+
 def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
-              time_en=False):
+              time_en=False, share=None):
     """Receive and align; return (released frames with their results, stats).
 
     lanes holds per-lane lists of [cycle, beat]. cfg may be a dict or a
     callable taking the close cycle and returning (cfg, tables, table bank,
     mask bank) for frames whose register snapshot changes mid-run. time_en
     is DRIFT_CTRL.TIME_EN, a bool or a function of the header's cycle.
+    share, a share.ShareInput, runs both receive ports on the neighbours'
+    beats and links every frame with its halos at its deadline.
     """
+    if share is not None:
+        return run_shared(lanes, build, tables, cfg, timeout, until,
+                          time_en, share)
     by_cycle = LN.merge_cycles(lanes)
     enable = time_en if callable(time_en) else (lambda cycle: bool(time_en))
     receivers = [LaneReceiver(l, build.hit_beats, timeout, enable)
@@ -384,4 +421,74 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
                     key=lambda e: (e[0], -1 if e[1] is None else e[1]))
     stats = {"sector": aligner.counters,
              "lanes": [r.counters for r in receivers], "events": events}
+    return frames, stats
+
+
+def run_shared(lanes, build, tables, cfg, timeout, until, time_en, share):
+    """run_lanes with segment sharing: each frame runs at its deadline."""
+    by_cycle = LN.merge_cycles(lanes)
+    enable = time_en if callable(time_en) else (lambda cycle: bool(time_en))
+    receivers = [LaneReceiver(l, build.hit_beats, timeout, enable)
+                 for l in range(P.LANES)]
+    aligner = Aligner(receivers, build)
+    ports = [SH.ReceivePort(edge) for edge in (SH.LOWER, SH.UPPER)]
+    samples = []
+    for edge in (SH.LOWER, SH.UPPER):
+        beats = {}
+        for cycle, beat in share.port(edge):
+            assert cycle not in beats, f"two share beats at {cycle}"
+            beats[int(cycle)] = beat
+        samples.append(beats)
+    order = EntryOrder()
+    starts = [min(by_cycle, default=None)] + [min(b, default=None)
+                                               for b in samples]
+    first = min((c for c in starts if c is not None), default=0)
+    last = max(by_cycle) if by_cycle else 0
+    until = until if until is not None else last + 2 * timeout + SKEW_WINDOW
+    waiting = deque()
+    frames = []
+    cycle = first
+    while cycle <= until or waiting:
+        beats = by_cycle.get(cycle, {})
+        for receiver in receivers:
+            receiver.step(cycle, beats.get(receiver.lane))
+        released = aligner.step(cycle)
+        if released is not None:
+            snapshot = cfg(cycle) if callable(cfg) else (cfg, tables, 0, 0)
+            released.share_ctrl = snapshot[0].get("share_ctrl", 0)
+            waiting.append((released, snapshot))
+
+        # Sample the ports before the cycle's deadline
+        for port, beats_in in zip(ports, samples):
+            if cycle in beats_in:
+                port.sample(cycle, True, beats_in[cycle])
+        if waiting and waiting[0][0].deadline == cycle:
+            released, snapshot = waiting.popleft()
+            send, receive = SH.control(snapshot[0])
+            released.halos = tuple(
+                port.deadline(cycle, released.frame, receive[port.edge])
+                for port in ports)
+            status, result = frame_records(released, snapshot,
+                                           released.halos)
+            if send:
+                released.packets = send_packets(released, result)
+
+            # Judge lateness by release and by entry order
+            count = 2 + len(result.tracks)
+            entry, behind = order.place(released, count)
+            if released.late:
+                on_time = entry_cycle(released.anchor, count)
+                released.late_unspecified = (released.release <= on_time
+                                             and not behind)
+            elif behind:
+                released.late = True
+                aligner.count("late_frames", entry)
+            frames.append((released, status, result))
+        cycle += 1
+    events = sorted(aligner.events + [e for r in receivers for e in r.events],
+                    key=lambda e: (e[0], -1 if e[1] is None else e[1]))
+    stats = {"sector": aligner.counters,
+             "lanes": [r.counters for r in receivers], "events": events,
+             "share": [port.counters for port in ports],
+             "share_events": sorted(e for port in ports for e in port.events)}
     return frames, stats
