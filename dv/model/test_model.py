@@ -495,7 +495,7 @@ def test_register_reset_values_and_access():
     small = RG.RegisterFile(P.SMALL)
     assert small.read(RG.BUILD)[0] == 0x11080080
     assert small.read(RG.SIZES)[0] == 0x04000800
-    for address in (0x054, 0x0FC, RG.lane_counter_address(6, 0),
+    for address in (0x058, 0x0FC, RG.lane_counter_address(6, 0),
                     0x1FC, RG.sector_counter_address(21), 0x800):
         assert rf.read(address) == (0, RG.SLVERR), hex(address)
         assert rf.write(address, 1) == RG.SLVERR
