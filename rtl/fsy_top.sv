@@ -314,6 +314,32 @@ module fsy_top
       .corr_o       (corr)
   );
 
+  // Segment sharing
+  logic [EDGES-1:0] halo_valid;
+  frame_ctl_t [EDGES-1:0] halo_ctl;
+  halo_pair_t halo;
+  share_events_t [EDGES-1:0] share_events;
+
+  assign share_lower_valid_o = 1'b0;
+  assign share_lower_data_o = '0;
+  assign share_upper_valid_o = 1'b0;
+  assign share_upper_data_o = '0;
+  assign halo_valid = '0;
+  assign halo_ctl = '0;
+  assign halo = '0;
+  assign share_events = '0;
+
+  logic unused_share;
+  assign unused_share = ^{
+          share_lower_valid_i,
+          share_lower_data_i,
+          share_upper_valid_i,
+          share_upper_data_i,
+          halo_valid,
+          halo_ctl,
+          halo
+      };
+
   // Road linker
   cfg_req_t road_req;
   cfg_rsp_t road_rsp;
@@ -338,6 +364,9 @@ module fsy_top
       .list_i       (region_lists),
       .refine_done_i(refine_done),
       .refine_ctl_i (refine_ctl),
+      .halo_valid_i (halo_valid[EDGE_LOWER]),
+      .halo_ctl_i   (halo_ctl[EDGE_LOWER]),
+      .halo_i       (halo),
       .match_valid_o(match_valid),
       .match_o      (match),
       .match_index_o(match_index),
@@ -552,32 +581,6 @@ module fsy_top
       .log_valid_o    (spy_log_valid),
       .log_o          (spy_log)
   );
-
-  // Segment sharing
-  logic [EDGES-1:0] halo_valid;
-  frame_ctl_t [EDGES-1:0] halo_ctl;
-  halo_pair_t halo;
-  share_events_t [EDGES-1:0] share_events;
-
-  assign share_lower_valid_o = 1'b0;
-  assign share_lower_data_o = '0;
-  assign share_upper_valid_o = 1'b0;
-  assign share_upper_data_o = '0;
-  assign halo_valid = '0;
-  assign halo_ctl = '0;
-  assign halo = '0;
-  assign share_events = '0;
-
-  logic unused_share;
-  assign unused_share = ^{
-          share_lower_valid_i,
-          share_lower_data_i,
-          share_upper_valid_i,
-          share_upper_data_i,
-          halo_valid,
-          halo_ctl,
-          halo
-      };
 
   // Counter events
   count_events_t count_events;
