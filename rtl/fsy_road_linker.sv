@@ -498,7 +498,10 @@ module fsy_road_linker
   assign emit_slot = buffer_ctl_q[emit_buffer_q].slot;
   assign emit_refined = !pending_q[emit_slot] || refine_done_i && refine_ctl_i.slot == emit_slot;
   assign emit_match = emit_pointer_q < filled_q[emit_buffer_q] && emit_refined;
-  assign emit_done = closed_q[emit_buffer_q] && emit_pointer_q == filled_q[emit_buffer_q];
+
+  // End the frame with its last match, which saves the fitter a cycle on a full frame
+  assign emit_done = closed_q[emit_buffer_q] && (emit_pointer_q == filled_q[emit_buffer_q] ||
+      emit_match && emit_pointer_q + 1'b1 == filled_q[emit_buffer_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -671,12 +674,13 @@ module fsy_road_linker
   `FSY_ASSERT(MatchesInOrder, match_valid_q && $past(match_valid_q) |-> match_index_q == $past
                               (match_index_q) + 1'b1, clk_i, rst_ni)
   `FSY_ASSERT(MatchesAtMostCap, emit_match |-> emit_pointer_q < TOTAL_W'(TRACK_CAP), clk_i, rst_ni)
-  `FSY_ASSERT_NEVER(MatchWithDone, match_valid_q && done_q, clk_i, rst_ni)
+  `FSY_ASSERT(DoneWithLastMatch,
+              match_valid_q && done_q |-> match_index_q == TRACK_W'(flags_q.count - 1'b1), clk_i,
+              rst_ni)
   `FSY_ASSERT(FilledAtMostCap,
               filled_q[0] <= TOTAL_W'(TRACK_CAP) && filled_q[1] <= TOTAL_W'(TRACK_CAP), clk_i,
               rst_ni)
   `FSY_ASSERT(CountMatchesFlags, done_q |-> flags_q.count <= 5'(TRACK_CAP), clk_i, rst_ni)
-  `FSY_ASSERT_NEVER(MatchAndDone, emit_match && emit_done, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {match_valid_o, done_o}, clk_i, rst_ni)
 

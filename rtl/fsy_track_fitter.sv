@@ -427,8 +427,8 @@ module fsy_track_fitter
       DedZeroCodes,
       track_valid_q && track_q.coef_error |-> track_q.momentum == '0 && track_q.polar == '0 && track_q.azimuth == '0 && !track_q.saturated,
       clk_i, rst_ni)
-  `FSY_ASSERT(CtlSteadyInFrame, match_valid_i && $past(match_valid_i) |-> link_ctl_i == $past
-                                (link_ctl_i), clk_i, rst_ni)
+  `FSY_ASSERT(CtlSteadyInFrame, match_valid_i && $past(match_valid_i) && !$past(link_done_i)
+                                |-> link_ctl_i == $past(link_ctl_i), clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(InputsKnown, {match_valid_i, link_done_i}, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(InnerHalo, match_valid_i && match_i.halo[INNER], clk_i, rst_ni)
 
