@@ -11,6 +11,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from fsymodel import frame as model
 from fsymodel import params as P
+from fsymodel import share as SH
 
 BUILDS = ["large", "small"]
 
@@ -22,6 +23,7 @@ ROWS = 2 * POSITIONS * BINS
 CLOCK_NS = 2
 INIT_CYCLES = 2200
 ROAD_WINDOW = 0x20000
+MODE_WINDOW = 0x30000
 CFG_ROAD = 2
 WATCHDOG_CYCLES = 20_000
 BUS_WAIT = 200
@@ -41,6 +43,8 @@ CTL_SLOT_LSB = CFG_W + 2
 TRACK_ON_BIT = 4
 # The receive ports give a frame's halo this many cycles after the compactor's done
 HALO_DELAY = 15
+HALO_W = 100
+HALO_PRESENT_BIT = 99
 # Refinement done at most this many cycles after start keeps a full frame's last match on time
 REFINE_BUDGET = 13
 
@@ -173,6 +177,16 @@ def pack_lists(rng, lists):
     return value
 
 
+def pack_halos(halos):
+    """Pack the lower and upper halo of a frame as halo_i takes them."""
+    value = 0
+    for edge, halo in enumerate(halos or SH.NO_HALO):
+        word = (int(halo.present) << HALO_PRESENT_BIT | int(halo.complete) << (HALO_PRESENT_BIT - 1)
+                | halo.cause << SH.BAND_BITS | halo.band)
+        value |= word << (HALO_W * edge)
+    return value
+
+
 def pack_ctl(slot, bank, track_on):
     return (slot << CTL_SLOT_LSB) | (bank << CTL_TABLE_BANK_LSB) | (int(track_on) << TRACK_ON_BIT)
 
@@ -205,7 +219,7 @@ def match_fields(match):
 
 
 def unpack_match(value):
-    """Return the match fields and the inner, middle and outer list indexes."""
+    """Return the match fields, the inner, middle and outer list indexes and the halo marks."""
     value = int(value)
     entry = value & 7
     slope_bin = (value >> 3) & 7
@@ -216,18 +230,21 @@ def unpack_match(value):
     for index in range(P.FIT_TERMS):
         field = (value >> (MATCH_OFFSET_LSB + OFFSET_W * index)) & ((1 << OFFSET_W) - 1)
         offsets.append(field - (1 << OFFSET_W) if field >> (OFFSET_W - 1) else field)
-    halo = (value >> MATCH_HALO_LSB) & 7
-    assert halo == 0, f"halo marks {halo:#x} without a halo"
-    return (tuple(offsets), class_id, position, slope_bin, entry), indexes
+    halo = tuple(bool(value >> (MATCH_HALO_LSB + region) & 1) for region in range(P.REGIONS))
+    return (tuple(offsets), class_id, position, slope_bin, entry), indexes, halo
 
 
 def list_indexes(lists, match):
-    """List indexes of the inner segment and of the matched middle and outer segments."""
+    """List indexes of the inner segment and of the matched middle and outer segments.
+
+    A halo segment is in no list and gets None.
+    """
     inner, middle, outer = lists
     inner_index = next(i for i, s in enumerate(inner) if s.position == match.position)
     wire = inner[inner_index].wire
-    middle_index = next(i for i, s in enumerate(middle) if s.wire == wire + match.offsets[2])
-    outer_index = next(i for i, s in enumerate(outer) if s.wire == wire + match.offsets[4])
+    middle_index = next((i for i, s in enumerate(middle) if s.wire == wire + match.offsets[2]),
+                        None)
+    outer_index = next((i for i, s in enumerate(outer) if s.wire == wire + match.offsets[4]), None)
     return inner_index, middle_index, outer_index
 
 
@@ -250,6 +267,7 @@ class Bench:
         self.refine_delay = lambda number: 0
         self.refine_seen = {}
         self.early = []
+        self.modes = [model.ABSOLUTE, model.ABSOLUTE]
 
     def clear(self):
         """Forget the frames seen so far, before another run on the same bench."""
@@ -306,8 +324,8 @@ class Bench:
                 self.refine_seen[ctl_slot(int(dut.refine_ctl_i.value))] = self.cycle
             if int(dut.match_valid_o.value):
                 ctl = int(dut.ctl_o.value)
-                match, indexes = unpack_match(dut.match_o.value)
-                current.append((int(dut.match_index_o.value), match, ctl, indexes))
+                match, indexes, halo = unpack_match(dut.match_o.value)
+                current.append((int(dut.match_index_o.value), match, ctl, indexes, halo))
                 start = self.starts[len(self.frames)]
                 # An input is sampled here in the cycle after the design took it, so a match
                 # that left on the refinement done is seen together with it
@@ -328,7 +346,7 @@ class Bench:
                                     int(dut.ctl_o.value)))
                 current = []
 
-    async def send_frame(self, lists_value, ctl, gap):
+    async def send_frame(self, lists_value, ctl, gap, halo_value=0):
         dut = self.dut
         await FallingEdge(dut.clk_i)
         dut.start_i.value = 1
@@ -336,7 +354,7 @@ class Bench:
         dut.list_i.value = lists_value
         self.starts.append(self.cycle)
         cocotb.start_soon(self.refine(ctl, self.refine_delay(len(self.starts) - 1)))
-        cocotb.start_soon(self.halo(ctl, 0))
+        cocotb.start_soon(self.halo(ctl, halo_value))
         await FallingEdge(dut.clk_i)
         dut.start_i.value = 0
         await ClockCycles(dut.clk_i, gap - 1)
@@ -383,6 +401,14 @@ class Bench:
                 return bool(response >> 32 & 1), response & 0xFFFFFFFF
         raise AssertionError(f"no bus response at {address:#x}")
 
+    async def set_mode(self, bank, mode):
+        """Write a road bank's window mode and read it back."""
+        error, _ = await self.bus(True, MODE_WINDOW + 4 * bank, mode)
+        assert not error, f"window mode write to bank {bank} refused"
+        error, value = await self.bus(False, MODE_WINDOW + 4 * bank)
+        assert not error and value == mode, f"bank {bank} window mode reads {value:#x}"
+        self.modes[bank] = mode
+
     async def scrub(self, ram, row):
         dut = self.dut
         await FallingEdge(dut.clk_i)
@@ -411,7 +437,7 @@ def check_frame(log, number, got, expected):
     assert ctl == frame_ctl, f"frame {number}: ctl {ctl:#x}, expected {frame_ctl:#x}"
     assert [m[0] for m in matches] == list(range(len(matches))), \
         f"frame {number}: match indexes {[m[0] for m in matches]}"
-    for index, (_, _, match_ctl, _) in enumerate(matches):
+    for index, (_, _, match_ctl, _, _) in enumerate(matches):
         assert match_ctl == frame_ctl, f"frame {number}: match {index} ctl {match_ctl:#x}"
     got_matches = [m[1] for m in matches]
     want_matches = [match_fields(m) for m in model_matches]
@@ -422,8 +448,12 @@ def check_frame(log, number, got, expected):
             if left != right:
                 log.error("frame %d match %d: got %s, model %s", number, index, left, right)
         raise AssertionError(f"frame {number}: matches differ from the model")
-    for index, (_, _, _, indexes) in enumerate(matches):
-        want = list_indexes(lists, model_matches[index])
+    for index, (_, _, _, indexes, halo) in enumerate(matches):
+        want_halo = tuple(model_matches[index].halo)
+        assert halo == want_halo, f"frame {number}: match {index} halo marks {halo}, expected {want_halo}"
+        # A halo segment has no list index and its field is zero
+        want = tuple(0 if want_halo[region] else list_indexes(lists, model_matches[index])[region]
+                     for region in range(P.REGIONS))
         assert indexes == want, \
             f"frame {number}: match {index} list indexes {indexes}, expected {want}"
     assert flags["count"] == len(model_matches), f"frame {number}: count {flags['count']}"
@@ -438,7 +468,8 @@ async def run_frames(bench, tables, rng, frames, make_frame, gaps):
     sec_expected = 0
     ded_expected = 0
     for number in range(frames):
-        lists, bank, track_on, upsets = make_frame(number)
+        lists, bank, track_on, upsets, *rest = make_frame(number)
+        halos = rest[0] if rest else None
         inner, middle, outer = lists
         for segment in inner:
             key = (bank, segment.position, segment.lo_axial >> 1)
@@ -450,7 +481,9 @@ async def run_frames(bench, tables, rng, frames, make_frame, gaps):
         roads, road_ded = tables.model_view(bank)
         road_sec = False
         if track_on:
-            matches, overflow, ded_seen = model.link(lists, roads, road_ded, WIRES)
+            matches, overflow, ded_seen = model.link(
+                lists, roads, road_ded, WIRES, halo=SH.halo_segments(BUILD, halos),
+                mode=bench.modes[bank])
             for segment in inner:
                 states = tables.state[bank, segment.position, segment.lo_axial >> 1]
                 road_sec |= bool((states == 1).any())
@@ -460,7 +493,7 @@ async def run_frames(bench, tables, rng, frames, make_frame, gaps):
             matches, overflow, ded_seen = [], False, False
         ctl = pack_ctl(number % 8, bank, track_on)
         expected.append((matches, overflow, ded_seen, road_sec, ctl, lists))
-        await bench.send_frame(pack_lists(rng, lists), ctl, gaps(number))
+        await bench.send_frame(pack_lists(rng, lists), ctl, gaps(number), pack_halos(halos))
         if number % 10 == 9:
             bench.dut._log.info("sent %d of %d frames", number + 1, frames)
     await bench.drain(frames)
@@ -657,3 +690,151 @@ async def refine_hold_sixteen(dut):
         await ClockCycles(dut.clk_i, 40)
     assert latest[REFINE_BUDGET] <= latest[0], \
         f"latest last match {latest[REFINE_BUDGET]} with the hold, {latest[0]} without"
+
+
+def random_halo(rng, edge):
+    """A halo of one edge: present most of the time, each band field filled at random."""
+    band = 0
+    for region in SH.BAND_REGIONS:
+        for j in range(SH.BAND):
+            if rng.random() < 0.4:
+                value = 1 << 5 | rng.randrange(2) << 4 | rng.randrange(16)
+                band |= value << (SH.FIELD_BITS * SH.field_index(region, j))
+    present = rng.random() < 0.8
+    complete = present and rng.random() < 0.7
+    if not present:
+        cause = rng.choice((SH.CAUSE_NONE, SH.CAUSE_MISSING, SH.CAUSE_BAD))
+    else:
+        cause = SH.CAUSE_NONE if complete else SH.CAUSE_DEGRADED
+    return SH.Halo(present=present, complete=complete, cause=cause, band=band, edge=edge)
+
+
+def edge_list(rng, count):
+    """Kept region segments in ascending wire order, mostly next to the sector's edges."""
+    near = list(range(12)) + list(range(POSITIONS - 12, POSITIONS))
+    pool = near if rng.random() < 0.7 else list(range(POSITIONS))
+    positions = sorted(rng.sample(pool, min(count, len(pool))))
+    return [model.RegionSegment(
+        wire=2 * position + rng.randrange(2), phi=rng.randrange(16), sum=rng.randrange(8, 13),
+        lo_axial=rng.randrange(BUILD.slopes), lo_stereo=rng.randrange(BUILD.slopes),
+        hits_axial=rng.randrange(64), hits_stereo=rng.randrange(64)) for position in positions]
+
+
+def halo_targets(segments, halos, region):
+    """Positions of a region's kept segments and of every filled band field, present or not."""
+    targets = [segment.position for segment in segments]
+    for edge, halo in enumerate(halos):
+        for j in range(SH.BAND):
+            if SH.band_field(halo.band, region, j) >> 5:
+                targets.append(SH.halo_position(BUILD, edge, j))
+    return targets
+
+
+def halo_road(rng, inner_position, mode, middle_targets, outer_targets):
+    """A road word whose windows often cover a target, given as the bank's mode encodes it."""
+    def window(targets):
+        length = rng.randrange(1, 9)
+        if targets and rng.random() < 0.8:
+            start = rng.choice(targets) - rng.randrange(length)
+        else:
+            start = rng.randrange(-SH.BAND - 8, POSITIONS + SH.BAND)
+        if mode == model.RELATIVE and -64 <= start - inner_position < 64:
+            low = start % 128
+        elif mode == model.ABSOLUTE and 0 <= start < 128:
+            low = start
+        else:
+            low = rng.randrange(128)
+        return low, length
+    middle_low, middle_len = window(middle_targets)
+    outer_low, outer_len = window(outer_targets)
+    word = model.encode_road(middle_low, middle_len, outer_low, outer_len, rng.randrange(1024))
+    if rng.random() < 0.1:
+        word &= ~1
+    return word
+
+
+def halo_frames(rng, tables, bench):
+    """Frame maker with random halos and every inner row written for the frame's own targets."""
+    def make_frame(number):
+        inner = edge_list(rng, rng.randrange(P.SEG_CAP + 1))
+        middle = edge_list(rng, rng.randrange(P.SEG_CAP + 1))
+        outer = edge_list(rng, rng.randrange(P.SEG_CAP + 1))
+        halos = (random_halo(rng, SH.LOWER), random_halo(rng, SH.UPPER))
+        bank = rng.randrange(2)
+        middle_targets = halo_targets(middle, halos, 1)
+        outer_targets = halo_targets(outer, halos, 2)
+        for segment in inner:
+            words = [halo_road(rng, segment.position, bench.modes[bank], middle_targets,
+                               outer_targets) for _ in range(P.ROAD_ENTRIES)]
+            tables.write_row(bank, segment.position, segment.lo_axial >> 1, words)
+        track_on = rng.random() > 0.05
+        return [inner, middle, outer], bank, track_on, lambda inner: [], halos
+    return make_frame
+
+
+def halo_match_count(bench):
+    """Matches through a halo segment in the frames seen so far."""
+    return sum(1 for matches, _, _ in bench.frames for match in matches if any(match[4]))
+
+
+@cocotb.test()
+async def halo_absolute(dut):
+    """Random halos of both edges with both banks in absolute mode, 24 to 32 cycles apart."""
+    rng = random.Random(505)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    await run_frames(bench, tables, rng, 100, halo_frames(rng, tables, bench),
+                     lambda number: rng.choice((24, 24, 28, 32)))
+    through = halo_match_count(bench)
+    dut._log.info("%d matches through a halo segment", through)
+    assert through > 0, "no match reached the halo"
+
+
+@cocotb.test()
+async def halo_relative(dut):
+    """Random halos with bank 0 in relative and bank 1 in absolute mode, then the modes swapped."""
+    rng = random.Random(606)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    for modes in ((model.RELATIVE, model.ABSOLUTE), (model.ABSOLUTE, model.RELATIVE)):
+        bench.clear()
+        for bank, mode in enumerate(modes):
+            await bench.set_mode(bank, mode)
+        dut._log.info("window modes %s", modes)
+        await run_frames(bench, tables, rng, 100, halo_frames(rng, tables, bench),
+                         lambda number: rng.choice((24, 24, 28, 32)))
+        lower = sum(1 for matches, _, _ in bench.frames for match in matches
+                    if min(match[1][0][2], match[1][0][4]) + match[1][0][0] + WIRES // 2 < 0)
+        dut._log.info("%d matches through a halo segment, %d of them through the lower halo",
+                      halo_match_count(bench), lower)
+        assert lower > 0, "no match reached the lower halo"
+        await ClockCycles(dut.clk_i, 40)
+
+
+@cocotb.test()
+async def window_mode_words(dut):
+    """Window mode words: reset value, bit 0 only, both banks apart, and refused addresses."""
+    bench = Bench(dut)
+    await bench.start()
+    for bank in range(2):
+        error, value = await bench.bus(False, MODE_WINDOW + 4 * bank)
+        assert not error and value == 0, f"bank {bank} window mode resets to {value:#x}"
+    error, _ = await bench.bus(True, MODE_WINDOW + 4, 0xFFFFFFFF)
+    assert not error
+    for bank, want in ((0, 0), (1, 1)):
+        error, value = await bench.bus(False, MODE_WINDOW + 4 * bank)
+        assert not error and value == want, f"bank {bank} window mode reads {value:#x}"
+    error, _ = await bench.bus(True, MODE_WINDOW + 4, 0xFFFFFFFE)
+    assert not error
+    error, value = await bench.bus(False, MODE_WINDOW + 4)
+    assert not error and value == 0, f"bit 0 clear reads {value:#x}"
+    for address in (MODE_WINDOW + 8, MODE_WINDOW + 0x100, MODE_WINDOW + 0x8000):
+        error, value = await bench.bus(False, address)
+        assert error and value == 0, f"read at {address:#x} not refused"
+        error, _ = await bench.bus(True, address, 1)
+        assert error, f"write at {address:#x} not refused"
+    for bank in range(2):
+        await bench.set_mode(bank, model.RELATIVE)
+    dut._log.info("window mode words read back and stray addresses refused")
