@@ -24,6 +24,11 @@ module fsy_record_fmt
     input frame_ctl_t region_ctl_i,
     input region_flags_t region_flags_i,
 
+    // Receive ports
+    input logic halo_valid_i,
+    input frame_ctl_t halo_ctl_i,
+    input halo_pair_t halo_i,
+
     // Linker
     input logic link_done_i,
     input frame_ctl_t link_ctl_i,
@@ -69,6 +74,8 @@ module fsy_record_fmt
     logic table_bank;
     logic track_on;
     logic [SUPERLAYERS-1:0][6:0] sl_count;
+    logic [EDGES-1:0] halo_complete;
+    halo_cause_e [EDGES-1:0] halo_cause;
     region_flags_t region;
     link_flags_t link;
     fit_flags_t fit;
@@ -135,6 +142,14 @@ module fsy_record_fmt
       context_q[ctl_i.slot].table_bank <= ctl_i.table_bank;
       context_q[ctl_i.slot].track_on <= ctl_i.cfg.track_on;
       context_q[ctl_i.slot].tracks <= '0;
+      context_q[ctl_i.slot].halo_complete <= '0;
+      context_q[ctl_i.slot].halo_cause <= '{default: HALO_NONE};
+    end
+    if (halo_valid_i) begin
+      for (int unsigned edge_index = 0; edge_index < EDGES; edge_index++) begin
+        context_q[halo_ctl_i.slot].halo_complete[edge_index] <= halo_i[edge_index].complete;
+        context_q[halo_ctl_i.slot].halo_cause[edge_index] <= halo_i[edge_index].cause;
+      end
     end
     if (seg_done_i) begin
       context_q[seg_ctl_i.slot].sl_count <= seg_count_i;
@@ -208,7 +223,7 @@ module fsy_record_fmt
 
   assign status1 = '{
           reserved: '0,
-          halo_complete: '0,
+          halo_complete: head.halo_complete,
           mask_bank: head.mask_bank,
           table_bank: head.table_bank,
           track_count: tracking ? head.tracks : '0,
@@ -217,7 +232,7 @@ module fsy_record_fmt
       };
 
   assign summary = '{
-          halo: '{default: HALO_NONE},
+          halo: head.halo_cause,
           late: late,
           coef_ded: status0.coef_ded,
           coef_sec: tracking && head.fit.coef_sec,
@@ -328,6 +343,8 @@ module fsy_record_fmt
   logic unused_ctl;
 
   assign unused_ctl = ^{
+          halo_ctl_i,
+          halo_i,
           seg_ctl_i,
           region_ctl_i,
           link_ctl_i,
@@ -340,6 +357,8 @@ module fsy_record_fmt
   // Slots follow the release order
   `FSY_ASSERT(ReleaseOrder, release_i |-> ctl_i.slot == tail_q, clk_i, rst_ni)
   `FSY_ASSERT(ReleaseFree, release_i |-> !valid_q[ctl_i.slot], clk_i, rst_ni)
+  `FSY_ASSERT(HaloFrame, halo_valid_i |-> valid_q[halo_ctl_i.slot] && !ready_q[halo_ctl_i.slot],
+              clk_i, rst_ni)
   `FSY_ASSERT(TrackFrame, track_valid_i |-> valid_q[track_ctl_i.slot], clk_i, rst_ni)
   `FSY_ASSERT(FitFrame, fit_done_i |-> valid_q[fit_ctl_i.slot] && !ready_q[fit_ctl_i.slot], clk_i,
               rst_ni)

@@ -32,6 +32,11 @@ module fsy_spy
     input frame_ctl_t               list_ctl_i,
     input rseg_list_t [REGIONS-1:0] list_i,
 
+    // Halos of both edges
+    input logic       halo_valid_i,
+    input frame_ctl_t halo_ctl_i,
+    input halo_pair_t halo_i,
+
     // Status from the formatter
     input logic                                       summary_valid_i,
     input logic     [      SLOT_W-1:0]                summary_slot_i,
@@ -68,7 +73,7 @@ module fsy_spy
   localparam int unsigned HIT_WORDS = LANES * BEAT_BITS / WORD_W;
   localparam int unsigned HIT_WORD_W = $clog2(HIT_WORDS);
 
-  // Segment RAM: six bitmap rows, six list rows and one status row per slot
+  // Segment RAM: six bitmap rows, six list rows, one status row and one halo row per slot
   localparam int unsigned SEG_WORDS = 8;
   localparam int unsigned SEG_WORD_W = $clog2(SEG_WORDS);
   localparam int unsigned SEG_ROW_W = 4;
@@ -77,6 +82,8 @@ module fsy_spy
   localparam int unsigned LIST_ROW = SUPERLAYERS;
   localparam int unsigned LIST_ROWS = 2 * REGIONS;
   localparam int unsigned STATUS_ROW = LIST_ROW + LIST_ROWS;
+  localparam int unsigned HALO_ROW = STATUS_ROW + 1;
+  localparam int unsigned HALO_BAND_WORDS = BAND_BITS / WORD_W;
   localparam int unsigned ENTRIES_PER_ROW = SEG_WORDS / 2;
   localparam int unsigned BURST_W = 3;
 
@@ -156,6 +163,9 @@ module fsy_spy
   logic                                                            status_pending_q;
   logic       [        SLOT_W-1:0]                                 status_slot_q;
   logic       [  STATUS_BEATS-1:0][  BEAT_BITS-1:0]                status_q;
+  logic                                                            halo_pending_q;
+  logic       [        SLOT_W-1:0]                                 halo_slot_q;
+  logic       [     SEG_WORDS-1:0][     WORD_W-1:0]                halo_row;
 
   // Bus reads
   bus_state_e                                                      bus_state_q;
@@ -387,7 +397,17 @@ module fsy_spy
       status_pending_q <= 1'b0;
       status_slot_q <= '0;
       status_q <= '0;
+      halo_pending_q <= 1'b0;
+      halo_slot_q <= '0;
     end else begin
+      if (halo_pending_q && !status_pending_q && !list_burst_q && !seg_burst_q) begin
+        halo_pending_q <= 1'b0;
+      end
+      if (halo_valid_i && captured_q[halo_ctl_i.slot]) begin
+        halo_pending_q <= 1'b1;
+        halo_slot_q <= halo_ctl_i.slot;
+      end
+
       if (status_pending_q) begin
         status_pending_q <= 1'b0;
       end
@@ -435,6 +455,20 @@ module fsy_spy
     end
   end
 
+  // Lay out the halo row, the band vector kept only for a present halo. The receive ports hold the
+  // halos until the next frame's, which comes after every queued write is done.
+  always_comb begin
+    halo_row = '0;
+    for (int edge_index = 0; edge_index < EDGES; edge_index++) begin
+      if (halo_i[edge_index].present) begin
+        halo_row[SPY_HALO_WORDS*edge_index+:HALO_BAND_WORDS] = halo_i[edge_index].band;
+      end
+      halo_row[SPY_HALO_WORDS*edge_index+HALO_BAND_WORDS] = WORD_W'({
+        halo_i[edge_index].cause, halo_i[edge_index].complete, halo_i[edge_index].present
+      });
+    end
+  end
+
   // Decode the bus address
   always_comb begin
     case (cfg_req_i.addr[14:12])
@@ -450,12 +484,16 @@ module fsy_spy
   always_comb begin
     bus_seg_row  = '0;
     bus_seg_word = '0;
-    case (cfg_req_i.addr[13:12])
-      SPY_SEGMENTS_BASE[13:12]: begin
+    case (cfg_req_i.addr[14:12])
+      SPY_SEGMENTS_BASE[14:12]: begin
         bus_seg_row  = SEG_ROW_W'(cfg_req_i.addr[8:6]);
         bus_seg_word = cfg_req_i.addr[4:2];
       end
-      SPY_LISTS_BASE[13:12]: begin
+      SPY_HALOS_BASE[14:12]: begin
+        bus_seg_row  = SEG_ROW_W'(HALO_ROW);
+        bus_seg_word = cfg_req_i.addr[4:2];
+      end
+      SPY_LISTS_BASE[14:12]: begin
         bus_seg_row  = SEG_ROW_W'(LIST_ROW + 2 * 32'(cfg_req_i.addr[7:6]) + 32'(cfg_req_i.addr[5]));
         bus_seg_word = {cfg_req_i.addr[4:3], cfg_req_i.addr[2]};
       end
@@ -490,7 +528,7 @@ module fsy_spy
     end
   end
 
-  // Segment RAM port: initialization, status, lists, bitmaps, then bus reads
+  // Segment RAM port: initialization, status, lists, bitmaps, halos, then bus reads
   always_comb begin
     seg_req = 1'b0;
     seg_we = 1'b0;
@@ -519,6 +557,11 @@ module fsy_spy
       seg_we    = 1'b1;
       seg_addr  = {seg_slot_q, SEG_ROW_W'(seg_row_q)};
       seg_wdata = bitmap_rows[seg_row_q];
+    end else if (halo_pending_q) begin
+      seg_req   = 1'b1;
+      seg_we    = 1'b1;
+      seg_addr  = {halo_slot_q, SEG_ROW_W'(HALO_ROW)};
+      seg_wdata = halo_row;
     end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
                  bus_ram == SPY_RAM_SEGMENTS) begin
       seg_req = 1'b1;
@@ -723,8 +766,8 @@ module fsy_spy
   assign log_o = log_q;
 
   // Unused inputs
-  logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
-  assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i};
+  logic [4*$bits(frame_ctl_t)-1:0] unused_ctl;
+  assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i, halo_ctl_i};
 
   `FSY_ASSERT(CopyInTime, release_i |-> !copy_q, clk_i, rst_ni)
   `FSY_ASSERT(CopyAfterInit, copy_write |-> init_done_q, clk_i, rst_ni)
@@ -736,6 +779,7 @@ module fsy_spy
   `FSY_ASSERT(BurstsInTime, seg_done_i |-> !seg_burst_q, clk_i, rst_ni)
   `FSY_ASSERT(ListsInTime, list_done_i |-> !list_burst_q, clk_i, rst_ni)
   `FSY_ASSERT(StatusInTime, summary_valid_i |-> !status_pending_q, clk_i, rst_ni)
+  `FSY_ASSERT(HaloInTime, halo_valid_i |-> !halo_pending_q, clk_i, rst_ni)
   `FSY_ASSERT(RequestHeld, bus_state_q == BUS_READ |-> cfg_req_i.valid && $stable(cfg_req_i),
               clk_i, rst_ni)
   `FSY_ASSERT(FrozenNotArmed, frozen_q |-> !armed_q, clk_i, rst_ni)
@@ -747,6 +791,8 @@ module fsy_spy
                     frozen_q && seg_burst_q && seg_slot_q == frozen_slot_q, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(FrozenListsOverwritten,
                     frozen_q && list_burst_q && list_slot_q == frozen_slot_q, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(FrozenHaloOverwritten,
+                    frozen_q && halo_pending_q && halo_slot_q == frozen_slot_q, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(CloseAtRelease, close_i && release_i, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {cfg_rsp_o.ready, init_done_o, armed_o, frozen_o, freeze_o},
                     clk_i, rst_ni)
