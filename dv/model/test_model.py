@@ -14,8 +14,10 @@ from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel import regs as RG
 from fsymodel import replay as RP
+from fsymodel import ring as RI
 from fsymodel import runs
 from fsymodel import secded as E
+from fsymodel import share as SH
 from fsymodel import spy as SP
 from fsymodel import stream as S
 from fsymodel import tables as TB
@@ -1171,3 +1173,457 @@ def test_generated_defaults_match_the_package():
                           capture_output=True, text=True)
     print(done.stdout.strip())
     assert done.returncode == 0
+
+
+# Segment sharing
+
+def share_packet(number, lane_ok=SH.ALL_LANES_OK, edge=1, band=0):
+    return SH.packet(number, edge, lane_ok, band)
+
+
+def play(port, cycle, beats):
+    """Sample a packet's beats from `cycle` on; return its arrival cycle."""
+    for index, beat in enumerate(beats):
+        port.sample(cycle + index, True, beat)
+    return cycle + len(beats) - 1
+
+
+def test_band_packet_and_crc():
+    build = P.LARGE
+    cells = F.RegionCells(*(np.zeros((P.REGIONS, build.wires), dtype=dtype)
+                            for dtype in (bool, np.int8, np.int16, np.int8,
+                                          np.int8, np.int8, np.int8)))
+    for region, wire, phi in ((1, 3, 9), (2, 14, 2), (1, 250, 15),
+                              (2, 241, 0), (1, 16, 5)):
+        cells.valid[region, wire] = True
+        cells.phi[region, wire] = phi
+    lower, upper = SH.band(cells, SH.LOWER), SH.band(cells, SH.UPPER)
+    assert SH.band_field(lower, 1, 1) == 0x20 | 0x10 | 9
+    assert SH.band_field(lower, 2, 7) == 0x20 | 2
+    assert lower == (0x39 << 6) | (0x22 << 6 * 15)
+    assert SH.band_field(upper, 1, 5) == 0x20 | 15
+    assert SH.band_field(upper, 2, 0) == 0x20 | 0x10
+    beats = SH.packet(0x12345678, SH.UPPER, 0b1011, upper)
+    assert beats[0] == 0xF5C3 << 48 | 0b1011 << 44 | 1 << 40 | 0x12345678
+    assert beats[1] == upper & (1 << 64) - 1
+    assert beats[2] & 0xFFFFFFFF == upper >> 64
+    assert beats[2] >> 32 == zlib.crc32(
+        beats[0].to_bytes(8, "little") + beats[1].to_bytes(8, "little")
+        + (beats[2] & 0xFFFFFFFF).to_bytes(4, "little"))
+    codes = [R.LANE_OK] * 6
+    codes[3] = R.LANE_CRC
+    assert SH.lane_ok_bits(codes) == 0b1101
+    print("bands, header fields and CRC as specified")
+
+
+def test_band_is_taken_before_the_cap():
+    build = P.SMALL
+    hits = np.zeros((P.SUPERLAYERS, P.LAYERS, build.wires), dtype=bool)
+    for wire in range(build.wires - 59, build.wires, 6):
+        hits[2:4, :, wire] = True
+    result = F.run_frame(hits, F.Tables(build), P.default_config())
+    valid = [int(w) for w in np.flatnonzero(result.cells.valid[1])]
+    assert len(valid) == 10 and result.region_overflow[1]
+    home = {s.wire for s in result.region_lists[1]}
+    band = SH.band(result, SH.UPPER)
+    shared = {2 * SH.band_position(build, SH.UPPER, j)
+              + (SH.band_field(band, 1, j) >> 4 & 1)
+              for j in range(SH.BAND) if SH.band_field(band, 1, j)}
+    assert shared == {w for w in valid if w >> 1 >= build.positions - 8}
+    assert shared - home
+    print("a segment that the cap drops at home is still in the band")
+
+
+def test_equality_matching_and_halo_states():
+    port = SH.ReceivePort(SH.LOWER)
+    play(port, 100, share_packet(7))
+    play(port, 110, share_packet(5, lane_ok=0b0111))
+    halo = port.deadline(120, 5, True)
+    assert (halo.present, halo.complete, halo.cause) == (True, False, 3)
+    halo = port.deadline(150, 7, True)
+    assert (halo.present, halo.complete, halo.cause) == (True, True, 0)
+    play(port, 160, share_packet(2))
+    halo = port.deadline(180, 2, False)
+    assert (halo.present, halo.complete, halo.cause) == (False, False, 0)
+    assert port.buffers == [None, None]
+    assert port.counters == {"good": 3, "bad": 0, "late": 0, "missing": 0,
+                             "replaced": 0}
+    print("packets matched by number, a restart number included")
+
+
+def test_freeing_at_the_second_deadline():
+    port = SH.ReceivePort(SH.UPPER)
+    play(port, 10, share_packet(90, edge=0))
+    arrival = play(port, 18, share_packet(91, edge=0))
+    assert arrival == 20
+    port.deadline(20, 1, True)
+    assert [b.number for b in port.buffers] == [90, 91]
+    play(port, 30, share_packet(92, edge=0))
+    assert port.counters["replaced"] == 1
+    port.deadline(50, 2, True)
+    assert [b and b.number for b in port.buffers] == [92, None]
+    port.deadline(80, 3, True)
+    assert port.buffers == [None, None]
+    assert port.counters["missing"] == 3
+    print("unused packets freed at the second deadline after arrival")
+
+
+def test_arrival_in_the_deadline_cycle_is_used():
+    port = SH.ReceivePort(SH.LOWER)
+    arrival = play(port, 98, share_packet(4))
+    assert port.deadline(arrival, 4, True).present
+    play(port, 128, share_packet(5))
+    assert not port.deadline(129, 6, True).present
+    assert port.deadline(160, 5, True).present
+    print("a packet arriving at its deadline is used, one frame early too")
+
+
+def test_late_only_for_the_last_two_deadlines():
+    port = SH.ReceivePort(SH.LOWER)
+    for cycle, number in ((100, 1), (130, 2), (160, 3)):
+        assert port.deadline(cycle, number, True).cause == SH.CAUSE_MISSING
+    play(port, 159, share_packet(3))
+    play(port, 170, share_packet(1))
+    play(port, 180, share_packet(2))
+    assert port.counters["late"] == 2 and port.counters["good"] == 1
+    assert [b and b.number for b in port.buffers] == [1, None]
+    port.deadline(190, 4, True)
+    play(port, 200, share_packet(2))
+    assert port.counters["good"] == 2
+    print("late only for the numbers of the last two deadlines passed")
+
+
+def test_replacement_by_number_and_by_age():
+    port = SH.ReceivePort(SH.LOWER)
+    play(port, 0, share_packet(8, band=1))
+    play(port, 5, share_packet(9))
+    play(port, 10, share_packet(8, band=2))
+    assert port.counters["replaced"] == 1
+    assert [(b.number, b.band) for b in port.buffers] == [(8, 2), (9, 0)]
+    play(port, 15, share_packet(10))
+    assert [b.number for b in port.buffers] == [8, 10]
+    assert port.counters == {"good": 4, "bad": 0, "late": 0, "missing": 0,
+                             "replaced": 2}
+    assert port.deadline(40, 8, True).band == 2
+    print("a same number replaces, otherwise the earlier arrival goes")
+
+
+def test_bad_packets_against_missing():
+    port = SH.ReceivePort(SH.LOWER)
+    bad_crc = share_packet(1)
+    bad_crc[2] ^= 1 << 40
+    play(port, 0, bad_crc)
+    assert port.counters["bad"] == 1
+    assert port.deadline(2, 1, True).cause == SH.CAUSE_BAD
+    assert port.deadline(30, 2, True).cause == SH.CAUSE_MISSING
+
+    # Wrong edge, then a good header cut short by a gap
+    play(port, 40, share_packet(3, edge=0)[:1])
+    beats = share_packet(3)
+    port.sample(45, True, beats[0])
+    port.sample(46, True, beats[1])
+    assert port.deadline(47, 3, True).cause == SH.CAUSE_BAD
+    assert port.counters["bad"] == 3
+    assert port.bad_cycles == []
+
+    # A valid beat after a gap is a header again
+    beats = share_packet(4)
+    port.sample(60, True, beats[0])
+    port.sample(62, True, beats[0])
+    port.sample(63, True, beats[1])
+    port.sample(64, True, beats[2])
+    assert port.counters["bad"] == 4 and port.counters["good"] == 1
+    assert port.deadline(70, 4, True).present
+    assert port.counters["missing"] == 3
+    print("bad decided at header, missing beat or CRC; missing otherwise")
+
+
+def test_receive_port_run_matches_sampling():
+    samples = (SH.packet_beats(share_packet(1), 30)
+               + SH.packet_beats(share_packet(2, lane_ok=1), 62))
+    halos = SH.ReceivePort(SH.LOWER).run(
+        samples, [(30, 1, True), (61, 2, True), (90, 3, True)])
+    assert [(h.present, h.cause) for h in halos] == [
+        (True, 0), (False, 1), (False, 1)]
+    print("run() plays samples before the deadline of their cycle")
+
+
+def halo_of(edge, region, fields, lane_ok=SH.ALL_LANES_OK):
+    """A present halo with band fields {j: (wire bit, p)} of one region."""
+    band = 0
+    for j, (bit, phi) in fields.items():
+        band |= (0x20 | bit << 4 | phi) << (6 * SH.field_index(region, j))
+    return SH.Halo(True, lane_ok == SH.ALL_LANES_OK,
+                   0 if lane_ok == SH.ALL_LANES_OK else 3, band, edge=edge,
+                   lane_ok=lane_ok)
+
+
+def kept(wire, phi=8, lo=0):
+    return F.RegionSegment(wire, phi, 10, lo, lo, 63, 63)
+
+
+def link_one(build, inner, middle, outer, road, halos, mode):
+    roads = np.zeros((build.positions, build.slope_bins, P.ROAD_ENTRIES),
+                     dtype=np.uint32)
+    roads[inner.position, 0, 0] = road
+    ded = np.zeros(roads.shape, dtype=bool)
+    matches, _, _ = F.link(([inner], middle, outer), roads, ded, build.wires,
+                           halo=SH.halo_segments(build, halos), mode=mode)
+    return matches
+
+
+@pytest.mark.parametrize("build", [P.LARGE, P.SMALL])
+def test_relative_windows_at_both_edges(build):
+    positions = build.positions
+    lower = halo_of(SH.LOWER, 1, {6: (1, 3)})
+    lower.band |= halo_of(SH.LOWER, 2, {4: (0, 12)}).band
+    upper = halo_of(SH.UPPER, 1, {2: (0, 5)})
+    upper.band |= halo_of(SH.UPPER, 2, {7: (1, 9)}).band
+
+    # Inner at position 0, windows -3..0 and -5..-2
+    road = F.encode_road(-3 % 128, 4, -5 % 128, 4, 77)
+    inner = kept(1)
+    matches = link_one(build, inner, [kept(0)], [], road, (lower, upper),
+                       F.RELATIVE)
+    assert len(matches) == 1
+    match = matches[0]
+    assert match.halo == (False, True, True)
+    assert match.offsets == (1 - build.wires // 2, 0, -3 - 1, 3 - 8,
+                             -8 - 1, 12 - 8)
+    assert F.fit_offsets(match)[2] == 16 * (-3 - 1)
+    assert not match.refined
+
+    # Absolute mode reads the same field as positions 125 and 123
+    assert not link_one(build, inner, [kept(0)], [], road, (lower, upper),
+                        F.ABSOLUTE)
+
+    # Inner at P-1, windows P+1..P+3 and P+6..P+9
+    road = F.encode_road((positions + 1) % 128, 3, (positions + 6) % 128, 4,
+                         78)
+    inner = kept(build.wires - 1)
+    matches = link_one(build, inner, [], [], road, (lower, upper),
+                       F.RELATIVE)
+    assert [m.halo for m in matches] == [(False, True, True)]
+    wa_mid, wa_out = 2 * (positions + 2), 2 * (positions + 7) + 1
+    assert matches[0].offsets[2::2] == (wa_mid - inner.wire,
+                                        wa_out - inner.wire)
+    assert not link_one(build, inner, [], [], road,
+                        (lower, SH.Halo(edge=SH.UPPER)), F.RELATIVE)
+    print(f"{build.name}: relative windows reach both halos")
+
+
+def test_lowest_position_wins_across_the_halo():
+    build = P.LARGE
+    positions = build.positions
+    lower = halo_of(SH.LOWER, 1, {7: (0, 8)})
+    lower.band |= halo_of(SH.LOWER, 2, {7: (0, 8)}).band
+    upper = halo_of(SH.UPPER, 1, {0: (0, 8)})
+    upper.band |= halo_of(SH.UPPER, 2, {0: (1, 8)}).band
+    inner = kept(6)
+    road = F.encode_road(-2 % 128, 8, -2 % 128, 8, 5)
+    home = [kept(4), kept(9)]
+    match, = link_one(build, inner, home, home, road, (lower, upper),
+                      F.RELATIVE)
+    assert match.halo == (False, True, True) and match.indexes[1:] == (7, 7)
+    match, = link_one(build, inner, home, home, road,
+                      (SH.Halo(edge=SH.LOWER), upper), F.RELATIVE)
+    assert match.halo == (False, False, False) and match.indexes == (0, 0, 0)
+
+    # At the upper edge a kept segment lies below the upper halo
+    inner = kept(2 * positions - 4)
+    road = F.encode_road(positions - 3, 8, positions - 3, 8, 5)
+    home = [kept(2 * positions - 3)]
+    for mode in (F.ABSOLUTE, F.RELATIVE):
+        match, = link_one(build, inner, home, [], road, (lower, upper), mode)
+        assert match.halo == (False, False, True)
+        assert match.offsets[4] == 2 * positions + 1 - inner.wire
+    print("the lowest position wins over lower halo, kept list and upper halo")
+
+
+def test_window_mode_words_and_swap():
+    banks = B.TableBanks(P.SMALL)
+    idle = {"table": False, "mask": False}
+    assert banks.bus_read(B.mode_address(1)) == (0, RG.OKAY)
+    assert banks.bus_write(B.mode_address(1), 3, {"table": 0, "mask": 0},
+                           idle) == RG.OKAY
+    assert banks.bus_read(B.mode_address(1)) == (1, RG.OKAY)
+    assert banks.bus_write(B.mode_address(0), 1, {"table": 0, "mask": 0},
+                           idle) == RG.SLVERR
+    assert banks.bus_read(B.MODE_BASE + 8)[1] == RG.SLVERR
+    assert banks.tables(1, 0).road_mode == F.RELATIVE
+    assert banks.tables(0, 0).road_mode == F.ABSOLUTE
+    assert banks.window_writes(1, mode=1) == [(B.mode_address(1), 1)]
+    print("window mode words per road bank")
+
+
+def test_share_registers_counters_and_summary():
+    rf = RG.RegisterFile(P.LARGE)
+    assert rf.read(RG.SHARE_CTRL) == (0, RG.OKAY)
+    assert rf.write(RG.SHARE_CTRL, 0xF) == RG.OKAY
+    assert rf.read(RG.SHARE_CTRL) == (7, RG.OKAY)
+    rf.count_share(1, "replaced")
+    assert rf.read(RG.share_counter_address(1, 4)) == (1, RG.OKAY)
+    assert rf.read(RG.share_counter_address(0, 5)) == (0, RG.SLVERR)
+    assert rf.read(RG.share_counter_address(2, 0)) == (0, RG.SLVERR)
+    rf.write(RG.CTRL, RG.COUNTER_CLEAR)
+    rf.end_cycle()
+    assert rf.share_counter(1, "replaced") == 0
+    assert rf.write(RG.SPY_TRIGGER, 0xFFFF) == RG.OKAY
+    assert rf.read(RG.SPY_TRIGGER)[0] == 0x7FFF
+    assert rf.write(RG.IRQ_ENABLE, 0xFFFF) == RG.OKAY
+    assert rf.read(RG.IRQ_ENABLE)[0] == 0xFFF
+    status = R.Status(3, halo_complete=[True, False])
+    beat1 = status.pack()[1]
+    assert beat1 >> 61 == 1
+    assert R.Status.unpack(*status.pack()).halo_complete == [True, False]
+    print("SHARE_CTRL, share counters, 15 summary bits and 12 causes")
+
+
+def share_run(build, cfg, share, frames=4):
+    rng = np.random.default_rng(11)
+    stream = [(20 + i, T.generate_frame(rng, build, 4)[0])
+              for i in range(frames)]
+    lanes = L.sector_stream(stream, start=40)
+    return S.run_lanes(lanes, build, F.Tables(build), cfg, share=share)
+
+
+@pytest.mark.parametrize("build", [P.LARGE, P.SMALL])
+def test_send_cycles_packets_and_halos_in_a_stream(build):
+    cfg = dict(P.default_config(), track_on=True)
+    plain, plain_stats = S.run_lanes(
+        L.sector_stream([(20 + i, T.generate_frame(
+            np.random.default_rng(11), build, 4)[0]) for i in range(1)],
+            start=40), build, F.Tables(build), cfg)
+    frames, _ = share_run(build, cfg, SH.ShareInput())
+    released = frames[0][0]
+    delay = 40 if build is P.LARGE else 32
+    assert released.send_cycle == released.anchor + delay
+    assert released.deadline == released.send_cycle + 12
+    assert released.packets is None
+    assert all(not h.present and h.cause == 0 for h in released.halos)
+
+    # Sharing off gives the records of a run without it
+    status, result = frames[0][1:]
+    assert status.pack() == plain[0][1].pack()
+    assert [R.pack_track(t) for t in result.tracks] == [
+        R.pack_track(t) for t in plain[0][2].tracks]
+
+    # Send and receive: one packet late, one missing, one degraded
+    cfg = dict(cfg, share_ctrl=7)
+    frames, _ = share_run(build, cfg, SH.ShareInput())
+    sent = [(r, r.packets) for r, _, _ in frames]
+    for released, packets in sent:
+        assert SH.parse_packet(packets[SH.UPPER])[:2] == (released.frame, 1)
+    lower = []
+    for index, (released, packets) in enumerate(sent):
+        beats = list(packets[SH.UPPER])
+        if index == 2:
+            beats = SH.packet(released.frame, 1, 0b1110,
+                              SH.parse_packet(beats)[3])
+        arrival = released.deadline + (1 if index == 1 else 0)
+        lower += SH.packet_beats(beats, arrival)
+    frames, stats = share_run(build, cfg, SH.ShareInput(lower=lower))
+    causes = [(r.halos[0].cause, r.halos[1].cause) for r, _, _ in frames]
+    assert causes == [(0, 1), (1, 1), (3, 1), (0, 1)]
+    assert stats["share"][0] == {"good": 3, "bad": 0, "late": 1,
+                                 "missing": 1, "replaced": 0}
+    assert [st.halo_complete for _, st, _ in frames] == [
+        [True, False], [False, False], [False, False], [True, False]]
+    state = RP.expected_registers(frames, stats, build=build)
+    assert state.summaries[1] >> 11 == 1 | 1 << 2
+    assert state.registers.irq_status >> RG.IRQ_HALO & 1
+    assert state.registers.share_counters_by_name()[1]["missing"] == 4
+    assert [entry[2] >> 11 for entry in state.log()] == [
+        1 << 2, 1 | 1 << 2, 3 | 1 << 2, 1 << 2]
+    print(f"{build.name}: send cycle, packets, halos, counters and summary")
+
+
+def test_spy_halo_words():
+    halo = SH.Halo(True, False, SH.CAUSE_DEGRADED, (5 << 64) | (3 << 32) | 1,
+                   edge=SH.UPPER, lane_ok=3)
+    capture = SP.Capture(1, [[]] * 6, np.zeros((6, 256), dtype=bool),
+                         [[]] * 3, (0, 0), None,
+                         (SH.Halo(cause=SH.CAUSE_BAD), halo))
+    words = capture.words(P.LARGE)
+    assert [words[SP.halos_address(1, j)] for j in range(4)] == [1, 3, 5,
+                                                                  0b1101]
+    assert [words[SP.halos_address(0, j)] for j in range(4)] == [0, 0, 0, 8]
+    assert SP.mapped(SP.halos_address(1, 3), P.SMALL)
+    assert not SP.mapped(SP.halos_address(2, 0), P.SMALL)
+    print("spy halo rows: band words and the state word")
+
+
+@pytest.mark.parametrize("build", [P.LARGE, P.SMALL])
+def test_ring_generator_truth(build):
+    rng = np.random.default_rng(4)
+    event = RI.generate_ring_event(rng, build, sectors=4, tracks=12,
+                                   crossing=0.5, timed=True)
+    assert event.hits.shape[-1] == 4 * build.wires
+    for track in event.tracks:
+        assert track.sectors[0] == track.owner
+        assert track.crossing == (not track.kept_home)
+        for region in (1, 2):
+            if track.sectors[region] == track.owner:
+                continue
+            edge = SH.LOWER if track.sectors[region] == (track.owner - 1) % 4 \
+                else SH.UPPER
+            assert edge == track.edge
+            wire = int(np.floor(track.track.axial[region] + 0.5)) % (
+                4 * build.wires) % build.wires
+            position = wire >> 1
+            assert (position < SH.BAND if edge == SH.UPPER
+                    else position >= build.positions - SH.BAND)
+    assert any(t.crossing for t in event.tracks)
+    frames = event.lane_frames(2, 77)
+    assert len(frames) == 6 and len(frames[0]) == build.hit_beats + 2 + \
+        L.beats_for_entries(len(event.entries[2][0]))
+    print(f"{build.name}: ring tracks place shared segments in the band")
+
+
+def test_ring_reports_crossing_tracks():
+    build = P.SMALL
+    roads, coefs, samples = RI.relative_roads(build, count=1500, seed=3)
+    assert any(any(s.halo) for s in samples)
+    for (position, slope_bin, entry), word in np.ndenumerate(roads):
+        road = F.decode_road(word)
+        if not road["valid"]:
+            continue
+        for low, length in ((road["middle_low"], road["middle_len"]),
+                            (road["outer_low"], road["outer_len"])):
+            start = F.window_start(low, position, F.RELATIVE)
+            assert -8 <= start and start + length <= build.positions + 8
+    tables = F.Tables(build, roads=roads, coefs=coefs, road_mode=F.RELATIVE)
+    cfg = dict(P.default_config(), track_on=True, share_ctrl=7)
+    rng = np.random.default_rng(8)
+    events = [RI.generate_ring_event(rng, build, tracks=3, crossing=1.0)
+              for _ in range(4)]
+    streams = RI.ring_streams(events, first=50, start=20)
+    runs = RI.run_ring(streams, build, tables, cfg, link=2)
+    halo_tracks = 0
+    for frames, stats in runs:
+        assert all(port["good"] == 4 and port["missing"] == 0
+                   for port in stats["share"])
+        for _, status, result in frames:
+            assert status.halo_complete == [True, True]
+            halo_tracks += len(result.tracks)
+    alone = [S.run_lanes(lanes, build, tables, dict(cfg, share_ctrl=0))[0]
+             for lanes in streams]
+    assert sum(len(r.tracks) for frames in alone for _, _, r in frames) == 0
+    assert halo_tracks > 0
+    print(f"{halo_tracks} crossing tracks reported with sharing, none without")
+
+
+def test_neighbour_packets_from_the_model():
+    build = P.LARGE
+    rng = np.random.default_rng(6)
+    event = RI.generate_ring_event(rng, build, tracks=6, crossing=1.0)
+    cfg = P.default_config()
+    packets = RI.neighbour_packets(event, 1, 9, F.Tables(build), cfg)
+    below = F.run_frame(event.plane(0), F.Tables(build), cfg)
+    assert packets[SH.LOWER] == SH.packet(9, 1, SH.ALL_LANES_OK,
+                                          SH.band(below, SH.UPPER))
+    number, edge, _, _ = SH.parse_packet(packets[SH.UPPER])
+    assert (number, edge) == (9, 0)
+    samples = RI.port_samples([packets[SH.LOWER]], [100])
+    assert [c for c, _ in samples] == [98, 99, 100]
+    print("neighbour packets carry the neighbour's facing band")
