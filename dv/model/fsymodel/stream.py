@@ -363,6 +363,14 @@ def send_packets(released, result):
             for edge in (SH.LOWER, SH.UPPER)}
 
 
+def sharing_requested(cfg):
+    """Whether a cfg dict, or a schedule's writes, set any SHARE_CTRL bit."""
+    if not callable(cfg):
+        return bool(cfg.get("share_ctrl", 0))
+    return any(address == SH.CTRL_ADDRESS and data & P.SHARE_CTRL_MASK
+               for _, address, data, _ in getattr(cfg, "history", ()))
+
+
 def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
               time_en=False, share=None):
     """Receive and align; return (released frames with their results, stats).
@@ -374,6 +382,8 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
     share, a share.ShareInput, runs both receive ports on the neighbours'
     beats and links every frame with its halos at its deadline.
     """
+    if share is None and sharing_requested(cfg):
+        share = SH.ShareInput()
     if share is not None:
         return run_shared(lanes, build, tables, cfg, timeout, until,
                           time_en, share)
