@@ -48,6 +48,7 @@
 #define FSY_LOG_HEAD1 0x048u
 #define FSY_LOG_POP 0x04Cu
 #define FSY_DRIFT_CTRL 0x050u
+#define FSY_SHARE_CTRL 0x054u
 
 /* Register values */
 #define FSY_ID_VALUE 0x46535954u
@@ -89,6 +90,12 @@
 #define FSY_DRIFT_CTRL_TIME_EN (1u << 0)
 #define FSY_DRIFT_CTRL_REFINE_EN (1u << 1)
 #define FSY_DRIFT_CTRL_RESET 0u
+
+/* SHARE_CTRL: taken by each frame at its release */
+#define FSY_SHARE_CTRL_SEND_EN (1u << 0)
+#define FSY_SHARE_CTRL_RECV_LOWER_EN (1u << 1)
+#define FSY_SHARE_CTRL_RECV_UPPER_EN (1u << 2)
+#define FSY_SHARE_CTRL_RESET 0u
 
 /* SL_MIN: superlayer s in bits 3s+2 to 3s, 4 to 6 */
 #define FSY_SL_MIN_SHIFT(s) (3u * (s))
@@ -147,7 +154,8 @@
 #define FSY_IRQ_LATE_FRAME (1u << 8)
 #define FSY_IRQ_SEQUENCE (1u << 9)
 #define FSY_IRQ_CADENCE (1u << 10)
-#define FSY_IRQ_ALL 0x000007FFu
+#define FSY_IRQ_HALO (1u << 11)
+#define FSY_IRQ_ALL 0x00000FFFu
 
 /* Frame summary bits in SPY_TRIGGER and in frame log entries */
 #define FSY_SUMMARY_LANE_ERROR (1u << 0)
@@ -161,7 +169,17 @@
 #define FSY_SUMMARY_COEF_SEC (1u << 8)
 #define FSY_SUMMARY_COEF_DED (1u << 9)
 #define FSY_SUMMARY_LATE (1u << 10)
-#define FSY_SUMMARY_ALL 0x000007FFu
+#define FSY_SUMMARY_HALO_LOWER_SHIFT 11u
+#define FSY_SUMMARY_HALO_LOWER_MASK 0x00001800u
+#define FSY_SUMMARY_HALO_UPPER_SHIFT 13u
+#define FSY_SUMMARY_HALO_UPPER_MASK 0x00006000u
+#define FSY_SUMMARY_ALL 0x00007FFFu
+
+/* Halo causes in the summary and the spy halo rows */
+#define FSY_HALO_NONE 0u
+#define FSY_HALO_MISSING 1u
+#define FSY_HALO_BAD 2u
+#define FSY_HALO_DEGRADED 3u
 
 /* Error log */
 #define FSY_LOG_ENTRIES 32u
@@ -220,6 +238,17 @@
 #define FSY_CNT_TRACKS_SENT 20u
 #define FSY_SECTOR_COUNTERS 21u
 
+/* Share counters: receive port e (0 lower, 1 upper), counter k */
+#define FSY_EDGE_LOWER 0u
+#define FSY_EDGE_UPPER 1u
+#define FSY_SHARE_COUNTER(e, k) (0x300u + 0x20u * (e) + 4u * (k))
+#define FSY_SHARE_GOOD 0u
+#define FSY_SHARE_BAD 1u
+#define FSY_SHARE_LATE 2u
+#define FSY_SHARE_MISSING 3u
+#define FSY_SHARE_REPLACED 4u
+#define FSY_SHARE_COUNTERS 5u
+
 /* Table windows: write the shadow bank, never the active one */
 #define FSY_SHIFT_WORD(bank, k) (0x01000u + 0x100u * (bank) + 4u * (k))
 #define FSY_SHIFT_OFFSET_SHIFT(l) (3u * (l))
@@ -237,6 +266,7 @@
   (0x04000u + 0x4000u * (bank) + 0x2000u * (type) + 4u * (48u * (s) + 8u * (l) + (j)))
 #define FSY_ROAD_WORD(bank, position, bin, entry) \
   (0x20000u + 0x8000u * (bank) + 4u * (64u * (position) + 8u * (bin) + (entry)))
+#define FSY_ROAD_MODE_WORD(bank) (0x30000u + 4u * (bank))
 #define FSY_COEF_WORD(bank, class_id, j) (0x40000u + 0x10000u * (bank) + 0x40u * (class_id) + 4u * (j))
 
 /* Road entry */
@@ -252,6 +282,10 @@
 #define FSY_ROAD_CLASS_SHIFT 21u
 #define FSY_ROAD_CLASS_MASK 0x7FE00000u
 
+/* Road window mode word, written and swapped with the roads */
+#define FSY_ROAD_MODE_RELATIVE (1u << 0)
+#define FSY_ROAD_MODE_RESET 0u
+
 /* Coefficient word j: coefficient 2j in bits 15:0, 2j+1 in bits 31:16 */
 #define FSY_COEF_LOW_MASK 0x0000FFFFu
 #define FSY_COEF_HIGH_SHIFT 16u
@@ -266,6 +300,16 @@
 #define FSY_SPY_ENTRY_WORD(lane, j) (0x84000u + 0x40u * (lane) + 4u * (j))
 #define FSY_SPY_ENTRY_LOW_MASK 0x0000FFFFu
 #define FSY_SPY_ENTRY_HIGH_SHIFT 16u
+#define FSY_SPY_HALO_WORDS 4u
+#define FSY_SPY_HALO_WORD(edge, j) (0x85000u + 0x10u * (edge) + 4u * (j))
+#define FSY_SPY_HALO_PRESENT (1u << 0)
+#define FSY_SPY_HALO_COMPLETE (1u << 1)
+#define FSY_SPY_HALO_CAUSE_SHIFT 2u
+#define FSY_SPY_HALO_CAUSE_MASK 0x0000000Cu
+
+/* Status beat 1 halo bits */
+#define FSY_STATUS1_HALO_LOWER_COMPLETE_BIT 61u
+#define FSY_STATUS1_HALO_UPPER_COMPLETE_BIT 62u
 
 /* Time entry, as sent in a time beat and read from the spy entries window */
 #define FSY_ENTRY_VALID (1u << 15)
