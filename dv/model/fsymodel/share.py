@@ -5,7 +5,6 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import params as P
 from . import records as R
 
 LOWER = 0
@@ -160,7 +159,7 @@ class Halo:
     edge: int = LOWER
 
     def segments(self, build, region):
-        """HaloSegments of a region (1 middle, 2 outer), lowest position first."""
+        """HaloSegments of a region (1 middle, 2 outer), lowest first."""
         if not self.present:
             return []
         found = []
