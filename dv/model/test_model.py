@@ -1574,6 +1574,7 @@ def test_ring_generator_truth(build):
             assert (position < SH.BAND if edge == SH.UPPER
                     else position >= build.positions - SH.BAND)
     assert any(t.crossing for t in event.tracks)
+    assert np.array_equal(np.concatenate(event.planes, axis=-1), event.hits)
     frames = event.lane_frames(2, 77)
     assert len(frames) == 6 and len(frames[0]) == build.hit_beats + 2 + \
         L.beats_for_entries(len(event.entries[2][0]))

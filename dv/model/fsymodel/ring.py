@@ -73,6 +73,11 @@ class RingEvent:
         wires = self.build.wires
         return self.hits[..., sector * wires:(sector + 1) * wires].copy()
 
+    @property
+    def planes(self):
+        """Every sector's hits, in sector order."""
+        return [self.plane(sector) for sector in range(self.sectors)]
+
     def sector_entries(self, sector):
         """The six lanes' entry words of a sector, or None without times."""
         return None if self.entries is None else self.entries[sector]
@@ -427,3 +432,9 @@ def relative_roads(build=P.LARGE, count=20000, seed=1, cfg=None):
     samples = collect_ring_samples(build, count, seed, cfg)
     roads, kept = build_relative_roads(build, samples)
     return roads, TB.fit_coefficients(kept), samples
+
+
+def relative_tables(build=P.LARGE, count=20000, seed=1, cfg=None):
+    """frame.Tables with relative_roads' roads and coefficients."""
+    roads, coefs, _ = relative_roads(build, count, seed, cfg)
+    return F.Tables(build, roads=roads, coefs=coefs, road_mode=F.RELATIVE)
