@@ -315,30 +315,56 @@ module fsy_top
   );
 
   // Segment sharing
+  logic share_deadline;
+  frame_ctl_t share_deadline_ctl;
+  logic [FRAME_W-1:0] share_deadline_frame;
+  logic [EDGES-1:0] share_valid_in;
+  logic [EDGES-1:0][BEAT_BITS-1:0] share_data_in;
   logic [EDGES-1:0] halo_valid;
   frame_ctl_t [EDGES-1:0] halo_ctl;
   halo_pair_t halo;
   share_events_t [EDGES-1:0] share_events;
 
-  assign share_lower_valid_o = 1'b0;
-  assign share_lower_data_o = '0;
-  assign share_upper_valid_o = 1'b0;
-  assign share_upper_data_o = '0;
-  assign halo_valid = '0;
-  assign halo_ctl = '0;
-  assign halo = '0;
-  assign share_events = '0;
+  fsy_share_tx u_share_tx (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .release_i       (release_pulse),
+      .release_ctl_i   (release_ctl),
+      .release_info_i  (release_info),
+      .pair_done_i     (pair_done[0]),
+      .pair_ctl_i      (pair_ctl[0]),
+      .band_cells_i    (region_cells[REGIONS-1:1]),
+      .lower_valid_o   (share_lower_valid_o),
+      .lower_data_o    (share_lower_data_o),
+      .upper_valid_o   (share_upper_valid_o),
+      .upper_data_o    (share_upper_data_o),
+      .deadline_o      (share_deadline),
+      .deadline_ctl_o  (share_deadline_ctl),
+      .deadline_frame_o(share_deadline_frame)
+  );
 
-  logic unused_share;
-  assign unused_share = ^{
-          share_lower_valid_i,
-          share_lower_data_i,
-          share_upper_valid_i,
-          share_upper_data_i,
-          halo_valid,
-          halo_ctl,
-          halo
-      };
+  assign share_valid_in[EDGE_LOWER] = share_lower_valid_i;
+  assign share_valid_in[EDGE_UPPER] = share_upper_valid_i;
+  assign share_data_in[EDGE_LOWER]  = share_lower_data_i;
+  assign share_data_in[EDGE_UPPER]  = share_upper_data_i;
+
+  for (genvar edge_index = 0; edge_index < EDGES; edge_index++) begin : g_share_rx
+    fsy_share_rx #(
+        .EDGE(edge_index)
+    ) u_share_rx (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .valid_i         (share_valid_in[edge_index]),
+        .data_i          (share_data_in[edge_index]),
+        .deadline_i      (share_deadline),
+        .deadline_ctl_i  (share_deadline_ctl),
+        .deadline_frame_i(share_deadline_frame),
+        .halo_valid_o    (halo_valid[edge_index]),
+        .halo_ctl_o      (halo_ctl[edge_index]),
+        .halo_o          (halo[edge_index]),
+        .events_o        (share_events[edge_index])
+    );
+  end
 
   // Road linker
   cfg_req_t road_req;
@@ -750,6 +776,33 @@ module fsy_top
         pair_done[region] == pair_done[0] && (!pair_done[0] || pair_ctl[region] == pair_ctl[0]),
         clk_i, rst_n)
   end
+
+  // Halos of both edges arrive together, one per released frame, in release order
+  logic [SLOT_W-1:0] halo_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      halo_slot_q <= '0;
+    end else if (halo_valid[EDGE_LOWER]) begin
+      halo_slot_q <= halo_slot_q + 1'b1;
+    end
+  end
+
+  logic halos_agree;
+
+  assign halos_agree = halo_valid[EDGE_UPPER] == halo_valid[EDGE_LOWER] &&
+      (!halo_valid[EDGE_LOWER] || halo_ctl[EDGE_UPPER] == halo_ctl[EDGE_LOWER]);
+
+  `FSY_ASSERT(halos_in_step, halos_agree, clk_i, rst_n)
+  `FSY_ASSERT(halos_in_release_order,
+              halo_valid[EDGE_LOWER] |-> halo_ctl[EDGE_LOWER].slot == halo_slot_q, clk_i, rst_n)
+
+  // Share ports held in reset. These checks run while the reset is asserted, so their reset
+  // argument is tied high.
+  `FSY_ASSERT(share_idle_in_reset, !rst_n |-> !share_lower_valid_o && !share_upper_valid_o, clk_i,
+              1'b1)
+  `FSY_ASSERT(share_ignored_in_reset, !rst_n |-> halo_valid == '0 && share_events == '0, clk_i,
+              1'b1)
 
   // Port invariants
   `FSY_ASSERT(stream_stable, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
