@@ -85,6 +85,7 @@ module fsy_record_fmt
   context_t [SLOTS-1:0] context_q;
   logic [SLOTS-1:0] valid_q;
   logic [SLOTS-1:0] ready_q;
+  logic [SLOTS-1:0] halo_seen_q;
   logic [SLOTS-1:0][TIME_W-1:0] launch_q;
   track_t [SLOTS-1:0][TRACK_CAP-1:0] tracks_q;
   logic [SLOT_W-1:0] head_q;
@@ -118,7 +119,8 @@ module fsy_record_fmt
     if (!rst_ni) begin
       valid_q <= '0;
       ready_q <= '0;
-      tail_q  <= '0;
+      halo_seen_q <= '0;
+      tail_q <= '0;
     end else begin
       if (launch) begin
         valid_q[head_q] <= 1'b0;
@@ -127,7 +129,11 @@ module fsy_record_fmt
       if (release_i) begin
         valid_q[ctl_i.slot] <= 1'b1;
         ready_q[ctl_i.slot] <= 1'b0;
+        halo_seen_q[ctl_i.slot] <= 1'b0;
         tail_q <= ctl_i.slot + 1'b1;
+      end
+      if (halo_valid_i) begin
+        halo_seen_q[halo_ctl_i.slot] <= 1'b1;
       end
       if (fit_done_i) begin
         ready_q[fit_ctl_i.slot] <= 1'b1;
@@ -362,6 +368,7 @@ module fsy_record_fmt
   `FSY_ASSERT(TrackFrame, track_valid_i |-> valid_q[track_ctl_i.slot], clk_i, rst_ni)
   `FSY_ASSERT(FitFrame, fit_done_i |-> valid_q[fit_ctl_i.slot] && !ready_q[fit_ctl_i.slot], clk_i,
               rst_ni)
+  `FSY_ASSERT(HaloBeforeFit, fit_done_i |-> halo_seen_q[fit_ctl_i.slot], clk_i, rst_ni)
   `FSY_ASSERT_NEVER(ReleaseLaunch, release_i && launch && ctl_i.slot == head_q, clk_i, rst_ni)
 
   // Packets leave in one piece
