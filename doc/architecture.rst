@@ -356,6 +356,10 @@ Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
    * - ``region_done_i``, ``region_ctl_i``, ``region_flags_i``
      - 
      - From the compactor
+   * - ``halo_valid_i``, ``halo_ctl_i``, ``halo_i`` (formatter)
+     - 1, ``frame_ctl_t``, ``halo_pair_t``
+     - From the receive ports. The complete bits and causes are kept by slot for status beat 1 and
+       the summary
    * - ``link_done_i``, ``link_ctl_i``, ``link_flags_i``
      -
      - From the linker
@@ -402,8 +406,15 @@ Registers, error manager and spy
 ``fsy_axil_slave`` turns the AXI-Lite channels into one request at a time. ``fsy_regs`` decodes it, holds
 the registers, counters, interrupt and swap control, and forwards window accesses on the config bus (one
 ``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is not writable before they
-reach the target. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks both stores, and
-``fsy_spy`` captures frames into its two RAMs and serves the spy windows.
+reach the target. The window mode words of the road banks go to the road target, under the roads' rule
+for writable banks. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks both stores, and
+``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The spy writes both halos of a
+captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the frame's status row, so the
+halo rows carry SECDED like every other spy word.
+
+The counter file holds the lane counters, then the sector counters, then the five share counters of each
+receive port. Every counter event passes the register block's event stage and the counter file's increment
+stage before it counts.
 
 Schedule and latency budget
 ---------------------------
@@ -504,6 +515,11 @@ The linker takes both halos with ``halo_valid_i``. A frame's halo register is re
 deadline, at least 24 cycles later, and the linker reads it only in the window tests of the frame, which
 end within 10 cycles of ``halo_valid_o``. The formatter keeps the complete bits and causes by slot, and the
 spy captures the halos at ``halo_valid_o``.
+
+At the top, the lower receive port's ``halo_valid_o`` and ``halo_ctl_o`` strobe both halos into the linker,
+the formatter and the spy. Assertions at the top check that both ports strobe in the same cycle with the same
+frame, that the halos come in release order, and that the send ports stay low and the receive ports raise
+no halo or event while the block is in reset.
 
 Memories
 --------
