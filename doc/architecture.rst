@@ -303,13 +303,18 @@ Road linker (``fsy_road_linker``) and track fitter (``fsy_track_fitter``)
      - 1, ``frame_ctl_t``
      - Refinement done, one pulse per frame, at most 13 cycles after the compactor's done. The
        frame's first match waits for it
+   * - ``halo_valid_i``, ``halo_ctl_i``, ``halo_i`` (linker)
+     - 1, ``frame_ctl_t``, ``halo_pair_t``
+     - The frame's lower and upper halo, exactly ``HALO_DELAY`` = 15 cycles after the compactor's
+       done, held until the next ``halo_valid_i``. The frame's first window test is in this cycle
    * - ``match_valid_o``, ``match_o``, ``match_index_o`` (linker)
      - 1, ``match_t``, 4
      - Matches in order, at most one per cycle, each with the list indexes of its inner, middle and
-       outer region segments
+       outer region segments and a halo mark per region. A halo segment's list index is zero
    * - ``done_o``, ``ctl_o``, ``flags_o`` (linker)
      - 1, ``frame_ctl_t``, ``link_flags_t``
-     - After the last match of the frame, every frame (tracking off gives zero matches)
+     - With the last match of the frame, or after it when the last match left earlier, every frame
+       (tracking off gives zero matches)
    * - ``match_*_i``, ``link_done_i``, ``link_ctl_i`` (fitter)
      -
      - From the linker
@@ -328,7 +333,7 @@ Road linker (``fsy_road_linker``) and track fitter (``fsy_track_fitter``)
      - After the last track of the frame, every frame
    * - ``cfg_req_i``, ``cfg_rsp_o``
      - ``cfg_req_t``, ``cfg_rsp_t``
-     - Road or coefficient window
+     - Road window with the window mode words of both banks (linker), or coefficient window (fitter)
    * - ``scrub_req_i``, ``scrub_ready_o``, ``scrub_rsp_o``
      - ``scrub_req_t``, 1, ``scrub_rsp_t``
      - One scrub read-modify-write of one word
@@ -440,16 +445,21 @@ Planned budget from the anchor trailer at the port:
      - 6
    * - Compactor
      - 3
-   * - Linker, 8 reads, RAM, SECDED, window test, first match held until the refinement done
-     - 14
-   * - Fitter, 16 tracks, 8 cycles from a match to its track (each product in three pieces)
-     - 24
+   * - Linker, halo wait, 8 reads, RAM, SECDED, window tests, first of 16 matches from the last two rows
+     - 25
+   * - Fitter, 16 tracks, 8 cycles from a match to its track (each product in four pieces), done with the
+       last track
+     - 23
    * - Formatter and FIFO
      - 24
    * - Total, L = 152
-     - 142 planned
+     - 152 planned
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
+The large build has no cycle to spare. A frame with 16 matches from its last two inner rows, an input-loss
+gap record and its release 40 cycles after the anchor has its fitter done in the cycle before the formatter
+launches it, so any cycle added between the compactor and the formatter makes such a frame late. The small
+build, whose finder is 8 cycles shorter, has 8 cycles to spare.
 
 Segment sharing
 ---------------
