@@ -1628,3 +1628,23 @@ def test_neighbour_packets_from_the_model():
     samples = RI.port_samples([packets[SH.LOWER]], [100])
     assert [c for c, _ in samples] == [98, 99, 100]
     print("neighbour packets carry the neighbour's facing band")
+
+
+def test_halo_segments_get_no_corrections():
+    build = P.LARGE
+    lower = halo_of(SH.LOWER, 1, {5: (1, 6)})
+    inner, outer = kept(4), kept(10)
+    roads = np.zeros((build.positions, build.slope_bins, P.ROAD_ENTRIES),
+                     dtype=np.uint32)
+    roads[inner.position, 0, 0] = F.encode_road(-4 % 128, 4, 4, 2, 9)
+    refined = DR.Correction(3, True)
+    corrections = [[(refined, DR.Correction(-2, True))], [],
+                   [(DR.Correction(5, True), refined)]]
+    halo = SH.halo_segments(build, (lower, SH.NO_HALO[1]))
+    match, = F.link(([inner], [], [outer]), roads,
+                    np.zeros(roads.shape, dtype=bool), build.wires,
+                    corrections, halo, F.RELATIVE)[0]
+    assert match.halo == (False, True, False) and not match.refined
+    assert match.corrections == (3, -5, -3, 0, 2, -2)
+    assert F.fit_offsets(match)[2] == 16 * (-5 - 4) - 3
+    print("a halo segment adds no correction and clears the refined bit")
