@@ -333,6 +333,11 @@ class RingSample:
     codes: tuple
     halo: tuple
 
+    @property
+    def fit_offsets(self):
+        """The six fit offsets in 1/16 cell, with no drift-time correction."""
+        return tuple(DR.SUBCELL * value for value in self.offsets)
+
 
 def collect_ring_samples(build, count, seed, cfg=None, sectors=3):
     """Clean single tracks whose inner segment lies in sector 1.
