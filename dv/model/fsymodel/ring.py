@@ -234,12 +234,15 @@ def generate_ring_event(rng, build, sectors=3, tracks=6, crossing=0.5,
     return RingEvent(build, sectors, hits, placed, entries, track_hits)
 
 
-def ring_streams(events, first=0, start=0, period=LN.FRAME_PERIOD):
+def ring_streams(events, first=0, start=0, period=LN.FRAME_PERIOD,
+                 skews=None):
     """Per sector, the six lanes' [cycle, beat] lists of a run of events.
 
-    Event i carries frame number first + i and starts at start + i period.
+    Event i carries frame number first + i and starts at start + i period,
+    plus the sector's entry of skews when given.
     """
     sectors = events[0].sectors
+    skews = skews or [0] * sectors
     streams = []
     for sector in range(sectors):
         frames = [(first + i, event.plane(sector))
@@ -247,8 +250,8 @@ def ring_streams(events, first=0, start=0, period=LN.FRAME_PERIOD):
         entries = None
         if events[0].entries is not None:
             entries = [event.sector_entries(sector) for event in events]
-        streams.append(LN.sector_stream(frames, start, period,
-                                        entries=entries))
+        streams.append(LN.sector_stream(frames, start + skews[sector],
+                                        period, entries=entries))
     return streams
 
 
