@@ -88,8 +88,8 @@ class test_error_responses(FsyTest):
         build = self.build
 
         # Unmapped reads
-        unmapped = [0x054, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(21), 0x300,
-                    0x010C0, 0x01088, regs.shift_word(2, 0), 0xFFFFC]
+        unmapped = [0x058, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(21), 0x314,
+                    0x334, 0x340, 0x30008, 0x010C0, 0x01088, regs.shift_word(2, 0), 0xFFFFC]
         if build.slopes < 16:
             unmapped.append(regs.shift_word(0, build.slopes))
         for address in unmapped:
