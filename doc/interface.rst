@@ -759,7 +759,8 @@ the latest at the second deadline after its arrival. A packet up to one frame ea
 and one for a frame that this block never releases holds a buffer no longer than two deadlines. The buffers
 act in the same way whatever ``SHARE_CTRL`` holds.
 
-A good packet is handled in the cycle it arrives:
+A good packet is handled in the cycle it arrives, before a deadline of the same cycle, in which it takes
+part:
 
 1. It is *late* when its number equals the number of one of the last two frames whose deadlines lie before
    its arrival. It is discarded and counted late.
