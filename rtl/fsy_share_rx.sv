@@ -4,6 +4,7 @@
 
 module fsy_share_rx
   import fsy_pkg::*;
+  import fsy_share_pkg::*;
 #(
     parameter int unsigned EDGE = EDGE_LOWER
 ) (
@@ -20,18 +21,17 @@ module fsy_share_rx
     output share_events_t                 events_o
 );
 
-  // A packet is judged two cycles after its last beat is at the port, and the send unit strobes
-  // the deadline two cycles after the specification's deadline, so a packet whose last beat
-  // arrives in the deadline cycle meets the deadline strobe in the same cycle and is used.
+  // A packet is judged two cycles after its last beat is at the port. The send unit strobes the
+  // deadline one cycle after the specification's deadline and the strobe is registered here, so a
+  // packet whose last beat arrives in the deadline cycle is judged with the deadline and is used.
 
   localparam int unsigned BUFFERS = 2;
-  localparam int unsigned CRC_W = 32;
+  localparam int unsigned PAST = 2;
   localparam int unsigned MARKER_W = 16;
   localparam int unsigned MARKER_LOW = 48;
   localparam int unsigned LANE_OK_LOW = 44;
   localparam int unsigned EDGE_BIT = 40;
   localparam logic EXPECTED_EDGE = EDGE == EDGE_LOWER;
-  localparam logic [CRC_W-1:0] POLY = 32'hEDB8_8320;
 
   typedef enum logic [1:0] {
     EXPECT_HEADER,
@@ -45,14 +45,18 @@ module fsy_share_rx
     band_t band;
   } packet_t;
 
-  // Input register
+  // Input registers
   logic                             in_valid_q;
   logic          [   BEAT_BITS-1:0] in_data_q;
+  logic                             deadline_q;
+  frame_ctl_t                       deadline_ctl_q;
+  logic          [     FRAME_W-1:0] deadline_frame_q;
 
   // Framing and CRC
   frame_state_e                     state_d;
   frame_state_e                     state_q;
-  logic          [       CRC_W-1:0] crc_next;
+  logic          [       CRC_W-1:0] crc_header;
+  logic          [       CRC_W-1:0] crc_band;
   logic          [       CRC_W-1:0] crc_last;
   logic          [       CRC_W-1:0] crc_q;
   logic                             header_good;
@@ -76,13 +80,17 @@ module fsy_share_rx
   logic          [     BUFFERS-1:0] buffer_seen_q;
   packet_t       [     BUFFERS-1:0] buffer_q;
   logic                             older_q;
-  logic          [     BUFFERS-1:0] past_valid_q;
-  logic          [     FRAME_W-1:0] past_frame_q   [BUFFERS];
+  logic          [        PAST-1:0] past_valid_q;
+  logic          [     FRAME_W-1:0] past_frame_q     [PAST];
   logic                             bad_since_q;
 
   // Arrival
+  logic                             late_d;
+  logic                             late_q;
   logic                             late;
   logic                             accept;
+  logic          [     BUFFERS-1:0] same_d;
+  logic          [     BUFFERS-1:0] same_q;
   logic          [     BUFFERS-1:0] same;
   logic                             target;
   logic                             replace;
@@ -91,6 +99,7 @@ module fsy_share_rx
 
   // Deadline
   logic                             receive;
+  logic          [     BUFFERS-1:0] match;
   logic          [     BUFFERS-1:0] hit_held;
   logic                             hit_new;
   logic                             used;
@@ -106,43 +115,32 @@ module fsy_share_rx
   share_events_t                    events_d;
   share_events_t                    events_q;
 
-  // Register the port
+  // Register the port and the deadline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
-      in_data_q  <= '0;
+      in_valid_q       <= 1'b0;
+      in_data_q        <= '0;
+      deadline_q       <= 1'b0;
+      deadline_ctl_q   <= '0;
+      deadline_frame_q <= '0;
     end else begin
-      in_valid_q <= valid_i;
-      in_data_q  <= data_i;
+      in_valid_q       <= valid_i;
+      in_data_q        <= data_i;
+      deadline_q       <= deadline_i;
+      deadline_ctl_q   <= deadline_ctl_i;
+      deadline_frame_q <= deadline_frame_i;
     end
   end
-
-  // Advance the reflected CRC register over a beat or its low half, bit 0 first
-  function automatic logic [CRC_W-1:0] crc_beat(input logic [CRC_W-1:0] state,
-                                                input logic [BEAT_BITS-1:0] data);
-    logic [CRC_W-1:0] next;
-    next = state;
-    for (int i = 0; i < BEAT_BITS; i++) begin
-      next = (next >> 1) ^ (POLY & {CRC_W{next[0] ^ data[i]}});
-    end
-    return next;
-  endfunction
-
-  function automatic logic [CRC_W-1:0] crc_half(input logic [CRC_W-1:0] state,
-                                                input logic [CRC_W-1:0] data);
-    logic [CRC_W-1:0] next;
-    next = state;
-    for (int i = 0; i < CRC_W; i++) begin
-      next = (next >> 1) ^ (POLY & {CRC_W{next[0] ^ data[i]}});
-    end
-    return next;
-  endfunction
 
   // Check the header, the beat sequence and the CRC
   assign header_good = in_data_q[MARKER_LOW+:MARKER_W] == SHARE_MARKER &&
       in_data_q[EDGE_BIT] == EXPECTED_EDGE;
-  assign crc_next = crc_beat(state_q == EXPECT_HEADER ? '1 : crc_q, in_data_q);
-  assign crc_last = ~crc_half(crc_q, in_data_q[CRC_W-1:0]);
+
+  // Sum the part of each beat into the CRC, which the register's linearity allows, so that no
+  // cycle has more than one beat's terms
+  assign crc_header = CRC_START ^ crc_part(MESSAGE_W'(in_data_q));
+  assign crc_band = crc_q ^ crc_part({{CRC_W{1'b0}}, in_data_q, {BEAT_BITS{1'b0}}});
+  assign crc_last = crc_q ^ crc_part({in_data_q[CRC_W-1:0], {2 * BEAT_BITS{1'b0}}});
   assign take_header = state_q == EXPECT_HEADER && in_valid_q && header_good;
   assign take_band = state_q == EXPECT_BAND && in_valid_q;
 
@@ -170,7 +168,7 @@ module fsy_share_rx
       end
       EXPECT_LAST: begin
         state_d = EXPECT_HEADER;
-        if (in_valid_q && crc_last == in_data_q[BEAT_BITS-1:CRC_W]) begin
+        if (in_valid_q && ~crc_last == in_data_q[BEAT_BITS-1:CRC_W]) begin
           good_d = 1'b1;
         end else begin
           bad_d = 1'b1;
@@ -199,30 +197,55 @@ module fsy_share_rx
       head_frame_q   <= in_data_q[FRAME_W-1:0];
       head_lane_ok_q <= in_data_q[LANE_OK_LOW+:BAND_SOURCES];
     end
-    if (take_header || take_band) begin
-      crc_q <= crc_next;
+    if (take_header) begin
+      crc_q <= crc_header;
+    end
+    if (take_band) begin
+      crc_q <= crc_band;
     end
     if (take_band) begin
       band_low_q <= in_data_q;
     end
-    if (good_d) begin
+    if (state_q == EXPECT_LAST) begin
       packet_q.frame   <= head_frame_q;
       packet_q.lane_ok <= head_lane_ok_q;
       packet_q.band    <= {in_data_q[BAND_BITS-BEAT_BITS-1:0], band_low_q};
     end
   end
 
+  // Compare the next packet's number a cycle ahead, with the past deadlines and the buffers as
+  // they will be when it is placed
+  always_comb begin
+    late_d = 1'b0;
+    if (deadline_q) begin
+      late_d = head_frame_q == deadline_frame_q ||
+          past_valid_q[0] && head_frame_q == past_frame_q[0];
+    end else begin
+      for (int d = 0; d < PAST; d++) begin
+        late_d |= past_valid_q[d] && head_frame_q == past_frame_q[d];
+      end
+    end
+    for (int b = 0; b < BUFFERS; b++) begin
+      same_d[b] = buffer_valid_d[b] && (write[b] ? head_frame_q == packet_q.frame :
+          head_frame_q == buffer_q[b].frame);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= 1'b0;
+      same_q <= '0;
+    end else begin
+      late_q <= late_d;
+      same_q <= same_d;
+    end
+  end
+
   // Place a good packet unless it is late
   always_comb begin
-    late = 1'b0;
-    for (int d = 0; d < BUFFERS; d++) begin
-      late |= past_valid_q[d] && past_frame_q[d] == packet_q.frame;
-    end
-    late   = packet_valid_q && late;
-    accept = packet_valid_q && !late;
-    for (int b = 0; b < BUFFERS; b++) begin
-      same[b] = buffer_valid_q[b] && buffer_q[b].frame == packet_q.frame;
-    end
+    late = packet_valid_q && late_q;
+    accept = packet_valid_q && !late_q;
+    same = same_q;
     replace = 1'b1;
     if (same[0]) begin
       target = 1'b0;
@@ -241,15 +264,18 @@ module fsy_share_rx
   end
 
   // Take the frame's packet at its deadline, the one placed in this cycle included
-  assign receive = deadline_ctl_i.cfg.share.receive[EDGE];
+  assign receive = deadline_ctl_q.cfg.share.receive[EDGE];
 
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
-      hit_held[b] = deadline_i && held[b] && buffer_q[b].frame == deadline_frame_i;
+      match[b] = buffer_valid_q[b] && buffer_q[b].frame == deadline_frame_q;
+      hit_held[b] = deadline_q && held[b] && match[b];
     end
-    hit_new = deadline_i && accept && packet_q.frame == deadline_frame_i;
+    hit_new = deadline_q && accept && packet_q.frame == deadline_frame_q;
     used = hit_new || |hit_held;
-    chosen = hit_new ? packet_q : hit_held[1] ? buffer_q[1] : buffer_q[0];
+
+    // Select the data without waiting for the placement, which only decides whether it is used
+    chosen = hit_new ? packet_q : match[1] ? buffer_q[1] : buffer_q[0];
 
     halo_d = '0;
     if (receive) begin
@@ -264,15 +290,16 @@ module fsy_share_rx
     end
   end
 
-  // Free the used packet and every packet at its second deadline
+  // Free the used packet and every packet at its second deadline, which for a packet placed in a
+  // deadline cycle is the next one
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       buffer_valid_d[b] = buffer_valid_q[b];
       buffer_seen_d[b]  = buffer_seen_q[b];
       if (write[b]) begin
         buffer_valid_d[b] = !hit_new;
-        buffer_seen_d[b]  = 1'b0;
-      end else if (held[b] && deadline_i) begin
+        buffer_seen_d[b]  = deadline_q;
+      end else if (held[b] && deadline_q) begin
         buffer_valid_d[b] = !(hit_held[b] || buffer_seen_q[b]);
         buffer_seen_d[b]  = 1'b1;
       end
@@ -292,7 +319,7 @@ module fsy_share_rx
       if (accept) begin
         older_q <= !target;
       end
-      if (deadline_i) begin
+      if (deadline_q) begin
         past_valid_q <= {past_valid_q[0], 1'b1};
         bad_since_q  <= 1'b0;
       end else if (bad_q) begin
@@ -307,9 +334,9 @@ module fsy_share_rx
         buffer_q[b] <= packet_q;
       end
     end
-    if (deadline_i) begin
+    if (deadline_q) begin
       past_frame_q[1] <= past_frame_q[0];
-      past_frame_q[0] <= deadline_frame_i;
+      past_frame_q[0] <= deadline_frame_q;
     end
   end
 
@@ -320,7 +347,7 @@ module fsy_share_rx
     events_d.bad      = bad_q;
     events_d.late     = late;
     events_d.replaced = accept && replace;
-    events_d.missing  = deadline_i && receive && !used;
+    events_d.missing  = deadline_q && receive && !used;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,9 +358,9 @@ module fsy_share_rx
       halo_used_q  <= 1'b0;
       events_q     <= '0;
     end else begin
-      halo_valid_q <= deadline_i;
-      if (deadline_i) begin
-        halo_ctl_q  <= deadline_ctl_i;
+      halo_valid_q <= deadline_q;
+      if (deadline_q) begin
+        halo_ctl_q  <= deadline_ctl_q;
         halo_q      <= halo_d;
         halo_used_q <= used;
       end
@@ -342,7 +369,7 @@ module fsy_share_rx
   end
 
   always_ff @(posedge clk_i) begin
-    if (deadline_i) begin
+    if (deadline_q) begin
       halo_frame_q <= chosen.frame;
     end
   end
@@ -355,21 +382,21 @@ module fsy_share_rx
   // Check the buffers and the deadlines
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer_checks
     `FSY_ASSERT(FreedAtSecondDeadline,
-                deadline_i && held[b] && buffer_seen_q[b] |=> !buffer_valid_q[b], clk_i, rst_ni)
+                deadline_q && held[b] && buffer_seen_q[b] |=> !buffer_valid_q[b], clk_i, rst_ni)
   end
-  `FSY_ASSERT(DeadlineSpacing, deadline_i |=> !deadline_i [* RELEASE_FLOOR - 1], clk_i, rst_ni)
+  `FSY_ASSERT(DeadlineSpacing, deadline_q |=> !deadline_q [* RELEASE_FLOOR - 1], clk_i, rst_ni)
   `FSY_ASSERT(OnePacketPerDeadline, $onehot0({hit_new, hit_held}), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(SameNumberTwice,
                     buffer_valid_q == '1 && buffer_q[0].frame == buffer_q[1].frame, clk_i, rst_ni)
-  `FSY_ASSERT(HaloCarriesFrame, deadline_i |=> !halo_used_q || halo_frame_q == $past
-                                (deadline_frame_i), clk_i, rst_ni)
+  `FSY_ASSERT(HaloCarriesFrame, deadline_q |=> !halo_used_q || halo_frame_q == $past
+                                (deadline_frame_q), clk_i, rst_ni)
   `FSY_ASSERT(
       HaloPresentIfUsed,
       halo_valid_q |-> halo_q.present == (halo_used_q && halo_ctl_q.cfg.share.receive[EDGE]),
       clk_i, rst_ni)
   `FSY_COVER(PacketReplaced, events_q.replaced, clk_i, rst_ni)
   `FSY_COVER(PacketLate, events_q.late, clk_i, rst_ni)
-  `FSY_COVER(HaloFromArrival, deadline_i && hit_new, clk_i, rst_ni)
+  `FSY_COVER(HaloFromArrival, deadline_q && hit_new, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(ControlKnown, {valid_i, deadline_i}, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {halo_valid_o, halo_ctl_o, halo_o, events_o}, clk_i, rst_ni)
 

@@ -4,6 +4,7 @@
 
 module fsy_share_tx
   import fsy_pkg::*;
+  import fsy_share_pkg::*;
 #(
     localparam int unsigned SOURCE_FIRST = SUPERLAYERS - BAND_SOURCES,
     localparam int unsigned STEP_W = 5
@@ -25,15 +26,14 @@ module fsy_share_tx
     output logic        [     FRAME_W-1:0]            deadline_frame_o
 );
 
-  // Steps count from the pairers' done. The compactor's done follows three cycles after it, and
-  // each receive port shows the frame's halo one cycle after its deadline strobe.
-  // A beat or strobe loaded at step k is on its port at step k + 1.
+  // Steps count from the pairers' done, and the compactor's done follows three steps later. A
+  // beat or strobe loaded at step k is on its port at step k + 1. Each receive port registers the
+  // deadline strobe and shows the frame's halo in the cycle after, two cycles after the strobe.
   localparam int unsigned COMPACT_STEPS = 3;
   localparam int unsigned HEADER_STEP = COMPACT_STEPS + SEND_LAST_DELAY - SHARE_BEATS;
   localparam int unsigned BAND_STEP = HEADER_STEP + 1;
   localparam int unsigned LAST_STEP = HEADER_STEP + 2;
-  localparam int unsigned DEADLINE_STEP = COMPACT_STEPS + HALO_DELAY - 2;
-  localparam int unsigned CRC_W = 32;
+  localparam int unsigned DEADLINE_STEP = COMPACT_STEPS + HALO_DELAY - 3;
   localparam int unsigned MARKER_LOW = 48;
   localparam int unsigned LANE_OK_LOW = 44;
   localparam int unsigned EDGE_BIT = 40;
@@ -55,6 +55,8 @@ module fsy_share_tx
   band_t      [       EDGES-1:0] band;
   logic       [   BAND_BITS-1:0] band_bits        [EDGES];
   logic       [   BEAT_BITS-1:0] header           [EDGES];
+  logic       [   BEAT_BITS-1:0] header_q         [EDGES];
+  logic       [   BAND_BITS-1:0] band_q           [EDGES];
   logic       [       CRC_W-1:0] crc_d            [EDGES];
   logic       [       CRC_W-1:0] crc_q            [EDGES];
 
@@ -135,26 +137,20 @@ module fsy_share_tx
     return side == EDGE_LOWER ? 2 * j : WIRES - 2 * BAND + 2 * j;
   endfunction
 
-  // Form the CRC of each packet while its band beat leaves
-  always_comb begin
-    for (int e = 0; e < EDGES; e++) begin
-      crc_d[e] = packet_crc(header[e], band_bits[e]);
+  // Keep both packets from the pairers' done
+  always_ff @(posedge clk_i) begin
+    if (pair_done_i) begin
+      header_q <= header;
+      band_q   <= band_bits;
     end
   end
 
-  // Reflected CRC-32 of the lane frames over the header, the band beat and the low half of the last
-  // beat, bit 0 of each beat first
-  function automatic logic [CRC_W-1:0] packet_crc(input logic [BEAT_BITS-1:0] first,
-                                                  input logic [BAND_BITS-1:0] rest);
-    logic [BEAT_BITS+BAND_BITS-1:0] message;
-    logic [CRC_W-1:0] state;
-    message = {rest, first};
-    state   = '1;
-    for (int i = 0; i < BEAT_BITS + BAND_BITS; i++) begin
-      state = (state >> 1) ^ (32'hEDB8_8320 & {CRC_W{state[0] ^ message[i]}});
+  // Form the CRC from the kept packets while the band beat leaves
+  always_comb begin
+    for (int e = 0; e < EDGES; e++) begin
+      crc_d[e] = ~(CRC_START ^ crc_part({band_q[e], header_q[e]}));
     end
-    return ~state;
-  endfunction
+  end
 
   always_ff @(posedge clk_i) begin
     if (active && step == STEP_W'(LAST_STEP - 1)) begin
@@ -173,10 +169,10 @@ module fsy_share_tx
           data_d[e]  = header[e];
         end else if (step == STEP_W'(BAND_STEP)) begin
           valid_d[e] = 1'b1;
-          data_d[e]  = band_bits[e][BEAT_BITS-1:0];
+          data_d[e]  = band_q[e][BEAT_BITS-1:0];
         end else if (step == STEP_W'(LAST_STEP)) begin
           valid_d[e] = 1'b1;
-          data_d[e]  = {crc_q[e], band_bits[e][BAND_BITS-1:BEAT_BITS]};
+          data_d[e]  = {crc_q[e], band_q[e][BAND_BITS-1:BEAT_BITS]};
         end
       end
     end

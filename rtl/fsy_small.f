@@ -3,6 +3,7 @@
 rtl/fsy_pkg.sv
 rtl/fsy_drift_pkg.sv
 rtl/fsy_secded_pkg.sv
+rtl/fsy_share_pkg.sv
 rtl/fsy_reset_sync.sv
 rtl/fsy_crc32_64.sv
 rtl/fsy_secded_enc.sv
