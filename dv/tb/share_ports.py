@@ -323,6 +323,13 @@ def band_halos(build, lower_hits, upper_hits, cfg=None):
     return tuple(halos)
 
 
+def halo_tracks(build, result, halos, tables, mode):
+    """The number of a frame's tracks that use a halo segment, by the model's linker."""
+    matches, _, _ = F.link(result.region_lists, tables.roads, tables.road_uncorrectable(),
+                           build.wires, None, SH.halo_segments(build, halos), mode)
+    return sum(1 for match in matches if any(match.halo))
+
+
 def relative_low(position):
     """The 7-bit low position field that starts a relative window at `position`."""
     return position % (1 << 7)

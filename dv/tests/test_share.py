@@ -1,5 +1,6 @@
 """Segment sharing on one block: crossing tracks, latency at the caps and reset."""
 
+import numpy as np
 import pyuvm
 
 from fsymodel import banks as MB
@@ -18,6 +19,7 @@ BUILDS = ["large", "small"]
 
 LEAD = 24
 PERIOD = 32
+BAND_SHIFT = 8
 
 
 def frame_starts(start, count, skew=0):
@@ -80,13 +82,21 @@ class test_share_crossing_tracks(SP.ShareTest):
         assert not late, f"the model finds incomplete halos in frames {late[:4]}"
         assert tracks >= total, f"only {tracks} tracks in {total} frames"
 
+        # Count the tracks through the halo in each phase
+        crossing = [0] * len(self.PHASES)
+        for index, (released, _, result) in enumerate(expected.frames):
+            crossing[index // self.FRAMES] += SP.halo_tracks(build, result, released.halos, tables,
+                                                             SP.RELATIVE)
+        self.logger.info(f"tracks through a halo segment per phase {crossing}")
+        assert crossing[0] > 0 and crossing[2] > 0 and crossing[1] == 0, crossing
+
 
 @pyuvm.test()
 class test_share_latency_caps(SP.ShareTest):
     """One frame per 32 cycles at both caps with sharing on and packets at the deadline.
 
-    Every frame keeps 8 region segments per region and has 16 or more matches. Each row also
-    gets an entry whose absolute windows start at position P-1 and reach the upper halo. Both
+    Every frame keeps 8 region segments per region and has 16 or more matches. The first entry
+    of each row has absolute windows from position P-1 that reach the upper halo. Both
     neighbours' packets arrive exactly K = 12 cycles after this block's own send cycle, so
     they are used. The last beat of every frame packet must leave exactly L cycles after the
     frame's anchor.
@@ -99,24 +109,30 @@ class test_share_latency_caps(SP.ShareTest):
         self.start_share()
         build = self.build
         tables, frames = capped_frames(build, self.rng, 4, self.FRAMES, [2, 3, 2, 3])
-        # Let every row also reach the upper halo
+        # Let the first entry of every row reach the upper halo
         class_id = F.decode_road(tables.roads[tables.roads != 0][0])["class_id"]
         reach = F.encode_road(build.positions - 1, 8, build.positions - 1, 8, class_id)
         for position, slope_bin in zip(*tables.roads.any(axis=-1).nonzero()):
             row = tables.roads[position, slope_bin]
-            free = [entry for entry in range(P.ROAD_ENTRIES) if not row[entry]]
-            if free:
-                row[free[0]] = reach
+            row[1:] = row[:-1].copy()
+            row[0] = reach
         await self.load_tables(tables, SP.ABSOLUTE)
         await self.share_ctrl(SP.SHARE_ON)
+
+        # Move the upper neighbour's tracks toward its lower edge, into its band
+        upper = []
+        for hits in frames:
+            moved = np.zeros_like(hits)
+            moved[..., :-BAND_SHIFT] = hits[..., BAND_SHIFT:]
+            upper.append(moved)
 
         # Place each neighbour packet at the frame's own deadline
         numbers, last = self.run.send(frames, start=self.bench.cycle + LEAD)
         timing = {released.frame: released for released in self.timing()}
         for index, number in enumerate(numbers):
             deadline = timing[number].send_cycle + SH.TOLERANCE
-            for edge in SP.EDGES:
-                neighbour = frames[(index + 1 + edge) % len(frames)]
+            for edge, planes in ((SH.LOWER, frames), (SH.UPPER, upper)):
+                neighbour = planes[(index + 1 + edge) % len(frames)]
                 beats = SP.band_packet(build, neighbour, number, 1 - edge)
                 self.ports.drive_packet(edge, beats, deadline)
         await self.bench.wait_until(last + 1)
@@ -131,13 +147,17 @@ class test_share_latency_caps(SP.ShareTest):
                     latencies[number] = packet[-1].cycle - released.anchor
         counts = [status.track_count for _, status, _ in expected.frames]
         complete = sum(all(status.halo_complete) for _, status, _ in expected.frames)
+        crossing = sum(SP.halo_tracks(build, result, released.halos, tables, SP.ABSOLUTE)
+                       for released, _, result in expected.frames)
         self.logger.info(f"latency over {len(latencies)} frames: {sorted(set(latencies.values()))} "
                          f"(L = {S.LATENCY}), tracks per frame {sorted(set(counts))}, "
-                         f"{complete} frames with both halos complete")
+                         f"{complete} frames with both halos complete, {crossing} tracks through "
+                         f"the upper halo")
         assert all(count == P.TRACK_CAP for count in counts), f"track counts {counts}"
         assert all(len(kept) == P.SEG_CAP for _, _, result in expected.frames
                    for kept in result.region_lists)
         assert complete == self.FRAMES, f"{complete} of {self.FRAMES} frames with both halos"
+        assert crossing > 0, "no track goes through the upper halo"
         assert set(latencies.values()) == {S.LATENCY}, f"latencies {sorted(set(latencies.values()))}"
 
 
