@@ -479,10 +479,13 @@ class test_share_buffer_replacement(CaseTest):
     frame with another band (the later one must be used), two stale packets ahead of a frame's
     own packet (which then replaces the earlier stale one), and a frame whose own early packet
     is replaced by a stale one arriving into full buffers (the frame then has no lower halo).
+    Two more cases fall in a deadline's own cycle, where the arrival is handled first: a
+    frame's own packet that replaces a stale one and is used at once, and a stale packet that
+    replaces the frame's own earlier packet, which leaves the frame without its halo.
     """
 
     SEED = 68
-    FRAMES = 12
+    FRAMES = 16
     STALE = 0x5A5A0000
 
     async def body(self):
@@ -520,6 +523,14 @@ class test_share_buffer_replacement(CaseTest):
         lower(9, -6)
         lower(10, -6)
         lower(11, -6)
+        lower(12, -28, number=next(stale))
+        lower(12, -16, number=next(stale))
+        lower(12, SH.TOLERANCE)
+        lower(13, -6)
+        lower(14, -24)
+        lower(14, -10, number=next(stale))
+        lower(14, SH.TOLERANCE, number=next(stale))
+        lower(15, -6)
         await self.bench.wait_until(last + 1)
         await self.drain()
         expected, _ = await self.check(frames=self.FRAMES)
@@ -532,7 +543,8 @@ class test_share_buffer_replacement(CaseTest):
         second = SP.band_packet(self.build, event.lower[self.FRAMES - 1], numbers[2], SH.UPPER)
         assert halos[2].band == SH.parse_packet(second)[3], "the model does not use the later copy"
         assert present[4] and not present[7], "the model's full-buffer outcomes differ"
-        assert counters["replaced"] >= 4, counters
+        assert present[12] and not present[14], "the model's outcomes in a deadline's cycle differ"
+        assert counters["replaced"] >= 7, counters
 
 
 @pyuvm.test()
