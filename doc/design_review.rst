@@ -199,3 +199,56 @@ now in the design and the test that covers it.
      - Entry places from 4T up hold no entry in any frame, because T travels with the completion or the
        receiver clears the places.
      - ``test_drift_cases::test_short_frame_after_long``
+
+The plan for segment sharing with the neighbouring sectors was reviewed in the same way by one reader, who
+had the requirements and the specification as built. Rows G1 to G4 are the failing cases that the reader
+showed, each with the fix now in the design and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The sector number restarts from 1,000,000 to 0. With packets ordered modulo 2^32, the neighbour's
+       packet for frame 0 counts as older than the last deadline's frame and is discarded as late, so frame 0
+       has an empty halo on a healthy ring. With a neighbour 20 cycles early and a stale packet for a frame
+       this block never released, that packet sorts after every new frame, holds a buffer, and each new
+       packet evicts the one its own frame needs, for about a million frames.
+     - Medium
+     - Packets are matched by equality only. A stored packet is freed at the second deadline after its
+       arrival, a full pair of buffers replaces the earlier arrival, and a packet is late only when its
+       number equals one of the last two frames whose deadline passed.
+     - ``test_share_cases::test_share_sector_restart``
+   * - G2
+     - Halo roads written for relative windows (inner position 3, middle low 124, outer low 122, meaning
+       positions -4 and -6) are read as absolute positions 124 and 122 when software clears the sharing
+       register, and a track near the upper edge gets a fake match with offsets near 3,900. A register
+       write and a table swap cannot take effect on the same frame, so a frame could run with new roads and
+       the old mode.
+     - Medium
+     - The window mode is a bit of each road bank, written with the roads and swapped with them. The
+       sharing bits only gate halo data.
+     - ``test_share_cases::test_share_cleared_relative_bank``, ``test_share_cases::test_share_swap_window_mode``
+   * - G3
+     - A late release after a time-out close puts frame F's halo deadline 40 cycles after nominal while the
+       neighbour is 20 cycles early. F's buffer is freed at the deadline, F+2's packet arrives into it 4
+       cycles later, and inner rows 4 to 7 of F are tested against F+2's halo, giving wrong tracks with no
+       flag.
+     - Medium
+     - At the deadline the frame's packets are copied into a halo register of the frame, which the linker,
+       the formatter and the spy read. It is rewritten only at the next deadline, after the frame's window
+       tests.
+     - ``test_share_cases::test_share_late_release_halo``
+   * - G4
+     - The upper neighbour zero-fills its superlayer 2 after a CRC error and still sends a good packet with
+       an empty middle band. The halo counts as present, and a crossing track is missing with nothing in the
+       status record to say why.
+     - Low
+     - The packet header carries the sender's lane-OK bits of superlayers 2 to 5. A halo from a frame with
+       one of them clear is used but not complete, with the cause degraded in the summary and the error log.
+     - ``test_share_cases::test_share_degraded_neighbour``
