@@ -57,7 +57,8 @@ class SharePorts:
 
     It runs in the bench's cycle loop, so a beat queued for cycle c is sampled by the block at
     rising edge c, and a beat on a send port is stamped with the cycle in which a neighbour
-    would sample it, as the bench stamps stream beats.
+    would sample it, as the bench stamps stream beats. Between beats the data holds its last
+    value, or takes idle(edge, cycle) when that is set.
     """
 
     def __init__(self, bench):
@@ -71,6 +72,7 @@ class SharePorts:
         self.driven = [[], []]
         self.sent = [[], []]
         self.driving = [False, False]
+        self.idle = None
         self.errors = []
         bench.on_cycle.append(self.step)
 
@@ -115,6 +117,8 @@ class SharePorts:
             elif self.driving[edge]:
                 valid_i.value = 0
                 self.driving[edge] = False
+            if beat is None and self.idle is not None:
+                data_i.value = self.idle(edge, cycle)
 
             # Record the send port. Skip the cycle in which rst_ni falls, because the outputs read
             # here still hold their values from before the write of rst_ni.
@@ -207,6 +211,11 @@ async def check_share_counters(test, stats, label=""):
 async def read_spy_halos(bus):
     return [[await bus.read_ok(spy_halo_address(edge, j)) for j in range(SPY_HALO_WORDS)]
             for edge in EDGES]
+
+
+def header_noise(edge, cycle):
+    """Idle data that looks like a good header for the port, to be ignored without valid."""
+    return SH.header_beat(cycle & MASK32, 1 - edge, SH.ALL_LANES_OK)
 
 
 def halo_words(halo):

@@ -34,7 +34,8 @@ class test_share_crossing_tracks(SP.ShareTest):
     middle and outer segments lie at home or in the neighbour's band, besides generated tracks
     and noise in all three sectors. The roads are written for relative windows. The neighbours
     send the model's packets of their own frames, each neighbour skewed by -20 to +6 cycles
-    with lane jitter and a 3-cycle link, so every packet is in time. The three phases run with
+    with lane jitter and a 3-cycle link, so every packet is in time. Between packets the data
+    lines carry header-like words without valid. The three phases run with
     SHARE_CTRL at 7, 0 and 5 (send and the upper edge only). Records, send ports, share
     counters, sector and lane counters, interrupt causes and the error log are checked.
     """
@@ -51,6 +52,7 @@ class test_share_crossing_tracks(SP.ShareTest):
         event = SP.CrossingFrames(build, self.rng, total)
         tables = event.tables(self.rng, cfg)
         await self.load_tables(tables, SP.RELATIVE)
+        self.ports.idle = SP.header_noise
         self.logger.info(f"{len(event.plan.targets)} crossing tracks planted in {total} frames")
 
         for phase, value in enumerate(self.PHASES):
