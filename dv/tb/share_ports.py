@@ -448,7 +448,7 @@ class ShareTest(RunTest):
     its registers and banks.
     """
 
-    WATCHDOG = 60_000
+    WATCHDOG = 30_000
 
     def start_share(self):
         self.start_run()
