@@ -14,6 +14,9 @@ SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
 POINT_LINE = re.compile(r"^(Startpoint|Endpoint): (\S+)")
 VIOLATIONS_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 PEAK_MEMORY = re.compile(r"^Elapsed time: .*Peak memory: (\d+)KB\.", re.MULTILINE)
+CLOCK_DELAY_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+-?\d+(?:\.\d+)?\s+clock network delay \((\w+)\)\s*$")
+PATH_TYPE_LINE = re.compile(r"^Path Type: (min|max)\s*$")
+PORT_SIDES = ("in", "out")
 
 
 class ReportError(Exception):
@@ -75,6 +78,70 @@ def read_unit_holds(reports):
     return holds
 
 
+def read_port_paths(path, side):
+    """Worst paths of a port report, each with the clock delay on its port side"""
+    paths = []
+    for block in re.split(r"(?m)^(?=Startpoint: )", read_text(path)):
+        if not block.startswith("Startpoint: "):
+            continue
+        kind = slack = None
+        delays = []
+        for line in block.splitlines():
+            if match := PATH_TYPE_LINE.match(line):
+                kind = "setup" if match.group(1) == "max" else "hold"
+            elif match := CLOCK_DELAY_LINE.match(line):
+                delays.append((float(match.group(1)), match.group(2)))
+            elif match := SLACK_LINE.match(line):
+                slack = float(match.group(1))
+        if kind is None or slack is None or len(delays) != 2:
+            raise ReportError(f"{path}: unparsed path: {block.splitlines()[0]!r}")
+        port, register = (delays[0], delays[1]) if side == "in" else (delays[1], delays[0])
+        paths.append({"check": kind, "slack": slack, "port": port, "register": register})
+    return paths
+
+
+def read_ports(reports):
+    ports = {}
+    for corner in CORNERS:
+        for side in PORT_SIDES:
+            ports[(side, corner)] = read_port_paths(reports / f"6_signoff_ports_{side}_{corner}.rpt", side)
+    return ports
+
+
+def port_summary(ports, corner):
+    words = []
+    for side, name in (("in", "inputs"), ("out", "outputs")):
+        paths = ports[(side, corner)]
+        if not paths:
+            words.append(f"no {name}")
+            continue
+        delays = [path["port"][0] for path in paths]
+        kinds = sorted({path["port"][1] for path in paths})
+        slacks = {
+            check: min((path["slack"] for path in paths if path["check"] == check), default=None)
+            for check in CHECKS
+        }
+        slack_words = ", ".join(
+            f"{check} {slack:.1f}" for check, slack in slacks.items() if slack is not None
+        )
+        words.append(
+            f"{name} at clock {min(delays):.1f} to {max(delays):.1f} ps ({'/'.join(kinds)}), {slack_words}"
+        )
+    return "; ".join(words)
+
+
+def port_faults(ports):
+    faults = []
+    for (side, corner), paths in ports.items():
+        for path in paths:
+            if path["port"][1] == "ideal" and path["register"][1] == "propagated":
+                faults.append(
+                    f"{side}put port {path['check']} path at {corner} timed against an ideal clock"
+                )
+                break
+    return faults
+
+
 def read_drc_count(log):
     counts = VIOLATIONS_LINE.findall(read_text(log))
     if not counts:
@@ -125,6 +192,7 @@ def unit_result(folder, unit, flow_variant, proved_apart):
         for check in CHECKS:
             paths[(check, corner)] = read_worst_path(reports / f"6_signoff_{check}_{corner}.rpt")
     unit_holds = read_unit_holds(reports)
+    ports = read_ports(reports)
     drc = read_drc_count(logs / "5_2_route.log")
     run_time = read_run_time(folder)
     peak_memory = read_peak_memory(logs)
@@ -134,13 +202,14 @@ def unit_result(folder, unit, flow_variant, proved_apart):
     for (check, corner), (slack, start, end) in paths.items():
         if slack < 0:
             faults.append(f"{check} slack {slack:.1f} ps at {corner} from {start} to {end}")
+    faults.extend(port_faults(ports))
     if drc:
         faults.append(f"{drc} router DRC violations")
     if figures["unrouted_nets"]:
         faults.append(f"{int(figures['unrouted_nets'])} unrouted nets")
     if equivalence:
         faults.append(f"routed netlist not proved equal to the RTL (exit {equivalence})")
-    return figures, paths, unit_holds, drc, run_time, peak_memory, equivalence, faults
+    return figures, paths, unit_holds, ports, drc, run_time, peak_memory, equivalence, faults
 
 
 def equivalence_word(equivalence):
@@ -171,7 +240,7 @@ def main():
     failed = []
     for unit in args.units:
         try:
-            figures, paths, unit_holds, drc, run_time, peak_memory, equivalence, faults = unit_result(
+            figures, paths, unit_holds, ports, drc, run_time, peak_memory, equivalence, faults = unit_result(
                 args.pnr_dir / unit, unit, args.flow_variant, unit in proved_apart
             )
         except ReportError as error:
@@ -186,6 +255,8 @@ def main():
             f"{drc:>4} {int(figures['unrouted_nets']):>8} "
             f"{equivalence_word(equivalence):>6} {run_time:>7.0f} {peak_memory:>7.1f}"
         )
+        for corner in CORNERS:
+            print(f"  {unit}: ports at {corner}: {port_summary(ports, corner)}")
         for inner, corners in unit_holds.items():
             for corner, (slack, start, end) in sorted(corners.items(), reverse=True):
                 print(f"  {unit}: worst hold into {inner} at {corner}: {slack:.1f} ps from {start} to {end}")

@@ -12,6 +12,9 @@ export SDC_FILE = $(SYN_DIR)/fsy.sdc
 # Time the reset pins too, since placement buffers the reset net
 export FSY_TIME_RESET = 1
 
+# Time the ports against the clock at a register of the unit
+export FSY_PORT_REFERENCE = 1
+
 # Corners
 # The slow corner leads, so that placement and repair time against it.
 export CORNER = WC

@@ -16,18 +16,40 @@ set driving_pin Y
 set output_load 4
 
 # Create the clock
-# A unit without a clock port, such as a SECDED coder, has its ports timed
-# against the port clock alone.
 set clock_ports [get_ports -quiet $clock_port_name]
 if {[llength $clock_ports] > 0} {
   create_clock -name clk -period $clock_period $clock_ports
 }
 
-# Create the port clock
+# Pick the reference register of the ports
 # Every port of a unit is driven or read by registers behind the block's clock
-# tree, so its delays are given against a virtual clock of the same period,
-# which layout aligns with the tree's arrival at the unit's registers.
-create_clock -name clk_ports -period $clock_period
+# tree, so in layout the port delays count from the clock's arrival at one
+# register of the unit, and carry the tree's latency at each corner once the
+# clock is propagated. That register stands for the others within the tree's
+# skew. Synthesis reads this file before the registers have their names, and
+# there the clock is ideal, so FSY_PORT_REFERENCE is set in layout only.
+set reference_pin {}
+if {[info exists ::env(FSY_PORT_REFERENCE)] && [llength $clock_ports] > 0} {
+  set register_clocks {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    lappend register_clocks [get_full_name $pin]
+  }
+  if {[llength $register_clocks] > 0} {
+    set reference_pin [get_pins [lindex [lsort $register_clocks] 0]]
+  }
+}
+
+# Choose the port clock
+# A unit without a clock port or registers, such as a SECDED coder, and
+# synthesis, time the ports against a virtual clock of the same period.
+if {[llength $reference_pin] > 0} {
+  set port_clock clk
+  set port_reference [list -reference_pin $reference_pin]
+} else {
+  create_clock -name clk_ports -period $clock_period
+  set port_clock clk_ports
+  set port_reference {}
+}
 set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
@@ -42,15 +64,15 @@ set data_outputs [all_outputs]
 
 # Constrain the inputs
 if {[llength $data_inputs] > 0} {
-  set_input_delay -max $input_delay_max -clock clk_ports $data_inputs
-  set_input_delay -min $input_delay_min -clock clk_ports $data_inputs
+  set_input_delay -max $input_delay_max -clock $port_clock {*}$port_reference $data_inputs
+  set_input_delay -min $input_delay_min -clock $port_clock {*}$port_reference $data_inputs
   set_driving_cell -lib_cell $driving_cell -pin $driving_pin $data_inputs
 }
 
 # Constrain the outputs
 if {[llength $data_outputs] > 0} {
-  set_output_delay -max $output_delay_max -clock clk_ports $data_outputs
-  set_output_delay -min $output_delay_min -clock clk_ports $data_outputs
+  set_output_delay -max $output_delay_max -clock $port_clock {*}$port_reference $data_outputs
+  set_output_delay -min $output_delay_min -clock $port_clock {*}$port_reference $data_outputs
   set_load $output_load $data_outputs
 }
 

@@ -48,6 +48,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Write the worst paths from the inputs and to the outputs
+# Behind the clock tree the port side of each path must carry the clock's
+# propagated arrival, which the layout report checks in these files.
+set port_ends [dict create in [list -from [all_inputs -no_clocks]] out [list -to [all_outputs]]]
+foreach corner $::env(CORNERS) {
+  dict for {side ends} $port_ends {
+    set report [file join $::env(REPORTS_DIR) 6_signoff_ports_${side}_${corner}.rpt]
+    if { [llength [lindex $ends 1]] == 0 } {
+      close [open $report w]
+      continue
+    }
+    report_checks -path_delay min_max -corner $corner {*}$ends -group_path_count 1 -digits 1 \
+      -format full > $report
+  }
+}
+
 # Write the worst hold path into each unit that misses hold on its own
 # Laid out alone, the noise filter and the wire mask miss hold from input
 # ports straight into registers. In the whole build registers drive those
