@@ -50,4 +50,4 @@ EQUIV_RUN = $(PYTHON) tools/equiv.py --top $(1) --sources $(2) --netlist $(3) --
 # Layout
 # The stock flow runs the team's place and route tool in place of openroad.
 PNR_EXE = $(shell command -v laypnr)
-PNR_FLOW_TOOL = OPENROAD_EXE=$(PNR_EXE) PNR_ALIGN_VIRTUAL_CLOCKS=1
+PNR_FLOW_TOOL = OPENROAD_EXE=$(PNR_EXE)
