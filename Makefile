@@ -312,7 +312,7 @@ gatelevel:
 PNR_UNITS ?= fsy_lane_rx fsy_out_fifo fsy_track_fitter fsy_axil_slave fsy_scrubber \
 	fsy_shift_table fsy_spy fsy_seg_finder fsy_suppressor fsy_drift_refine fsy_road_linker \
 	fsy_regs fsy_record_fmt fsy_compactor fsy_aligner fsy_noise_filter fsy_region_pairer \
-	fsy_wire_mask
+	fsy_wire_mask fsy_share_tx fsy_share_rx
 PNR_UNIT ?=
 PNR_CORES ?= 4
 # The whole build is laid out like a unit (PNR_UNIT=fsy_top), but its routed
