@@ -26,6 +26,7 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -380,6 +381,8 @@ class Runner:
             code, self.build_cpu[key] = run_logged(command, log, None, None, folder)
             if code != 0:
                 return None
+            if not self.share_runtime(folder, log, key):
+                return None
             make = ["make", "-C", folder, "-f", "Vtop.mk", f"-j{self.args.build_jobs}"]
             code, cpu = run_logged(make, log, None, None, folder)
             self.build_cpu[key] += cpu
@@ -387,6 +390,46 @@ class Runner:
             if code != 0:
                 return None
             return binary
+
+    def share_runtime(self, folder, log, key):
+        """Give a model the Verilator runtime objects that an earlier model built.
+
+        The runtime takes about half a minute of CPU and is the same for every
+        model built with the same compile commands. The copies are newer than
+        the model's makefile, so make does not build them again.
+        """
+        (folder / "runtime.mk").write_text("runtime-objects:\n\t@echo $(VK_GLOBAL_OBJS)\n")
+        listing = subprocess.run(["make", "-s", "-C", folder, "-f", "Vtop.mk", "-f", "runtime.mk", "runtime-objects"],
+                                 capture_output=True, text=True)
+        objects = listing.stdout.split()
+        if listing.returncode != 0 or not objects:
+            with open(log, "a") as handle:
+                handle.write(f"run_tests: cannot list the runtime objects\n{listing.stderr}")
+            return False
+        commands = subprocess.run(["make", "-n", "-B", "-C", folder, "-f", "Vtop.mk", *objects],
+                                  capture_output=True, text=True).stdout
+        digest = hashlib.sha1(commands.replace(str(folder), "").encode()).hexdigest()[:12]
+        shared = self.out / "runtime" / digest
+        with self.lock:
+            lock = self.compile_locks.setdefault("runtime_" + digest, threading.Lock())
+        with lock:
+            if (shared / "complete").is_file():
+                for name in objects:
+                    shutil.copy(shared / name, folder / name)
+                say(f"reuse the Verilator runtime {digest} for {folder.name}")
+                return True
+
+            # Build the runtime alone first, so that models waiting on it start sooner
+            make = ["make", "-C", folder, "-f", "Vtop.mk", f"-j{self.args.build_jobs}", *objects]
+            code, cpu = run_logged(make, log, None, None, folder)
+            self.build_cpu[key] += cpu
+            if code != 0:
+                return False
+            shared.mkdir(parents=True, exist_ok=True)
+            for name in objects:
+                shutil.copy(folder / name, shared / name)
+            (shared / "complete").write_text("\n".join(objects) + "\n")
+            return True
 
     def report(self, outcome, started, log):
         seconds = time.monotonic() - started
