@@ -426,15 +426,31 @@ def run(args):
         say(f"base  {test}: {result}, cpu {cpu:.0f} s")
         return test, result, cpu
 
-    tests = sorted({r["Test"] for r in chosen if r["Result"] != "equivalent"})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        checked = list(pool.map(check, tests))
-    baseline = {test: result for test, result, _ in checked}
-    cpu = sum(seconds for _, _, seconds in checked)
+    # Queue a test's rows as soon as its check ends, so that no core waits for
+    # the slowest check. Checks of the tests with the most rows go first.
+    rows_of = {}
+    for row in chosen:
+        rows_of.setdefault(row["Test"] if row["Result"] != "equivalent" else None, []).append(row)
+    tests = sorted((t for t in rows_of if t is not None), key=lambda t: (-len(rows_of[t]), t))
+    baseline = {}
+    row_futures = {}
+    queue_lock = threading.Lock()
 
-    # Run the rows
+    def check_and_queue(test):
+        test, result, cpu = check(test)
+        baseline[test] = result
+        with queue_lock:
+            for row in rows_of[test]:
+                row_futures[row["ID"]] = pool.submit(run_row, row, args, baseline, out)
+        return cpu
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        ran = list(pool.map(lambda row: run_row(row, args, baseline, out), chosen))
+        with queue_lock:
+            for row in rows_of.get(None, []):
+                row_futures[row["ID"]] = pool.submit(run_row, row, args, baseline, out)
+        checks = [pool.submit(check_and_queue, test) for test in tests]
+        cpu = sum(future.result() for future in checks)
+        ran = [row_futures[row["ID"]].result() for row in chosen]
     results = [result for result, _ in ran]
     cpu += sum(seconds for _, seconds in ran)
     # Write the results into the table as it stands now
