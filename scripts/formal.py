@@ -59,11 +59,19 @@ def describe(settings):
     return f"{mode}, depth {depth} ({engine})"
 
 
-def run_task(sby_file, task, out, timeout):
+def expected_length(settings):
+    """Rank a task by how long its kind of proof usually runs, longest first."""
+    mode, engine = settings["mode"], settings["engine"]
+    depth = int(settings["depth"]) if settings["depth"].isdigit() else 0
+    if mode == "prove" and engine.startswith("abc pdr"):
+        return (0, 0)
+    return ({"prove": 1, "bmc": 2, "cover": 3}.get(mode, 1), -depth)
+
+
+def run_task(sby_file, task, settings, out, timeout):
     """Run one task and return whether it passed."""
     name = sby_file.relative_to(REPO).with_suffix("").as_posix().replace("/", "_")
     workdir = out / (f"{name}_{task}" if task else name)
-    settings = task_settings(sby_file, task)
     label = f"{sby_file.relative_to(REPO)} {task or '(single task)'}"
     say(f"run   {label}: {describe(settings)}")
     started = time.monotonic()
@@ -101,6 +109,11 @@ def main():
     for sby_file in files:
         tasks = sby_lines("--dumptasks", str(sby_file))
         runs += [(sby_file, task) for task in tasks] or [(sby_file, "")]
+
+    # Start the unbounded and the deepest proofs first, so that the longest
+    # task does not begin last and hold the check open on one core
+    runs = [(sby_file, task, task_settings(sby_file, task)) for sby_file, task in runs]
+    runs.sort(key=lambda run: expected_length(run[2]))
 
     out = Path(args.out).resolve()
     say(f"{len(runs)} proof tasks from {len(files)} files, {args.jobs} at a time")
