@@ -9,6 +9,8 @@ module runs on the large build; a module-level ``BUILDS = ["large", "small"]``
 adds the small build, and ``TOPLEVEL = "name"`` overrides the toplevel.
 A module that sets ``GATE_LEVEL = True`` runs only with ``--netlist``, on that
 netlist with the cells' simulation models in place of the build's RTL.
+``--tests module::first,second`` runs only those test functions of a module,
+in one simulation.
 
 Each run reads the cocotb results file. A run fails when a test failed, when
 the simulator exited with an error or a failed assertion, and when it wrote
@@ -165,6 +167,33 @@ def select(modules, wanted, build, netlist=None):
     return runs
 
 
+def parse_tests(text):
+    """Return the wanted modules, each with its chosen test functions or None for all.
+
+    A word names a module, or some of its tests as module::first,second.
+    Words are separated by spaces, and module names also by commas.
+    """
+    wanted = {}
+    for word in text.split():
+        if "::" in word:
+            module, _, names = word.partition("::")
+            if module not in wanted or wanted[module] is not None:
+                wanted[module] = (wanted.get(module) or []) + [n for n in names.split(",") if n]
+        else:
+            for module in filter(None, word.split(",")):
+                wanted[module] = None
+    return wanted
+
+
+def chosen_tests(module, wanted):
+    """Return the test functions to run of a module, or None for all of them."""
+    aliases = {module.name, module.name.removeprefix("test_"), module.label, module.folder.name}
+    names = [wanted[alias] for alias in aliases if alias in wanted]
+    if not names or any(n is None for n in names):
+        return None
+    return sorted({n for group in names for n in group})
+
+
 def cocotb_env(module, build, results, seed, rtl_root):
     """Return the environment of one cocotb run."""
     config = [sys.executable, "-m", "cocotb_tools.config"]
@@ -293,7 +322,7 @@ class Runner:
         self.build_cpu = {}
         self.lock = threading.Lock()
 
-    def run(self, module, build):
+    def run(self, module, build, tests=None):
         folder = self.out / build / module.label
         folder.mkdir(parents=True, exist_ok=True)
         log = folder / "run.log"
@@ -302,7 +331,7 @@ class Runner:
         results.unlink(missing_ok=True)
         outcome = Outcome(module.label, build)
         started = time.monotonic()
-        say(f"run   {module.label} [{build}] toplevel {module.toplevel}")
+        say(f"run   {module.label} [{build}] toplevel {module.toplevel}" + (f", tests {','.join(tests)}" if tests else ""))
         try:
             sources = write_sources(module, build, folder, self.rtl_root, self.args.netlist,
                                     self.args.cell_models.split())
@@ -311,6 +340,8 @@ class Runner:
             outcome.notes.append(str(error))
             return self.report(outcome, started, log)
         env = cocotb_env(module, build, results, self.args.seed, self.rtl_root)
+        if tests:
+            env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(re.escape(name) for name in tests) + r")$"
         if self.args.sim == "verilator":
             binary = self.verilate(module, build, sources)
             if binary is None:
@@ -451,7 +482,7 @@ def main():
     parser.add_argument("--sim-run", default="", help="simulator command with {files}, {top} and {seed}")
     parser.add_argument("--random-start", default="", help="options for a random initial state")
     parser.add_argument("--build", default="all", choices=["all", "large", "small"])
-    parser.add_argument("--tests", default="", help="modules to run, by name, comma or space separated")
+    parser.add_argument("--tests", default="", help="modules to run by name, or module::test[,test], space separated")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--build-jobs", type=int, default=os.cpu_count() or 1)
@@ -467,13 +498,15 @@ def main():
     if args.sim != "verilator" and not args.sim_run:
         parser.error(f"no command known for the simulator {args.sim!r}")
 
-    wanted = [name for name in re.split(r"[,\s]+", args.tests) if name]
+    wanted = parse_tests(args.tests)
     if args.netlist and not Path(args.netlist).is_file():
         parser.error(f"netlist {args.netlist} is missing")
     runs = select(discover(), wanted, args.build, args.netlist)
     if args.list:
         for module, build in runs:
-            print(f"{module.label} [{build}] toplevel {module.toplevel}")
+            tests = chosen_tests(module, wanted)
+            print(f"{module.label} [{build}] toplevel {module.toplevel}"
+                  + (f", tests {','.join(tests)}" if tests else ""))
         return 0
     if not runs:
         say("no test module to run: the regression cannot run")
@@ -483,7 +516,7 @@ def main():
     say(f"{len(runs)} runs on {args.sim}, seed {args.seed}, {args.jobs} at a time")
     runner = Runner(args)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(lambda run: runner.run(*run), runs))
+        outcomes = list(pool.map(lambda run: runner.run(*run, chosen_tests(run[0], wanted)), runs))
 
     passed = sum(o.passed for o in outcomes)
     failed = sum(o.failed for o in outcomes)
