@@ -10,6 +10,8 @@ undecided result, an error and a time-out all fail. The last line printed is
 
 import argparse
 import concurrent.futures
+import os
+import signal
 import subprocess
 import sys
 import threading
@@ -79,11 +81,17 @@ def run_task(sby_file, task, settings, out, timeout):
     log = workdir.parent / f"{workdir.name}.log"
     command = ["sby", "-f", "-d", str(workdir), str(sby_file), *([task] if task else [])]
     with open(log, "w") as handle:
+        # Give sby its own process group, since a time-out must also stop the
+        # solvers it started, which otherwise run on after the check
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=REPO,
+                                   start_new_session=True)
         try:
-            subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=REPO, timeout=timeout)
+            process.wait(timeout=timeout)
             status_file = workdir / "status"
             status = status_file.read_text().split()[0] if status_file.is_file() else "ERROR"
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             status = "TIMEOUT"
     seconds = time.monotonic() - started
     passed = status == "PASS"
