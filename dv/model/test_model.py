@@ -1038,6 +1038,44 @@ def test_fit_with_corrections(large_tables):
     print("corrected fit on 14-bit offsets at 2^12, refined bit 63")
 
 
+def test_coefficient_fit_on_sixteenths():
+    # Fit a law in 1/16 cell whose azimuth term needs more than 16 bits
+    rng = np.random.default_rng(9)
+    law = np.array([[3.0, -0.5, 1.25, 0.0, 2.0, -4.0],
+                    [0.75, 0.0, -0.25, 0.5, 0.0, 1.5],
+                    [0.0, 12.0, 0.0, 2.5, 0.0, -1.0]])
+    bases = np.array([-1200.0, 2400.0, 100.0])
+    kept = []
+    for _ in range(400):
+        cells = tuple(int(v) for v in rng.integers(-6, 7, 6))
+        fine = tuple(16 * c + int(v) for c, v in zip(cells, rng.integers(-8, 8, 6)))
+        codes = tuple(int(round(b + law[k] @ fine)) for k, b in enumerate(bases))
+        kept.append((5, TB.Sample(0, 0, 0, 0, cells, codes, fine)))
+    row = TB.fit_coefficients(kept)[5].astype(int)
+    limit = TB.COEF_LIMIT
+    for code in range(2):
+        assert abs(row[7 * code] - bases[code]) <= 2
+        assert np.all(np.abs(row[7 * code + 1:7 * code + 7] - law[code] * 4096) <= 4)
+    assert row[16] == limit
+
+    # Check the held azimuth fit against the law with x1 cut to the limit
+    def residual(base, terms):
+        return np.sqrt(np.mean([(base + terms @ s.fine / 4096 - s.codes[2]) ** 2
+                                for _, s in kept]))
+    held = np.round(law[2] * 4096)
+    held[1] = limit
+    assert residual(row[14], row[15:21]) <= residual(bases[2], held)
+
+    # Fall back to 16 times the cell offsets without corrections
+    plain = TB.Sample(0, 0, 0, 0, (1, -2, 3, 0, 4, 1), (0, 0, 0))
+    assert plain.fit_offsets == (16, -32, 48, 0, 64, 16)
+    samples = TB.collect_samples(P.LARGE, 300, 5)
+    moved = sum(s.fine != tuple(16 * v for v in s.offsets) for s in samples)
+    assert moved > 0.9 * len(samples)
+    print(f"coefficients fitted in 1/16 cell, azimuth held at {limit}, "
+          f"{moved} of {len(samples)} samples refined")
+
+
 @pytest.mark.parametrize("build", [P.LARGE, P.SMALL])
 def test_refinement_through_the_stream(build, large_tables):
     rng = np.random.default_rng(12)

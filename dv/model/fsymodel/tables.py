@@ -5,11 +5,13 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from . import drift as DR
 from . import frame as F
 from . import params as P
 from . import tracks as T
 
 CHUNK = 500
+COEF_LIMIT = 32767
 
 
 @dataclass
@@ -22,6 +24,39 @@ class Sample:
     outer: int
     offsets: tuple
     codes: tuple
+    fine: tuple = None
+
+    @property
+    def fit_offsets(self):
+        """The six fit offsets in 1/16 cell, corrections included when known."""
+        if self.fine is not None:
+            return self.fine
+        return tuple(DR.SUBCELL * value for value in self.offsets)
+
+
+def track_lookup(x0, slope, distance):
+    """Drift-time bins of a track's own hits, keyed as an entry list's lookup."""
+    wires, crossing = T.layer_crossings(x0, slope)
+    return {(layer, int(wires[layer])): T.drift_bin(crossing[layer], distance)
+            for layer in range(P.LAYERS)}
+
+
+def refined_pair(tables, cells, index, region, wire, track):
+    """Corrections of the axial and stereo segment of one region segment."""
+    def value(name):
+        return int(getattr(cells, name)[index, region, wire])
+
+    stereo_cell = wire + value("phi") - P.PHI_CENTER
+    axial = DR.refine_segment(
+        wire, value("lo_axial"), value("hits_axial"),
+        track_lookup(track.axial[region], track.slope[region], tables.distance),
+        tables.shift, tables.nominal, tables.distance)
+    stereo = DR.refine_segment(
+        stereo_cell, value("lo_stereo"), value("hits_stereo"),
+        track_lookup(track.stereo[region], track.stereo_slope[region],
+                     tables.distance),
+        tables.shift, tables.nominal, tables.distance)
+    return axial, stereo
 
 
 def collect_samples(build, count, seed, cfg=None):
@@ -52,8 +87,14 @@ def collect_samples(build, count, seed, cfg=None):
             offsets = (w_in - build.wires // 2, p_in - P.PHI_CENTER,
                        w_mid - w_in, p_mid - P.PHI_CENTER, w_out - w_in,
                        p_out - P.PHI_CENTER)
+
+            # Refine with the drift time of every hit, as the fit sees it
+            pairs = [refined_pair(tables, cells, index, region, wire, track)
+                     for region, (wire, _, _) in enumerate(chosen)]
+            fine = tuple(DR.SUBCELL * value + correction for value, correction
+                         in zip(offsets, DR.fit_corrections(pairs)))
             samples.append(Sample(w_in >> 1, lo_in >> 1, w_mid >> 1,
-                                  w_out >> 1, offsets, track.codes()))
+                                  w_out >> 1, offsets, track.codes(), fine))
     return samples
 
 
@@ -99,22 +140,53 @@ def build_roads(build, samples):
     return roads, kept
 
 
+def bounded_fit(offsets, targets, limit):
+    """Least squares of targets on offsets with every coefficient within +-limit.
+
+    Return (base, coefficients). A coefficient that the plain fit takes past
+    the limit is held there and the others are fitted again, worst first.
+    """
+    mean_offsets = offsets.mean(axis=0)
+    mean_target = targets.mean()
+    centred = offsets - mean_offsets
+    remaining = targets - mean_target
+    coefficients = np.zeros(offsets.shape[1])
+    free = list(range(offsets.shape[1]))
+    while free:
+        trial = coefficients.copy()
+        trial[free] = np.linalg.lstsq(centred[:, free],
+                                      remaining - centred @ coefficients,
+                                      rcond=None)[0]
+        outside = [term for term in free if abs(trial[term]) > limit]
+        if not outside:
+            coefficients = trial
+            break
+        worst = max(outside, key=lambda term: abs(trial[term]))
+        coefficients[worst] = np.sign(trial[worst]) * limit
+        free.remove(worst)
+    return mean_target - mean_offsets @ coefficients, coefficients
+
+
 def fit_coefficients(kept):
-    """Least-squares base and coefficients per class, signed 16-bit, Q8."""
+    """Base and coefficients per class on offsets in 1/16 cell, signed 16-bit.
+
+    A code is B + sum K_i x_i / 4096 with x_i in 1/16 cell, which is the cell
+    fit with 8 fractional bits when every correction is zero.
+    """
     coefs = np.zeros((P.CLASSES, P.COEFS), dtype=np.int16)
+    scale = 1 << P.FIT_SCALE
     by_class = defaultdict(list)
     for class_id, sample in kept:
         by_class[class_id].append(sample)
     for class_id, members in sorted(by_class.items()):
-        design = np.array([(1,) + s.offsets for s in members], dtype=float)
+        offsets = np.array([s.fit_offsets for s in members], dtype=float)
         targets = np.array([s.codes for s in members], dtype=float)
-        solution = np.linalg.lstsq(design, targets, rcond=None)[0]
         for code in range(P.CODES):
-            base = np.clip(np.round(solution[0, code]), -32768, 32767)
-            scaled = np.round(solution[1:, code] * (1 << P.FIT_FRAC))
-            coefs[class_id, code * 7] = base
+            base, terms = bounded_fit(offsets, targets[:, code],
+                                      COEF_LIMIT / scale)
+            coefs[class_id, code * 7] = np.clip(np.round(base), -32768, 32767)
             coefs[class_id, code * 7 + 1: code * 7 + 7] = np.clip(
-                scaled, -32768, 32767)
+                np.round(terms * scale), -32768, 32767)
     return coefs
 
 
