@@ -383,6 +383,11 @@ records bit-exactly against the model through the scoreboard where it sends fram
    * -
      - ``test_spy_entries``
      - The spy's entry window holds the captured frame's entry lists
+   * - ``test_drift_codes``
+     - ``test_drift_codes``
+     - 1,002 generated tracks, one per frame with a time on every hit, sent with refinement off and then on.
+       The test prints the RMS error of each received code against the generator's true code and fails
+       unless refinement lowers it for all three codes
    * - ``test_drift_cases``
      - ``test_time_header_bit_error``
      - A single-bit error in T, in its complement, and T = 7 cost only that lane frame, and the lane's next
@@ -421,6 +426,14 @@ records bit-exactly against the model through the scoreboard where it sends fram
    * - ``test_drift_mutants_lanes``
      - ``test_time_beats_from_completion``
      - The lane buffers alone take T only from a completion (mutation row M43)
+
+Every code depends on the segment positions, so ``test_drift_codes`` holds all three to its rule. Each fit
+offset carries the corrections of its segments, and the generator moves the segments with every track
+parameter. The polar angle sets the axial positions (x0, and x2 and x4 through the spread between regions),
+the curvature sets the bend between regions (x2 and x4), and the azimuth sets the stereo offsets (x1, x3 and
+x5) through the 6 degree skew of the stereo wires. The true codes are the generator's, which are charge times
+momentum in MeV and the two angles in 0.01 degree. The coefficient tables are fitted to 20,000 other tracks of
+the generator, and each frame holds one track, so that no code is decided by a wrong stereo partner.
 
 Netlist checks
 --------------
