@@ -87,10 +87,17 @@ Weaknesses
      - Every timed hit gets the bin nearest to its straight track's exact distance from the wire, with no
        drift-time smearing, and noise hits get random bins. ``test_drift_resolution`` measures the
        layer-0 estimate ``w + (N[k][0] + c) / 16`` of the specification, while the fit takes ``16 w + c``.
-   * - The effect of refinement on the track codes is not measured
-     - The coefficient tables are fitted by the model to cell offsets and scaled to 1/16 cell, and no test
-       measures whether refined codes lie closer to the generator's true momentum and angles than unrefined
-       ones.
+   * - Refinement brings the track codes only a little closer to the truth
+     - The fit takes the offset 16 w + c of a segment, while its layer-0 estimate is 16 w + N[k][0] + c, so
+       the pattern's nominal crossing stays out of the fit. In the model a refined segment's position in the
+       fit then lies 0.26 cell RMS from the truth in the large build and 0.28 cell in the small build,
+       against 0.29 unrefined and 0.10 and 0.08 for the layer-0 estimate. The azimuth, and the momentum of the fastest tracks, also need
+       more than the 128 code units per cell that a 16-bit coefficient gives, and that error stays with
+       refinement. ``test_drift_codes`` passes with refined over unrefined RMS of 0.975, 0.888 and 0.993
+       (momentum, polar, azimuth) in the large build and 0.992, 0.951 and 0.998 in the small build. Run
+       in the model with three other seeds, the small build's momentum came out worse with refinement once
+       and its azimuth once. With N[k][0] in the offsets the model gives 0.88, 0.37 and 0.94 in the large
+       build and 0.93, 0.17 and 0.91 in the small build.
    * - A header missed behind an overrun
      - A header that finds two completions waiting is judged two cycles later, and the two beats after it are
        taken as its hit beats. When it proves an overrun, a good header among those two beats is missed,
