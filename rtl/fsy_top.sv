@@ -798,11 +798,12 @@ module fsy_top
               halo_valid[EDGE_LOWER] |-> halo_ctl[EDGE_LOWER].slot == halo_slot_q, clk_i, rst_n)
 
   // Share ports held in reset. These checks run while the reset is asserted, so their reset
-  // argument is tied high.
-  `FSY_ASSERT(share_idle_in_reset, !rst_n |-> !share_lower_valid_o && !share_upper_valid_o, clk_i,
-              1'b1)
-  `FSY_ASSERT(share_ignored_in_reset, !rst_n |-> halo_valid == '0 && share_events == '0, clk_i,
-              1'b1)
+  // argument is tied high. They start at the second edge in reset, because a two-state simulator
+  // may begin in reset with random register contents that the first edge clears.
+  `FSY_ASSERT(share_idle_in_reset,
+              !rst_n ##1 !rst_n |-> !share_lower_valid_o && !share_upper_valid_o, clk_i, 1'b1)
+  `FSY_ASSERT(share_ignored_in_reset, !rst_n ##1 !rst_n |-> halo_valid == '0 && share_events == '0,
+              clk_i, 1'b1)
 
   // Port invariants
   `FSY_ASSERT(stream_stable, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
