@@ -126,6 +126,64 @@ Output FIFO proof
 ``formal/fsy_out_fifo.sby`` proves the output FIFO with a harness of its own, at a reduced number of frame
 packets. ``make formal`` runs it with the aligner proof and prints its outcome and depth the same way.
 
+Share receive port proof
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proof in ``formal/share_rx/`` checks the receive rule of a share receive port (``fsy_share_rx``, lower
+port). The harness ``fsy_share_rx_props`` drives the port with free beats. A beat that follows two valid
+beats can instead carry the right CRC of those two beats and its own low half, so good packets are as easy
+to reach as bad ones. Deadline strobes, their frame control and the register snapshot are free, and a
+deadline may come in any cycle, also in consecutive cycles, which covers the spacing of at least 24 cycles
+that the design guarantees. Frame numbers of headers and deadlines are kept below 4, so numbers repeat and
+packets meet buffers, deadlines and past deadlines with the same number.
+
+The properties sit in ``fsy_share_rx_checks``, which a ``bind`` statement attaches to every receive port.
+They keep their own count of the deadlines each stored packet has been present at.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - What it states
+   * - ``HaloCarriesFrame``
+     - When a frame's halo takes a packet, the packet's number is the frame's number.
+   * - ``HeldPastTwoDeadlines``
+     - No buffer holds a packet after the second deadline at which it was present. A packet placed in a
+       deadline's own cycle counts as present at that deadline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+   * - ``prove``
+     - PDR (``abc pdr``)
+     - Unbounded
+     - Both properties hold for all reachable states
+   * - ``bmc``
+     - ``smtbmc yices``
+     - 32 cycles from reset
+     - Both properties hold in every trace of 32 cycles
+   * - ``cover``
+     - ``smtbmc yices``
+     - 16 cycles
+     - A complete, a degraded, a bad and a missing halo, a late and a replaced packet, and a stored packet
+       at its second deadline in each buffer are reached, so the properties are not vacuous
+
+The bounded task repeats the unbounded one with a second engine. A packet's three beats and its judgement
+take five cycles, so 32 cycles hold several packets and deadlines. All three tasks pass. On 8 cores,
+with the other proofs of ``make formal`` running beside them, ``prove`` took 38 seconds, ``cover`` 61 and
+``bmc`` 231. Alone, ``bmc`` took 66 seconds. Two planted faults, a buffer that never ages and a swapped
+buffer select at the deadline, made ``bmc`` fail ``HeldPastTwoDeadlines`` and ``HaloCarriesFrame``. As
+with the aligner, the same properties run as concurrent assertions in every simulation.
+
+The proof leaves out the band contents, which no property reads, the upper port, which differs only in the
+edge it expects, and reset after the start. The simulation tests check the halo contents and the counter
+events against the model.
+
 Coverage
 --------
 
