@@ -493,11 +493,14 @@ its bit is set in the layer-hit vector and a valid entry of the list names that 
 such place counts). The reference layer is the first timed layer in the order 2, 3, 1, 4, 0, 5. With t the
 drift-time bin of the reference layer's entry,
 
-``c = s * Dist[t] - N[k][l]``, with s = +1 when ``N[k][l] >= 0`` and s = -1 otherwise,
+``c = N[k][0] + s * Dist[t] - N[k][l]``, with s = +1 when ``N[k][l] >= 0`` and s = -1 otherwise,
 
 where ``Dist`` is the distance table and ``N[k][l]`` the nominal crossing of layer l in pattern k, a signed
-5-bit value in 1/16 cell relative to the hit wire. The segment is then refined. A segment with no timed layer,
-and every segment of a frame whose ``DRIFT_CTRL.REFINE_EN`` snapshot is clear, has c = 0 and is not refined.
+5-bit value in 1/16 cell relative to the hit wire. ``s * Dist[t] - N[k][l]`` is the track's offset from the
+pattern's nominal crossing in the reference layer, and adding ``N[k][0]`` carries it to layer 0, so c is the
+refined offset of the track's layer-0 coordinate from the cell w. The segment is then refined. A segment with
+no timed layer, and every segment of a frame whose ``DRIFT_CTRL.REFINE_EN`` snapshot is clear, has c = 0 and
+is not refined.
 ``REFINE_EN`` is a datapath register, taken at release like the thresholds.
 
 The distance table has 16 unsigned 4-bit entries in 1/16 cell. The defaults are set by reset in both banks:
@@ -563,8 +566,8 @@ small build), rounded to 1/16 cell. A track at layer-0 wire coordinate x with sl
      - 7, 0, -7, 2, -5, 4
      - 
 
-For a refined segment, ``w + (N[k][0] + c) / 16`` estimates the cell coordinate of the track in layer 0,
-where the unrefined estimate is w. The test sender gives every hit of a generated track the bin t whose
+For a refined segment, ``w + c / 16`` estimates the cell coordinate of the track in layer 0, where the
+unrefined estimate is w. The test sender gives every hit of a generated track the bin t whose
 ``Dist[t]`` is nearest to the track's distance from the wire in 1/16 cell (the lower bin on a tie), and gives
 noise hits random bins. It fills the entry places of a lane frame with the track hits in track order and layer
 order, then with noise hits in wire order, and stops at 24. T is the smallest number of beats that holds the
@@ -927,7 +930,8 @@ Status beat 1
    * - 63
      - Zero
 
-With tracking off, the track count, track overflow, ``road_ded`` and ``coef_ded`` are zero.
+With tracking off, the track count, track overflow, ``road_ded`` and ``coef_ded`` are zero. The halo
+complete bits and the summary's halo causes are given also with tracking off.
 
 Track beat
 ~~~~~~~~~~
