@@ -91,7 +91,6 @@ module fsy_share_rx
   logic                             accept;
   logic          [     BUFFERS-1:0] same_d;
   logic          [     BUFFERS-1:0] same_q;
-  logic          [     BUFFERS-1:0] same;
   logic                             target;
   logic                             replace;
   logic          [     BUFFERS-1:0] write;
@@ -196,15 +195,11 @@ module fsy_share_rx
     if (take_header) begin
       head_frame_q   <= in_data_q[FRAME_W-1:0];
       head_lane_ok_q <= in_data_q[LANE_OK_LOW+:BAND_SOURCES];
-    end
-    if (take_header) begin
-      crc_q <= crc_header;
-    end
-    if (take_band) begin
-      crc_q <= crc_band;
+      crc_q          <= crc_header;
     end
     if (take_band) begin
       band_low_q <= in_data_q;
+      crc_q      <= crc_band;
     end
     if (state_q == EXPECT_LAST) begin
       packet_q.frame   <= head_frame_q;
@@ -245,11 +240,10 @@ module fsy_share_rx
   always_comb begin
     late = packet_valid_q && late_q;
     accept = packet_valid_q && !late_q;
-    same = same_q;
     replace = 1'b1;
-    if (same[0]) begin
+    if (same_q[0]) begin
       target = 1'b0;
-    end else if (same[1]) begin
+    end else if (same_q[1]) begin
       target = 1'b1;
     end else if (buffer_valid_q == '1) begin
       target = older_q;
@@ -368,6 +362,7 @@ module fsy_share_rx
     end
   end
 
+  // Keep the taken packet's number for the checks
   always_ff @(posedge clk_i) begin
     if (deadline_q) begin
       halo_frame_q <= chosen.frame;

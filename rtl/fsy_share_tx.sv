@@ -223,10 +223,8 @@ module fsy_share_tx
   `FSY_ASSERT(ReleaseSpacing, release_i |=> !release_i [* RELEASE_FLOOR - 1], clk_i, rst_ni)
   `FSY_ASSERT_NEVER(DoneWhileRunning, pair_done_i && running_q, clk_i, rst_ni)
   `FSY_ASSERT(PairCtlHeld, running_q |-> $stable(pair_ctl_i), clk_i, rst_ni)
-  `FSY_ASSERT(BeatsConsecutive, $rose(lower_valid_o)
-                                |=> lower_valid_o ##1 lower_valid_o ##1
-              !lower_valid_o, clk_i,
-              rst_ni)
+  `FSY_ASSERT(BeatsConsecutive, $rose(lower_valid_o) |=> lower_valid_o [* 2] ##1 !lower_valid_o,
+              clk_i, rst_ni)
   `FSY_ASSERT(PortsTogether, lower_valid_o == upper_valid_o, clk_i, rst_ni)
   `FSY_ASSERT(OnePacketPerDone, $rose(lower_valid_o) |-> $past(pair_done_i, HEADER_STEP + 1)
                                 && $past(send, HEADER_STEP + 1), clk_i, rst_ni)
