@@ -1,0 +1,283 @@
+"""Worst-case latency with segment sharing."""
+
+import numpy as np
+import pyuvm
+
+from fsymodel import frame as F
+from fsymodel import params as P
+from fsymodel import share as SH
+from fsymodel import stream as S
+
+import fsy_regs as RG
+import share_ports as SP
+import track_stimulus as TS
+from scoreboard import split_packets
+
+BUILDS = ["large", "small"]
+
+LEAD = 24
+FULL_CREDIT = 6
+MASK_BANK = 1
+LANE_TIMEOUT = 32
+LAST_BEAT = 8
+SHORT_BEATS = 6
+# Superlayers whose segments come from dead wires alone, so that they are the same whether their
+# lanes deliver or not
+MASKED = tuple(range(2, P.SUPERLAYERS))
+MATCHING = 2
+UPPER_CELL = 4
+BAND_PATTERN = 4
+BAND_CLEAR = 4 * SH.BAND
+
+
+def masked_plane(rng, build):
+    """Dead wires of the middle and outer superlayers, laid out as region tracks."""
+    shape = TS.region_tracks(rng, build, (0, 11, 12))
+    dead = TS.empty_plane(build)
+    dead[list(MASKED)] = shape[list(MASKED)]
+    return dead
+
+
+def home_planes(rng, build, dead, count):
+    """Inner tracks of each frame; the other lanes carry hits on the dead wires only."""
+    planes = []
+    for _ in range(count):
+        hits = TS.region_tracks(rng, build, (11, 0, 0))
+        hits[list(MASKED)] = dead[list(MASKED)]
+        planes.append(hits)
+    return planes
+
+
+def free_position(build, segments):
+    """A position below the upper band that holds none of the segments."""
+    taken = {segment.position for segment in segments}
+    return next(p for p in range(build.positions - SH.BAND) if p not in taken)
+
+
+def worst_roads(build, planes, tables, cfg, classes):
+    """Rows in which only the last two kept inner segments match, eight entries each.
+
+    An entry of a matching row points at one kept middle and one kept outer segment, except entry 0,
+    whose windows run from position P-1 into the upper halo. Every entry of the other rows finds its
+    middle segment and no outer one. Return None when a row would be needed both ways.
+    """
+    roads = np.zeros((build.positions, build.slope_bins, P.ROAD_ENTRIES), dtype=np.uint32)
+    kinds = {}
+    for hits in planes:
+        inner, middle, outer = F.run_frame(hits, tables, cfg, tracking=False).region_lists
+        if any(len(kept) != P.SEG_CAP for kept in (inner, middle, outer)):
+            return None
+        empty = free_position(build, outer)
+        for index, segment in enumerate(inner):
+            matching = index >= len(inner) - MATCHING
+            row = (segment.position, segment.lo_axial >> 1)
+            if kinds.setdefault(row, matching) != matching:
+                return None
+            for entry in range(P.ROAD_ENTRIES):
+                class_id = classes[entry % len(classes)]
+                if not matching:
+                    word = F.encode_road(middle[entry].position, 1, empty, 1, class_id)
+                elif entry == 0:
+                    edge = build.positions - 1
+                    word = F.encode_road(edge, 8, edge, 8, class_id)
+                else:
+                    word = F.encode_road(middle[entry].position, 1,
+                                         outer[3 * entry % len(outer)].position, 1, class_id)
+                roads[row + (entry,)] = word
+    return roads
+
+
+def upper_neighbour(build, hits):
+    """The frame's hits with a middle and an outer segment planted alone in the lower band."""
+    plane = hits.copy()
+    plane[list(MASKED), :, :BAND_CLEAR] = False
+    for region in (1, 2):
+        SP.place_segment(plane, build, region, UPPER_CELL, BAND_PATTERN, P.PHI_CENTER)
+    return plane
+
+
+def late_timing(plan, groups, resume=None):
+    """Give each group a time-out close and a release on the floor behind it.
+
+    In frame T lanes 2 to 5 stop six beats short, their last beat 8 cycles after the anchor, so
+    they time out 40 cycles after it and the window closes then. Lanes 0 and 1 end frame T+1 26
+    cycles after T and lanes 2 to 5 stay silent, so T+1 is held by the release floor. With
+    resume None lanes 2 to 5 also skip T+2, and lanes 0 and 1 start it two cycles after T's close
+    at the earliest, because a header while they hold T and T+1 would overrun. Otherwise every
+    lane starts T+2 `resume` cycles after T's close.
+    """
+    for first in groups:
+        anchor = plan.frames[first][0].trailer_cycle
+        close = anchor + LAST_BEAT + LANE_TIMEOUT
+        for lane in range(2, P.LANES):
+            cut = plan.frames[first][lane]
+            keep = len(cut.beats) - SHORT_BEATS
+            cut.truncate(keep)
+            cut.gap_before(keep - 1, anchor + LAST_BEAT - cut.cycles[-1])
+            plan.frames[first + 1][lane].silence()
+        for lane in (0, 1):
+            following = plan.frames[first + 1][lane]
+            following.shift(anchor + S.CADENCE_MIN - following.trailer_cycle)
+        header = plan.frames[first + 2][0].cycles[0]
+        if resume is None:
+            for lane in range(2, P.LANES):
+                plan.frames[first + 2][lane].silence()
+            move = max(0, close + 2 - header)
+        else:
+            move = close + resume - header
+        for lane_frame in plan.frames[first + 2]:
+            lane_frame.shift(move)
+
+
+class WorstCase(SP.ShareTest):
+    """Groups of late releases at the caps between ordinary frames, checked with the model."""
+
+    FRAMES = 21
+    GROUPS = (3, 9, 15)
+    RESUME = None
+
+    async def body(self):
+        self.start_share()
+        build = self.build
+        rng = self.rng
+        cfg = dict(SP.tracking_config(), dead_credit=FULL_CREDIT)
+
+        # Draw frames whose rows do not clash
+        dead = masked_plane(rng, build)
+        classes = [int(c) for c in rng.choice(P.CLASSES, 8, replace=False)]
+        for _ in range(50):
+            shapes = home_planes(rng, build, dead, 3)
+            roads = worst_roads(build, shapes, F.Tables(build, dead=dead), cfg, classes)
+            if roads is not None:
+                break
+        assert roads is not None, "no inner layouts with separate matching rows"
+        tables = F.Tables(build, dead=dead, roads=roads, coefs=TS.random_coefficients(rng, classes))
+
+        # Load the mask, roads and registers
+        await self.wait_init()
+        loader = SP.RecordedLoader(self)
+        await loader.load_masks(MASK_BANK, dead=dead)
+        self.logger.info(f"{loader.writes} dead mask words into bank {MASK_BANK}")
+        await self.load_tables(tables, SP.ABSOLUTE)
+        await self.ctrl(RG.MASK_SWAP)
+        await self.write_ok(self.regs.DEAD_CREDIT, FULL_CREDIT)
+        await self.share_ctrl(SP.SHARE_ON)
+
+        # Send the run with an input-loss gap ahead of T and T+1 of each group
+        planes = [shapes[index % len(shapes)] for index in range(self.FRAMES)]
+        gaps = {index for first in self.GROUPS for index in (first, first + 1)}
+        first_number = self.run.number
+        numbers = []
+        for index in range(self.FRAMES):
+            skipped = sum(1 for gap in gaps if gap <= index)
+            numbers.append((first_number + index + skipped) & SP.MASK32)
+
+        def edit(plan):
+            for index, lane_frames in enumerate(plan.frames):
+                for lane_frame in lane_frames:
+                    lane_frame.renumber(numbers[index])
+            late_timing(plan, self.GROUPS, self.RESUME)
+
+        _, last = self.run.send(planes, start=self.bench.cycle + LEAD, edit=edit)
+        self.run.number = (numbers[-1] + 1) & SP.MASK32
+
+        # Place both neighbours' packets at each frame's deadline
+        index_of = {number: index for index, number in enumerate(numbers)}
+        uppers = [upper_neighbour(build, hits) for hits in planes]
+        for released in self.timing():
+            index = index_of[released.frame]
+            deadline = released.send_cycle + SH.TOLERANCE
+            for edge, neighbour in ((SH.LOWER, planes[index]), (SH.UPPER, uppers[index])):
+                beats = SP.band_packet(build, neighbour, released.frame, 1 - edge)
+                self.ports.drive_packet(edge, beats, deadline)
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+
+        # Report each frame's release distance and latency before the checks
+        expected = self.expect()
+        packets, _ = split_packets(self.bench.beats)
+        received = {packet[0].data & SP.MASK32: packet[-1].cycle
+                    for packet in packets if len(packet) >= 2}
+        by_number = SP.status_by_frame(expected)
+        latencies = {}
+        inner_matches = {}
+        for released, status, result in expected.frames:
+            latency = None
+            if released.frame in received:
+                latency = received[released.frame] - released.anchor
+            latencies[released.frame] = latency
+            matches, _, _ = F.link(result.region_lists, tables.roads, tables.road_uncorrectable(),
+                                   build.wires, None, SH.halo_segments(build, released.halos),
+                                   SP.ABSOLUTE)
+            inner_matches[released.frame] = [sum(1 for m in matches if m.indexes[0] == i)
+                                             for i in range(P.SEG_CAP)]
+            through_halo = sum(1 for m in matches if any(m.halo))
+            measured = "no packet received"
+            if latency is not None:
+                measured = f"last beat at anchor + {latency}"
+            self.logger.info(f"frame {released.frame:#x}: anchor {released.anchor}, release "
+                             f"{released.release} (anchor + {released.release - released.anchor}), "
+                             f"gap {released.gap is not None}, lane codes {status.lane_code}, "
+                             f"matches per inner segment {inner_matches[released.frame]} "
+                             f"({through_halo} through the halo), {measured}")
+        for first in self.GROUPS:
+            tight, held = (by_number[numbers[index]][0] for index in (first, first + 1))
+            self.logger.info(f"group at frame {tight.frame:#x}: release - anchor "
+                             f"{tight.release - tight.anchor} after the time-out close, then "
+                             f"{held.release - held.anchor} on the release floor")
+
+        # Check records, send ports, counters and log against the model
+        await self.check()
+
+        # Check that the stimulus has the intended shape
+        for released, status, result in expected.frames:
+            per_inner = inner_matches[released.frame]
+            assert not released.late, f"the model makes frame {released.frame:#x} late"
+            assert status.track_count == P.TRACK_CAP, \
+                f"frame {released.frame:#x}: {status.track_count} tracks"
+            want = [0] * (P.SEG_CAP - MATCHING) + [P.ROAD_ENTRIES] * MATCHING
+            assert per_inner == want, f"frame {released.frame:#x}: matches per inner {per_inner}"
+            assert all(len(kept) == P.SEG_CAP for kept in result.region_lists)
+            assert all(halo.complete for halo in released.halos)
+        for first in self.GROUPS:
+            tight, held = (by_number[numbers[index]][0] for index in (first, first + 1))
+            assert tight.release - tight.anchor == S.RELEASE_RESERVE, tight
+            assert held.release - held.anchor == S.RELEASE_RESERVE - 2, held
+            assert tight.gap is not None and held.gap is not None
+
+        # Check that no frame was late
+        counters = await self.bus.sector_counters()
+        found = sorted({latency for latency in latencies.values() if latency is not None})
+        self.logger.info(f"LATE_FRAMES {counters['LATE_FRAMES']}, latencies {found} "
+                         f"(L = {S.LATENCY})")
+        assert counters["LATE_FRAMES"] == 0, counters["LATE_FRAMES"]
+        assert set(latencies.values()) == {S.LATENCY}, f"latencies {found}"
+
+
+@pyuvm.test()
+class test_share_latency_worst(WorstCase):
+    """The tightest frames for the latency, with sharing on and packets at the deadline.
+
+    Each group has a frame T released 40 cycles after its anchor by a time-out close and the
+    frame after it held 38 cycles by the release floor, both with an input-loss gap, between
+    ordinary frames at one per 32 cycles. Lanes 2 to 5 carry hits on dead wires only, and a dead
+    credit of 6 gives the middle and outer regions their segments from the mask, so every frame
+    keeps 8 segments in each region. Only the last two kept inner segments match, 8 entries each,
+    and both neighbours' packets arrive exactly K = 12 cycles after this block's send cycle. Every
+    frame must leave at L with no late frame.
+    """
+
+    SEED = 81
+
+
+@pyuvm.test(expect_fail=True)
+class test_share_latency_resume_after_timeout(WorstCase):
+    """The same groups with every lane starting T+2 two cycles after T's time-out close.
+
+    Lanes 2 to 5 hunt from the close, so T+1's window opens in the next cycle with lanes 0 and 1
+    alone, before the headers lock lanes 2 to 5, and T+1 is released on the floor. T+2 then has
+    every lane and a release 21 cycles (large build) or 33 cycles (small build) after its anchor.
+    """
+
+    SEED = 82
+    RESUME = 2
