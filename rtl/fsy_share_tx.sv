@@ -153,7 +153,7 @@ module fsy_share_tx
   end
 
   always_ff @(posedge clk_i) begin
-    if (active && step == STEP_W'(LAST_STEP - 1)) begin
+    if (running_q && step_q == STEP_W'(LAST_STEP - 1)) begin
       crc_q <= crc_d;
     end
   end
