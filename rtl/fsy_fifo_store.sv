@@ -271,6 +271,7 @@ module fsy_fifo_store
         .WIDTH(CODEWORD_W)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (bank_read || bank_write[bank]),
         .we_i   (bank_write[bank]),
         .addr_i (row),

@@ -8,6 +8,7 @@ module fsy_sp_ram #(
     localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic              req_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
@@ -222,8 +223,10 @@ module fsy_sp_ram #(
 
   end
 
-  `FSY_ASSERT_KNOWN(RequestKnown, req_i, clk_i, 1'b1)
-  `FSY_ASSERT_KNOWN(AccessKnown, req_i ? {we_i, addr_i} : '0, clk_i, 1'b1)
-  `FSY_ASSERT(AddressInRange, !req_i || 32'(addr_i) < DEPTH, clk_i, 1'b1)
+  // The reset only disables these checks, since a start from random state holds the requesters'
+  // flops until the first edge in reset
+  `FSY_ASSERT_KNOWN(RequestKnown, req_i, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(AccessKnown, req_i ? {we_i, addr_i} : '0, clk_i, rst_ni)
+  `FSY_ASSERT(AddressInRange, !req_i || 32'(addr_i) < DEPTH, clk_i, rst_ni)
 
 endmodule

@@ -650,6 +650,7 @@ module fsy_spy
       .WIDTH(HIT_WORDS * WORD_CODE_W)
   ) u_hit_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (hit_req),
       .we_i   (hit_we),
       .addr_i (hit_addr),
@@ -662,6 +663,7 @@ module fsy_spy
       .WIDTH(SEG_WORDS * WORD_CODE_W)
   ) u_seg_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (seg_req),
       .we_i   (seg_we),
       .addr_i (seg_addr),
@@ -674,6 +676,7 @@ module fsy_spy
       .WIDTH(ENTRY_WORDS * WORD_CODE_W)
   ) u_entry_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (entry_req),
       .we_i   (entry_we),
       .addr_i (entry_addr),

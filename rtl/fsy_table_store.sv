@@ -163,6 +163,7 @@ module fsy_table_store
         .WIDTH(WORD_W)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (ram_req[r]),
         .we_i   (ram_we),
         .addr_i (ram_addr),
