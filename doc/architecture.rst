@@ -485,6 +485,9 @@ the release in the large build and 24 in the small build):
      - Header, band and last beat on both send ports (``SEND_LAST_DELAY`` = 0)
    * - C + 12
      - Last receive cycle of a packet that the frame uses (K = ``SHARE_TOLERANCE`` = 12)
+   * - C + 13
+     - ``deadline_o`` of the send unit, registered in each receive port, where the packet judged in
+       C + 14 (last beat in C + 12) is the last to take part
    * - C + 15
      - ``halo_valid_o`` of both receive ports with the frame's halos (``HALO_DELAY``)
    * - C + 15 on
