@@ -267,10 +267,11 @@ each index passes five stages, one cycle each:
      - Compares each hit wire and layer with the 24 places of the superlayer's set and keeps the time bin
        of the lowest match
    * - Reference
-     - Picks the first timed layer in the order 2, 3, 1, 4, 0, 5 and reads ``N[k][l]`` and ``Dist[t]``
+     - Picks the first timed layer in the order 2, 3, 1, 4, 0, 5 and reads ``N[k][l]``, ``N[k][0]`` and
+       ``Dist[t]``
    * - Correction
-     - Forms ``c = s Dist[t] - N[k][l]``, or zero when no layer is timed or ``refine_on`` is clear, and
-       writes it into the table at the end of the cycle
+     - Forms ``c = N[k][0] + s Dist[t] - N[k][l]``, or zero when no layer is timed or ``refine_on`` is clear,
+       and writes it into the table at the end of the cycle
 
 Index 7 is written at the end of cycle 11 and ``done_o`` is high in cycle 12, so a read in the cycle of
 ``done_o`` already returns the frame's last corrections. The road linker holds a frame's matches until this

@@ -45,8 +45,8 @@ module fsy_drift_refine
   localparam int unsigned STEREO = 1;
   localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(SEG_CAP - 1);
   localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS - 1);
-  localparam int CORR_MIN = -((1 << DISTANCE_W) - 1);
-  localparam int CORR_MAX = 1 << (NOMINAL_W - 1);
+  localparam int CORR_MIN = -(1 << (NOMINAL_W - 1)) - ((1 << DISTANCE_W) - 1);
+  localparam int CORR_MAX = (1 << (NOMINAL_W - 1)) - 1 + (1 << (NOMINAL_W - 1));
 
   // Reference layers, first choice first
   localparam int unsigned REFERENCE_ORDER[LAYERS] = '{2, 3, 1, 4, 0, 5};
@@ -73,6 +73,7 @@ module fsy_drift_refine
 
   typedef struct packed {
     logic refined;
+    logic [NOMINAL_W-1:0] zero_nominal;
     logic [NOMINAL_W-1:0] nominal;
     logic [DISTANCE_W-1:0] distance;
   } reference_seg_t;
@@ -113,6 +114,7 @@ module fsy_drift_refine
   match_seg_t     [REGIONS-1:0][  KINDS-1:0]              match_q;
   reference_seg_t [REGIONS-1:0][  KINDS-1:0]              reference_d;
   reference_seg_t [REGIONS-1:0][  KINDS-1:0]              reference_q;
+  logic           [REGIONS-1:0][  KINDS-1:0][   CORR_W:0] corr_sum;
   rseg_corr_t     [REGIONS-1:0]                           corr_d;
 
   // Correction table and read port
@@ -279,8 +281,9 @@ module fsy_drift_refine
             nominal = nominal_i[frame_q.mask_bank][match_q[r][kind].slope][REFERENCE_ORDER[choice]];
           end
         end
-        reference_d[r][kind].refined  = found && frame_q.cfg.refine_on;
-        reference_d[r][kind].nominal  = nominal;
+        reference_d[r][kind].refined = found && frame_q.cfg.refine_on;
+        reference_d[r][kind].zero_nominal = nominal_i[frame_q.mask_bank][match_q[r][kind].slope][0];
+        reference_d[r][kind].nominal = nominal;
         reference_d[r][kind].distance = distance_i[frame_q.mask_bank][bin];
       end
     end
@@ -292,18 +295,20 @@ module fsy_drift_refine
     end
   end
 
-  // Subtract the crossing from the signed distance
+  // Move the signed distance from the reference crossing to the layer-0 crossing
   always_comb begin
-    logic [CORR_W-1:0] distance;
-    logic [CORR_W-1:0] nominal;
-    logic [CORR_W-1:0] value;
+    logic [CORR_W:0] distance;
+    logic [CORR_W:0] zero_nominal;
+    logic [CORR_W:0] nominal;
     for (int r = 0; r < REGIONS; r++) begin
       for (int kind = 0; kind < KINDS; kind++) begin
-        distance = CORR_W'(reference_q[r][kind].distance);
-        nominal = CORR_W'($signed(reference_q[r][kind].nominal));
-        value = nominal[CORR_W-1] ? -distance - nominal : distance - nominal;
+        distance = (CORR_W + 1)'(reference_q[r][kind].distance);
+        zero_nominal = (CORR_W + 1)'($signed(reference_q[r][kind].zero_nominal));
+        nominal = (CORR_W + 1)'($signed(reference_q[r][kind].nominal));
+        corr_sum[r][kind] = nominal[CORR_W] ? zero_nominal - distance - nominal :
+            zero_nominal + distance - nominal;
         corr_d[r][kind].refined = reference_q[r][kind].refined;
-        corr_d[r][kind].value = reference_q[r][kind].refined ? value : '0;
+        corr_d[r][kind].value = reference_q[r][kind].refined ? corr_sum[r][kind][CORR_W-1:0] : '0;
       end
     end
   end
@@ -403,8 +408,8 @@ module fsy_drift_refine
       // Compare the range by hand, since Verilator takes a negated inside range as false
       for (int kind = 0; kind < KINDS; kind++) begin
         corr_out_of_range[r][kind] = corr_d[r][kind].refined &&
-            (int'($signed(corr_d[r][kind].value)) < CORR_MIN ||
-             int'($signed(corr_d[r][kind].value)) > CORR_MAX);
+            (int'($signed(corr_sum[r][kind])) < CORR_MIN ||
+             int'($signed(corr_sum[r][kind])) > CORR_MAX);
       end
     end
   end

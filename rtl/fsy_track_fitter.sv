@@ -55,8 +55,8 @@ module fsy_track_fitter
   localparam int unsigned INNER = 0;
   localparam int unsigned MIDDLE = 1;
   localparam int unsigned OUTER = 2;
-  localparam int CORR_MIN = -((1 << DISTANCE_W) - 1);
-  localparam int CORR_MAX = 1 << (NOMINAL_W - 1);
+  localparam int CORR_MIN = -(1 << (NOMINAL_W - 1)) - ((1 << DISTANCE_W) - 1);
+  localparam int CORR_MAX = (1 << (NOMINAL_W - 1)) - 1 + (1 << (NOMINAL_W - 1));
   localparam logic signed [SHIFTED_W-1:0] CODE_MAX = SHIFTED_W'((1 << (CODE_W - 1)) - 1);
   localparam logic signed [SHIFTED_W-1:0] CODE_MIN = -SHIFTED_W'(1 << (CODE_W - 1));
 

@@ -998,7 +998,7 @@ def test_refinement_follows_the_reference_order():
                                 nominal, distance)
         crossing = int(nominal[pattern, layer])
         sign = 1 if crossing >= 0 else -1
-        want = sign * int(distance[15 - layer]) - crossing
+        want = int(nominal[pattern, 0]) + sign * int(distance[15 - layer]) - crossing
         assert (got.value, got.refined, got.layer) == (want, True, layer)
     assert DR.refine_segment(cell, pattern, 0b000100, {(2, wires[2] + 1): 3},
                              shift, nominal, distance) == DR.UNREFINED
@@ -1134,7 +1134,7 @@ def test_refined_resolution(build):
         frame = T.generate_timed_frame(rng, build, 3)
         result = F.run_frame(frame.hits, tables, cfg, entries=[
             words + [0] * (24 - len(words)) for words in frame.entries])
-        estimates += T.layer0_estimates(result, frame.images, tables.nominal)
+        estimates += T.layer0_estimates(result, frame.images)
     refined = T.rms(e.refined_error for e in estimates)
     unrefined = T.rms(e.unrefined_error for e in estimates)
     assert all(e.is_refined for e in estimates)

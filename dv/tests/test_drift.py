@@ -148,7 +148,7 @@ class test_drift_resolution(DriftTest):
         expected, _ = self.check_drift(tables, drift_config(), self.FRAMES)
         estimates = []
         for (released, _, result), frame in zip(expected.frames, timed):
-            estimates += T.layer0_estimates(result, frame.images, tables.nominal)
+            estimates += T.layer0_estimates(result, frame.images)
         refined = T.rms(e.refined_error for e in estimates)
         cells = T.rms(e.unrefined_error for e in estimates)
         share = sum(e.is_refined for e in estimates)

@@ -46,7 +46,8 @@ def refine_segment(cell, pattern, vector, lookup, shift, nominal, distance):
             continue
         crossing = int(nominal[pattern, layer])
         sign = 1 if crossing >= 0 else -1
-        return Correction(sign * int(distance[time_bin]) - crossing, True, layer)
+        value = int(nominal[pattern, 0]) + sign * int(distance[time_bin]) - crossing
+        return Correction(value, True, layer)
     return UNREFINED
 
 
@@ -85,11 +86,11 @@ def fit_corrections(pairs):
             out_s - out_a)
 
 
-def layer0_estimate(cell, pattern, correction, nominal):
+def layer0_estimate(cell, correction):
     """Layer-0 cell coordinate of a segment: refined, or the cell itself."""
     if not correction.refined:
         return float(cell)
-    return cell + (int(nominal[pattern, 0]) + correction.value) / SUBCELL
+    return cell + correction.value / SUBCELL
 
 
 # Nominal crossing and distance table words of the table windows

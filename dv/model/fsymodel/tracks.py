@@ -343,7 +343,7 @@ class Layer0Estimate:
         return self.unrefined - self.true
 
 
-def layer0_estimates(result, images, nominal, refined_only=False):
+def layer0_estimates(result, images, refined_only=False):
     """Layer-0 estimates of every superlayer segment of the kept region segments.
 
     images[s] lists the generated (x0, slope) of superlayer s. A segment is
@@ -365,7 +365,7 @@ def layer0_estimates(result, images, nominal, refined_only=False):
                 true = min(near, key=lambda x0: abs(x0 - cell))
                 estimates.append(Layer0Estimate(
                     sl, cell, pattern, true,
-                    DR.layer0_estimate(cell, pattern, correction, nominal),
+                    DR.layer0_estimate(cell, correction),
                     float(cell), correction.refined))
     return estimates
 
