@@ -24,6 +24,7 @@ run. The last line printed is ``N passed, N failed``.
 import argparse
 import ast
 import concurrent.futures
+import functools
 import hashlib
 import os
 import re
@@ -194,11 +195,16 @@ def chosen_tests(module, wanted):
     return sorted({n for group in names for n in group})
 
 
+@functools.cache
+def cocotb_config(option):
+    """Return one answer of cocotb's configuration tool."""
+    return subprocess.check_output([sys.executable, "-m", "cocotb_tools.config", option], text=True).strip()
+
+
 def cocotb_env(module, build, results, seed, rtl_root):
     """Return the environment of one cocotb run."""
-    config = [sys.executable, "-m", "cocotb_tools.config"]
-    libpython = subprocess.check_output(config + ["--libpython"], text=True).strip()
-    entry = subprocess.check_output(config + ["--pygpi-entry-point"], text=True).strip()
+    libpython = cocotb_config("--libpython")
+    entry = cocotb_config("--pygpi-entry-point")
     python_path = [str(module.folder), str(REPO / "dv" / "tb"), str(REPO / "dv" / "model"), str(REPO / "dv")]
     if os.environ.get("PYTHONPATH"):
         python_path.append(os.environ["PYTHONPATH"])
@@ -388,9 +394,8 @@ class Runner:
             log = folder / "build.log"
             log.write_text("")
             say(f"build {module.toplevel} [{build}] with Verilator")
-            config = [sys.executable, "-m", "cocotb_tools.config"]
-            lib_dir = subprocess.check_output(config + ["--lib-dir"], text=True).strip()
-            share = subprocess.check_output(config + ["--share"], text=True).strip()
+            lib_dir = cocotb_config("--lib-dir")
+            share = cocotb_config("--share")
 
             # Open to the testbench only the toplevel's ports and the RAM models'
             # arrays. A signal that VPI may write is evaluated again on every
