@@ -28,7 +28,9 @@ and cadence flags, the start value of the cycle counter and the register inputs 
 The properties sit in ``fsy_aligner_checks``, which a ``bind`` statement attaches to every instance of
 ``fsy_aligner``. They watch the aligner at its ports: a completion event hands a buffer to the aligner and a
 ``buffer_free_o`` pulse hands it back. The window's close, release and discard strobes and the held
-completions are read inside the aligner.
+completions are read inside the aligner. A window that closes while the previous frame is still in flight
+keeps its completions in the held queues until that frame has left, and hands them over to the decision
+then.
 
 .. list-table::
    :header-rows: 1
@@ -36,20 +38,22 @@ completions are read inside the aligner.
 
    * - Property
      - What it states
-   * - ``CloseWithNoneInFlight``
-     - A window closes only when no earlier window waits for its release or discard, so frames leave in the
-       order their windows closed.
+   * - ``StartWithNoneInFlight``
+     - A closed window hands its completions to the decision only when no earlier window waits for its
+       release or discard, so frames leave in the order their windows closed.
    * - ``FireOnlyInFlight``, ``ReleaseOrDiscard``
      - Every release or discard ends exactly one closed window, so each window releases at most once.
    * - ``ReleaseIsWindow``
      - The release strobe at the port follows the release of the window in flight.
    * - ``WindowHandsBack``
-     - The cycle after a release or discard, every lane that the window took gets back exactly the buffer of
-       the completion the window took.
+     - The cycle after a release or discard, every lane that the window took gets back the buffer of the
+       completion the window took, and besides it at most the buffer of a completion that arrived late in the
+       cycle before.
    * - ``ReleaseAnchorTaken``
      - The anchor of a released frame is the completion cycle of one of the completions its own window took.
    * - ``TakeOldest``
-     - A window takes the oldest completion that each lane has handed over and not got back.
+     - At the hand-over a window takes the oldest completion that each of its lanes has handed over and not
+       got back.
    * - ``FreeOnlyCompleted``
      - A buffer is handed back only while it holds a completion, so no completion is taken twice.
    * - ``DoneOnFreeBuffer``

@@ -103,10 +103,13 @@ Weaknesses
        taken as its hit beats. When it proves an overrun, a good header among those two beats is missed,
        where the specification would start a frame on it. Within the input contract those beats can only be
        hit data that happens to carry the header marker and the lane's id. Found by reasoning, not by a test.
-   * - One window in flight in the aligner
-     - A new window opens only after the previous frame has been released or discarded. Within the input
-       contract this never delays a window. With trailers less than 26 cycles apart on most lanes a window can
-       open later than the specification says.
+   * - One queued window in the aligner
+     - A window that closes while the previous frame waits for its release is queued, and its completions are
+       handed to the decision, and shown to the receiver as taken, once that frame has left. Until then no
+       further window opens, and a header on a lane of the queued window still counts the queued completion
+       as waiting. Either differs from the specification only if a third window could open, or a lane could
+       complete twice more, before the previous release. The spy takes its commands for a queued frame at the
+       hand-over rather than at the close. Found by reasoning, not by a test.
    * - Spy reads between a freeze and the next judgement are checked against the specification
      - The model judges a frame at its release and the block at its summary, so ``test_spy`` compares the
        reads between a freeze and the judgement of the next frame that an arm or request reaches with the

@@ -34,8 +34,13 @@ module fsy_aligner
   // and a few cycles more, so a write or a swap answered after the close never reaches the frame.
   // The bank inputs change only when a swap is written, and the register file completes a swap on
   // the release that carries the shadow bank, so a bank sampled at the close still holds at the
-  // release. A new window opens only once the previous frame is released or discarded, which the
-  // input contract always allows.
+  // release.
+  //
+  // A window that closes while the previous frame is still in the decision or waits for its
+  // release is queued. Its completions stay at the head of the held completions, and the receiver
+  // is told of the take, only when the previous frame has left, because a receiver keeps one taken
+  // buffer awaiting release. The next window opens only after that hand-over, and close_o pulses
+  // at the hand-over so that the spy pairs each pulse with the next release.
 
   localparam int unsigned BUFFERS = LANE_BUFFERS;
   localparam int unsigned LANE_COUNT_W = 3;
@@ -47,10 +52,9 @@ module fsy_aligner
   localparam int unsigned HELD_AGE_LIMIT = 1024;
   localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     WINDOW_IDLE,
-    WINDOW_OPEN,
-    WINDOW_CLOSED
+    WINDOW_OPEN
   } window_e;
 
   function automatic logic [LANE_COUNT_W-1:0] count_ones(input logic [LANES-1:0] bits);
@@ -104,6 +108,25 @@ module fsy_aligner
   logic        [       LANES-1:0]                    late_now;
   logic        [       LANES-1:0]                    report;
 
+  // Hand-over to the decision
+  logic                                              busy_q;
+  logic                                              queued_q;
+  logic        [       LANES-1:0]                    queued_taken_q;
+  logic        [       LANES-1:0]                    queued_late_q;
+  logic        [       LANES-1:0]                    queued_report_q;
+  lane_code_e  [       LANES-1:0]                    queued_code_q;
+  cfg_t                                              queued_cfg_q;
+  logic                                              queued_table_bank_q;
+  logic                                              queued_mask_bank_q;
+  logic                                              start;
+  logic        [       LANES-1:0]                    start_taken;
+  logic        [       LANES-1:0]                    start_late;
+  logic        [       LANES-1:0]                    start_report;
+  lane_code_e  [       LANES-1:0]                    start_code;
+  cfg_t                                              close_cfg;
+  logic                                              close_table_bank;
+  logic                                              close_mask_bank;
+
   // Lane events
   logic        [       LANES-1:0]                    done;
   logic        [       LANES-1:0]                    abort;
@@ -156,7 +179,7 @@ module fsy_aligner
   assign held_count = count_ones(held);
 
   // Open when half the present lanes, rounded up, hold a completion
-  assign open = window_q == WINDOW_IDLE && held != '0 &&
+  assign open = window_q == WINDOW_IDLE && !queued_q && held != '0 &&
       {held_count, 1'b0} >= {1'b0, present_count};
   assign waited = open ? present : waited_q;
   assign open_held = open ? held : open_held_q;
@@ -174,6 +197,18 @@ module fsy_aligner
   // Report a pending code at a close that takes nothing from the lane and finds it not late
   assign report = close ? pending_valid_q & ~held & ~late_code : '0;
 
+  // Hand a closed window to the decision once the previous frame has left it
+  assign start = !busy_q && (queued_q || close);
+  assign start_taken = queued_q ? queued_taken_q : held;
+  assign start_late = queued_q ? queued_late_q : late_code;
+  assign start_report = queued_q ? queued_report_q : report;
+  assign start_code = queued_q ? queued_code_q : pending_code_q;
+
+  // Sample the registers and banks at the close
+  assign close_cfg = cfg_pipe_q[CFG_DELAY-1];
+  assign close_table_bank = table_bank_pipe_q[CFG_DELAY-1];
+  assign close_mask_bank = mask_bank_pipe_q[CFG_DELAY-1];
+
   // Sort the lane events
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -181,7 +216,7 @@ module fsy_aligner
       abort[lane] = lane_event_i[lane].kind == LANE_EV_ABORT;
       late_discard[lane] = done[lane] && late_now[lane];
       push[lane] = done[lane] && !late_now[lane];
-      pop[lane] = close && held[lane];
+      pop[lane] = start && start_taken[lane];
     end
   end
 
@@ -234,18 +269,13 @@ module fsy_aligner
     case (window_q)
       WINDOW_IDLE: begin
         if (open) begin
-          window_d = close ? WINDOW_CLOSED : WINDOW_OPEN;
+          window_d = close ? WINDOW_IDLE : WINDOW_OPEN;
           age_d = AGE_W'(1);
         end
       end
       WINDOW_OPEN: begin
         age_d = age_q + 1'b1;
         if (close) begin
-          window_d = WINDOW_CLOSED;
-        end
-      end
-      WINDOW_CLOSED: begin
-        if (release_fire || discard_fire) begin
           window_d = WINDOW_IDLE;
         end
       end
@@ -270,6 +300,15 @@ module fsy_aligner
       pending_code_q <= {LANES{LANE_ABSENT}};
       window_q <= WINDOW_IDLE;
       age_q <= '0;
+      busy_q <= 1'b0;
+      queued_q <= 1'b0;
+      queued_taken_q <= '0;
+      queued_late_q <= '0;
+      queued_report_q <= '0;
+      queued_code_q <= {LANES{LANE_ABSENT}};
+      queued_cfg_q <= default_cfg();
+      queued_table_bank_q <= 1'b0;
+      queued_mask_bank_q <= 1'b0;
       waited_q <= '0;
       open_held_q <= '0;
       rank_q <= '0;
@@ -297,6 +336,28 @@ module fsy_aligner
       pending_code_q <= pending_code_d;
       window_q <= window_d;
       age_q <= age_d;
+
+      // Hold a window that closes behind a frame in flight
+      if (start) begin
+        busy_q <= 1'b1;
+      end else if (release_fire || discard_fire) begin
+        busy_q <= 1'b0;
+      end
+      if (start) begin
+        queued_q <= 1'b0;
+      end else if (close) begin
+        queued_q <= 1'b1;
+      end
+      if (close && !start) begin
+        queued_taken_q <= held;
+        queued_late_q <= late_code;
+        queued_report_q <= report;
+        queued_code_q <= pending_code_q;
+        queued_cfg_q <= close_cfg;
+        queued_table_bank_q <= close_table_bank;
+        queued_mask_bank_q <= close_mask_bank;
+      end
+
       if (open) begin
         waited_q <= waited;
         open_held_q <= open_held;
@@ -318,10 +379,10 @@ module fsy_aligner
       cfg_pipe_q <= {cfg_pipe_q[CFG_DELAY-2:0], cfg_i};
       table_bank_pipe_q <= {table_bank_pipe_q[CFG_DELAY-2:0], table_bank_i};
       mask_bank_pipe_q <= {mask_bank_pipe_q[CFG_DELAY-2:0], mask_bank_i};
-      if (close) begin
-        cfg_close_q <= cfg_pipe_q[CFG_DELAY-1];
-        table_bank_close_q <= table_bank_pipe_q[CFG_DELAY-1];
-        mask_bank_close_q <= mask_bank_pipe_q[CFG_DELAY-1];
+      if (start) begin
+        cfg_close_q <= queued_q ? queued_cfg_q : close_cfg;
+        table_bank_close_q <= queued_q ? queued_table_bank_q : close_table_bank;
+        mask_bank_close_q <= queued_q ? queued_mask_bank_q : close_mask_bank;
       end
     end
   end
@@ -330,14 +391,14 @@ module fsy_aligner
   fsy_align_decide u_decide (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .close_i         (close),
-      .taken_i         (held),
+      .close_i         (start),
+      .taken_i         (start_taken),
       .entry_i         (head_q),
       .open_held_i     (open_held),
       .rank_i          (rank),
-      .late_i          (late_code),
-      .pending_valid_i (pending_valid_q),
-      .pending_code_i  (pending_code_q),
+      .late_i          (start_late),
+      .pending_valid_i (start_report),
+      .pending_code_i  (start_code),
       .expected_i      (expected_q),
       .expected_known_i(expected_known_q),
       .decided_o       (decided),
@@ -409,7 +470,7 @@ module fsy_aligner
     end else begin
       take_q <= take_d;
       free_q <= free_d;
-      close_q <= close;
+      close_q <= start;
       release_q <= release_fire;
       discarded_q <= discard_fire;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -476,15 +537,18 @@ module fsy_aligner
                 |=> !pending_valid_q[lane],
                 clk_i, rst_ni)
     `FSY_ASSERT(ReportedPendingDecided,
-                report[lane] |-> ##DECIDE_DELAY decision.lane_code[lane] == $past(
-                    pending_code_q[lane], DECIDE_DELAY
+                start && start_report[lane] |-> ##DECIDE_DELAY decision.lane_code[lane] == $past(
+                    start_code[lane], DECIDE_DELAY
                 ),
                 clk_i, rst_ni)
   end
 
-  `FSY_ASSERT(OneWindowOpen, open |-> window_q == WINDOW_IDLE && !ready_q, clk_i, rst_ni)
-  `FSY_ASSERT(CloseAtMostOnce, close |-> window_q != WINDOW_CLOSED, clk_i, rst_ni)
-  `FSY_ASSERT(DecisionWhileClosed, decided |-> window_q == WINDOW_CLOSED, clk_i, rst_ni)
+  `FSY_ASSERT(OneWindowOpen, open |-> window_q == WINDOW_IDLE && !queued_q, clk_i, rst_ni)
+  `FSY_ASSERT(CloseAtMostOnce, close |-> !queued_q, clk_i, rst_ni)
+  `FSY_ASSERT(DecisionWhileClosed, decided |-> busy_q, clk_i, rst_ni)
+  `FSY_ASSERT(QueuedWithoutWindow, queued_q |-> window_q == WINDOW_IDLE, clk_i, rst_ni)
+  `FSY_ASSERT(QueuedStartsOnceFree, queued_q && !busy_q |-> start, clk_i, rst_ni)
+  `FSY_ASSERT(ReadyWhileBusy, ready_q |-> busy_q, clk_i, rst_ni)
   `FSY_ASSERT(WindowBounded, window_q == WINDOW_OPEN |-> age_q <= AGE_W'(SKEW_WINDOW), clk_i,
               rst_ni)
   `FSY_ASSERT(ReleaseSpacing, release_q |=> !release_q [* RELEASE_FLOOR - 1], clk_i, rst_ni)

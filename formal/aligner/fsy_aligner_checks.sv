@@ -14,6 +14,8 @@ module fsy_aligner_checks
     input logic        [TIME_W-1:0]                    anchor_i,
     input logic                                        open_i,
     input logic                                        close_i,
+    input logic                                        start_i,
+    input logic        [ LANES-1:0]                    start_taken_i,
     input logic                                        release_fire_i,
     input logic                                        discard_fire_i,
     input logic                                        window_closed_i,
@@ -27,7 +29,8 @@ module fsy_aligner_checks
 
   // The checks watch the receiver side of the aligner only through its ports: a completion event
   // hands a buffer to the aligner and a buffer_free pulse hands it back. The window signals tie
-  // each hand-back to the window that took the completion. A receiver judges a header in the
+  // each hand-back to the window that took the completion, from the hand-over of its completions to
+  // the decision, which follows its close once the previous frame has left. A receiver judges a header in the
   // cycle before it shows the new frame, and the aligner's held completions in the cycle after
   // the frame shows are the ones the lane held at that header. A frame that ends within those
   // cycles, which only the proof's abstract frames can do, is not judged.
@@ -41,12 +44,13 @@ module fsy_aligner_checks
   logic [  LANES-1:0][      BUFFERS-1:0]              completed_d;
   logic [  LANES-1:0][      BUFFERS-1:0]              completed_q;
   logic [  LANES-1:0][      BUFFERS-1:0]              done;
+  logic [  LANES-1:0][      BUFFERS-1:0]              done_q;
   logic [  LANES-1:0][      BUFFERS-1:0]              remaining;
   logic [  LANES-1:0][      BUFFERS-1:0][BUFFERS-1:0] before_d;
   logic [  LANES-1:0][      BUFFERS-1:0][BUFFERS-1:0] before_q;
   logic [  LANES-1:0][      BUFFERS-1:0]              oldest_now;
 
-  // Window in flight, from its close to its release or discard
+  // Window in flight, from its hand-over to its release or discard
   logic                                               in_flight_q;
   logic                                               handed_back_q;
   logic                                               handed_back_release_q;
@@ -125,7 +129,9 @@ module fsy_aligner_checks
     end
   end
 
-  // Compare the handed-back buffers and the anchor with the window that closed
+  // Compare the handed-back buffers and the anchor with the window that closed. A completion that
+  // arrived late in the cycle before may be handed back beside the window's own, since a window
+  // queued behind the release can mark the lane late.
   always_comb begin
     anchor_taken = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -133,13 +139,15 @@ module fsy_aligner_checks
         anchor_taken = 1'b1;
       end
       window_free_ok[lane] = !window_taken_q[lane] ||
-          buffer_free_i[lane] == (BUFFERS'(1) << window_buffer_q[lane]);
+          (buffer_free_i[lane][window_buffer_q[lane]] &&
+           (buffer_free_i[lane] & ~(BUFFERS'(1) << window_buffer_q[lane]) & ~done_q[lane]) == '0);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       completed_q <= '0;
+      done_q <= '0;
       before_q <= '0;
       in_flight_q <= 1'b0;
       handed_back_q <= 1'b0;
@@ -157,6 +165,7 @@ module fsy_aligner_checks
       all_in_use_q <= '0;
     end else begin
       completed_q <= completed_d;
+      done_q <= done;
       before_q <= before_d;
 
       // Note what the aligner held when each new frame was judged
@@ -168,11 +177,11 @@ module fsy_aligner_checks
       judging_q  <= started;
       two_held_q <= head_valid_i & tail_valid_i;
 
-      // Open a window record at the close and end it at the release or discard
-      if (close_i) begin
+      // Open a window record at the hand-over and end it at the release or discard
+      if (start_i) begin
         in_flight_q <= 1'b1;
         for (int lane = 0; lane < LANES; lane++) begin
-          window_taken_q[lane]  <= head_valid_i[lane];
+          window_taken_q[lane]  <= start_taken_i[lane];
           window_buffer_q[lane] <= head_i[lane].buffer;
           window_stamp_q[lane]  <= head_i[lane].stamp;
         end
@@ -206,8 +215,8 @@ module fsy_aligner_checks
   // One-expression forms for the proof
 
   // Order: one window in flight, released or discarded once
-  CloseWithNoneInFlight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !close_i || !in_flight_q);
+  StartWithNoneInFlight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i || !in_flight_q);
   FireOnlyInFlight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(release_fire_i || discard_fire_i) || in_flight_q);
@@ -233,7 +242,7 @@ module fsy_aligner_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) !handed_back_q || window_free_ok[lane]);
     TakeOldest :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(close_i && head_valid_i[lane]) ||
+        !(start_i && start_taken_i[lane]) ||
         oldest_now[lane][head_i[lane].buffer]);
 
     // Overrun: a started frame is dropped exactly when two completions were held at its header,
@@ -258,7 +267,7 @@ module fsy_aligner_checks
   // Concurrent forms for simulation. The release spacing is the aligner's own ReleaseSpacing.
 
   // Order: one window in flight, released or discarded once
-  `FSY_ASSERT(CloseWithNoneInFlight, close_i |-> !in_flight_q, clk_i, rst_ni)
+  `FSY_ASSERT(StartWithNoneInFlight, start_i |-> !in_flight_q, clk_i, rst_ni)
   `FSY_ASSERT(FireOnlyInFlight, release_fire_i || discard_fire_i |-> in_flight_q, clk_i, rst_ni)
   `FSY_ASSERT(ReleaseIsWindow, release_i == handed_back_release_q, clk_i, rst_ni)
   `FSY_ASSERT(ReleaseAnchorTaken, release_i |-> anchor_taken, clk_i, rst_ni)
@@ -270,8 +279,9 @@ module fsy_aligner_checks
 
     // Conservation: each completion handed back once, by its window or as late
     `FSY_ASSERT(WindowHandsBack, handed_back_q |-> window_free_ok[lane], clk_i, rst_ni)
-    `FSY_ASSERT(TakeOldest, close_i && head_valid_i[lane] |-> oldest_now[lane][head_i[lane].buffer],
-                clk_i, rst_ni)
+    `FSY_ASSERT(TakeOldest,
+                start_i && start_taken_i[lane] |-> oldest_now[lane][head_i[lane].buffer], clk_i,
+                rst_ni)
 
     // Overrun: a started frame is dropped exactly when two completions were held at its header,
     // and a header is refused at once only with every buffer in use
@@ -306,9 +316,11 @@ bind fsy_aligner fsy_aligner_checks u_checks (
     .anchor_i       (info_o.anchor),
     .open_i         (open),
     .close_i        (close),
+    .start_i        (start),
+    .start_taken_i  (start_taken),
     .release_fire_i (release_fire),
     .discard_fire_i (discard_fire),
-    .window_closed_i(window_q == WINDOW_CLOSED),
+    .window_closed_i(busy_q),
     .head_valid_i   (head_valid_q),
     .head_i         (head_q),
     .tail_valid_i   (tail_valid_q),
