@@ -270,7 +270,7 @@ class test_share_latency_worst(WorstCase):
     SEED = 81
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_share_latency_resume_after_timeout(WorstCase):
     """The same groups with every lane starting T+2 two cycles after T's time-out close.
 
