@@ -504,8 +504,9 @@ the release in the large build and 24 in the small build):
      - 1, ``frame_ctl_t``, ``frame_info_t``
      - The aligner's release
    * - tx ``pair_done_i``, ``pair_ctl_i``, ``band_cells_i``
-     - 1, ``frame_ctl_t``, 2 x ``rseg_cell_t [WIRES]``
-     - The pairers' done and the per-cell results of the middle and outer pairers
+     - 1, ``frame_ctl_t``, ``band_cells_t``
+     - The pairers' done, and valid and p of the middle and outer pairers' results in the 16 axial cells
+       next to each edge
    * - tx ``lower_valid_o``, ``lower_data_o``, ``upper_valid_o``, ``upper_data_o``
      - 1, 64, 1, 64
      - Send ports

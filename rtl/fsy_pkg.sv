@@ -291,6 +291,15 @@ package fsy_pkg;
     logic [PHI_W-1:0] phi;
   } band_field_t;
 
+  // Pairer result of one axial cell next to an edge, as the send unit takes it
+  typedef struct packed {
+    logic valid;
+    logic [PHI_W-1:0] phi;
+  } band_cell_t;
+
+  // Cells of the bands, region (middle, outer), edge, then cell from the edge's lowest wire
+  typedef band_cell_t [BAND_REGIONS-1:0][EDGES-1:0][2*BAND-1:0] band_cells_t;
+
   // Band of one edge, middle region in 0 and outer in 1, position j of the band in [j]
   typedef band_field_t [BAND_REGIONS-1:0][BAND-1:0] band_t;
 

@@ -9,21 +9,21 @@ module fsy_share_tx
     localparam int unsigned SOURCE_FIRST = SUPERLAYERS - BAND_SOURCES,
     localparam int unsigned STEP_W = 5
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      release_i,
-    input  frame_ctl_t                                release_ctl_i,
-    input  frame_info_t                               release_info_i,
-    input  logic                                      pair_done_i,
-    input  frame_ctl_t                                pair_ctl_i,
-    input  rseg_cell_t  [BAND_REGIONS-1:0][WIRES-1:0] band_cells_i,
-    output logic                                      lower_valid_o,
-    output logic        [   BEAT_BITS-1:0]            lower_data_o,
-    output logic                                      upper_valid_o,
-    output logic        [   BEAT_BITS-1:0]            upper_data_o,
-    output logic                                      deadline_o,
-    output frame_ctl_t                                deadline_ctl_o,
-    output logic        [     FRAME_W-1:0]            deadline_frame_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        release_i,
+    input  frame_ctl_t                  release_ctl_i,
+    input  frame_info_t                 release_info_i,
+    input  logic                        pair_done_i,
+    input  frame_ctl_t                  pair_ctl_i,
+    input  band_cells_t                 band_cells_i,
+    output logic                        lower_valid_o,
+    output logic        [BEAT_BITS-1:0] lower_data_o,
+    output logic                        upper_valid_o,
+    output logic        [BEAT_BITS-1:0] upper_data_o,
+    output logic                        deadline_o,
+    output frame_ctl_t                  deadline_ctl_o,
+    output logic        [  FRAME_W-1:0] deadline_frame_o
 );
 
   // Steps count from the pairers' done, and the compactor's done follows three steps later. A
@@ -109,18 +109,10 @@ module fsy_share_tx
       for (int r = 0; r < BAND_REGIONS; r++) begin
         for (int j = 0; j < BAND; j++) begin
           band[e][r][j] = '0;
-          if (band_cells_i[r][edge_cell(e, j)].valid) begin
-            band[e][r][j] = '{
-                valid: 1'b1,
-                wire_bit: 1'b0,
-                phi: band_cells_i[r][edge_cell(e, j)].phi
-            };
-          end else if (band_cells_i[r][edge_cell(e, j)+1].valid) begin
-            band[e][r][j] = '{
-                valid: 1'b1,
-                wire_bit: 1'b1,
-                phi: band_cells_i[r][edge_cell(e, j)+1].phi
-            };
+          if (band_cells_i[r][e][2*j].valid) begin
+            band[e][r][j] = '{valid: 1'b1, wire_bit: 1'b0, phi: band_cells_i[r][e][2*j].phi};
+          end else if (band_cells_i[r][e][2*j+1].valid) begin
+            band[e][r][j] = '{valid: 1'b1, wire_bit: 1'b1, phi: band_cells_i[r][e][2*j+1].phi};
           end
         end
       end
@@ -132,10 +124,6 @@ module fsy_share_tx
       header[e][FRAME_W-1:0] = frame;
     end
   end
-
-  function automatic int unsigned edge_cell(input int unsigned side, input int unsigned j);
-    return side == EDGE_LOWER ? 2 * j : WIRES - 2 * BAND + 2 * j;
-  endfunction
 
   // Keep both packets from the pairers' done
   always_ff @(posedge clk_i) begin
@@ -214,9 +202,9 @@ module fsy_share_tx
   assign deadline_ctl_o   = deadline_ctl_q;
   assign deadline_frame_o = deadline_frame_q;
 
-  // Unused fields of the release and the cells
+  // Unused fields of the release
   logic unused_inputs;
-  assign unused_inputs = ^{release_ctl_i, release_info_i, band_cells_i};
+  assign unused_inputs = ^{release_ctl_i, release_info_i};
 
   // Check the schedule and the beats
   `FSY_ASSERT(PairDoneSpacing, pair_done_i |=> !pair_done_i [* RELEASE_FLOOR - 1], clk_i, rst_ni)

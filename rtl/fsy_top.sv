@@ -325,6 +325,25 @@ module fsy_top
   halo_pair_t halo;
   share_events_t [EDGES-1:0] share_events;
 
+  // Take the cells next to each edge from the middle and outer pairers
+  function automatic int unsigned band_wire(input int unsigned edge_index,
+                                            input int unsigned index);
+    return edge_index == EDGE_LOWER ? index : WIRES - 2 * BAND + index;
+  endfunction
+
+  band_cells_t band_cells;
+
+  always_comb begin
+    for (int unsigned r = 0; r < BAND_REGIONS; r++) begin
+      for (int unsigned e = 0; e < EDGES; e++) begin
+        for (int unsigned c = 0; c < 2 * BAND; c++) begin
+          band_cells[r][e][c].valid = region_cells[r+1][band_wire(e, c)].valid;
+          band_cells[r][e][c].phi   = region_cells[r+1][band_wire(e, c)].phi;
+        end
+      end
+    end
+  end
+
   fsy_share_tx u_share_tx (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -333,7 +352,7 @@ module fsy_top
       .release_info_i  (release_info),
       .pair_done_i     (pair_done[0]),
       .pair_ctl_i      (pair_ctl[0]),
-      .band_cells_i    (region_cells[REGIONS-1:1]),
+      .band_cells_i    (band_cells),
       .lower_valid_o   (share_lower_valid_o),
       .lower_data_o    (share_lower_data_o),
       .upper_valid_o   (share_upper_valid_o),
