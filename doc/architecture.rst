@@ -116,7 +116,9 @@ Aligner (``fsy_aligner``)
      - Banks that a frame released now uses
    * - ``close_o``
      - 1
-     - Pulse one cycle after each window close, by which the spy applies its commands
+     - Pulse one cycle after each window's hand-over to the decision, by which the spy applies its
+       commands. The hand-over is the close, or the cycle after the previous release for a window that
+       closed while the previous frame waited for its release
    * - ``release_o``, ``ctl_o``, ``info_o``
      - 1, ``frame_ctl_t``, ``frame_info_t``
      - Release strobe with the frame's control and information
