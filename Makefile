@@ -123,7 +123,8 @@ MUTANT_UNITS = \
 	out_fifo:fifo:rtl/fsy_out_fifo.sv,rtl/fsy_gap_queue.sv \
 	fifo_store:fifo:rtl/fsy_fifo_store.sv \
 	regs:test_regs:rtl/fsy_regs.sv,rtl/fsy_axil_slave.sv,rtl/fsy_err_log.sv \
-	scrub_spy:test_spy:rtl/fsy_scrubber.sv,rtl/fsy_spy.sv
+	scrub_spy:test_spy:rtl/fsy_scrubber.sv,rtl/fsy_spy.sv \
+	share:test_share_cases:rtl/fsy_share_tx.sv,rtl/fsy_share_rx.sv
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --timeout $(MUTANT_TIMEOUT) \

@@ -61,6 +61,31 @@ committed.
      - ``fsy_lane_rx.sv``, ``fsy_aligner.sv``, ``fsy_lane_buffers.sv``
      - M43, M44
 
+Rows M45 to M59 were drawn in the same way for segment sharing, on the lines new or changed since the
+release 1.1 commit ``155bc8d``. The share unit (both files) drew two control and two datapath rows with
+``MUTANT_COUNT=4``, and the seven changed units below drew one control and one datapath row each with
+``MUTANT_COUNT=14``. The spy's changed lines hold no datapath line that the draw takes, so it drew one
+row, and the fitter's changed lines hold none of either kind, so it drew none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - First test
+     - Rows
+   * - share (``fsy_share_tx``, ``fsy_share_rx``)
+     - ``test_share_cases``
+     - M45 to M48
+   * - linker, table_store (road store)
+     - ``linker``
+     - M49 to M52
+   * - record_fmt, regs (with ``fsy_counters``), scrub_spy (spy only)
+     - ``test_share_cases``
+     - M53 to M57
+   * - aligner (``fsy_aligner`` only)
+     - ``test_share_latency``
+     - M58, M59
+
 Running the rows
 ----------------
 
@@ -453,6 +478,126 @@ Rows
      - ``write_d.we = data_beat || !overrun_judged;``
      - ``test_drift_cases::test_time_header_bit_error``
      - killed
+   * - M45
+     - share
+     - ``rtl/fsy_share_rx.sv``
+     - 265
+     - ``match[b] = buffer_valid_q[b] && buffer_q[b].frame == deadline_frame_q;``
+     - ``match[b] = buffer_valid_q[b] || buffer_q[b].frame == deadline_frame_q;``
+     - ``test_share_cases``
+     -
+   * - M46
+     - share
+     - ``rtl/fsy_share_rx.sv``
+     - 305
+     - ``buffer_valid_q <= '0;``
+     - ``buffer_valid_q <= 1;``
+     - ``test_share_cases``
+     -
+   * - M47
+     - share
+     - ``rtl/fsy_share_tx.sv``
+     - 95
+     - ``step_q    <= step_q + 1'b1;``
+     - ``step_q    <= step_q - 1'b1;``
+     - ``test_share_cases``
+     -
+   * - M48
+     - share
+     - ``rtl/fsy_share_tx.sv``
+     - 139
+     - ``crc_d[e] = ~(CRC_START ^ crc_part({band_q[e], header_q[e]}));``
+     - ``crc_d[e] = ~(CRC_START & crc_part({band_q[e], header_q[e]}));``
+     - ``test_share_cases``
+     -
+   * - M49
+     - linker
+     - ``rtl/fsy_road_linker.sv``
+     - 627
+     - ``lists_in_use = wait_active_q || issue_active_q || select_token_q.valid;``
+     - ``lists_in_use = wait_active_q && issue_active_q || select_token_q.valid;``
+     - ``linker``
+     -
+   * - M50
+     - linker
+     - ``rtl/fsy_road_linker.sv``
+     - 347
+     - ``middle_phi |= candidate_phi[MIDDLE][c] & {PHI_W{middle_pick[e][c]}};``
+     - ``middle_phi |= candidate_phi[MIDDLE][c] | {PHI_W{middle_pick[e][c]}};``
+     - ``linker``
+     -
+   * - M51
+     - table_store
+     - ``rtl/fsy_road_store.sv``
+     - 80
+     - ``if (mode_accept) begin``
+     - ``if (!(mode_accept)) begin``
+     - ``linker``
+     -
+   * - M52
+     - table_store
+     - ``rtl/fsy_road_store.sv``
+     - 69
+     - ``cfg_req_i.addr[ENTRY_LSB-1:0] == '0;``
+     - ``cfg_req_i.addr[ENTRY_LSB-1:0] != '0;``
+     - ``linker``
+     -
+   * - M53
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 135
+     - ``if (halo_valid_i) begin``
+     - ``if (!(halo_valid_i)) begin``
+     - ``test_share_cases``
+     -
+   * - M54
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 151
+     - ``context_q[ctl_i.slot].halo_complete <= '0;``
+     - ``context_q[ctl_i.slot].halo_complete <= 1;``
+     - ``test_share_cases``
+     -
+   * - M55
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 291
+     - ``if (request_addr[AXIL_ADDR_W-1:3] == ROAD_MODE_BASE[AXIL_ADDR_W-1:3]) begin``
+     - ``if (!(request_addr[AXIL_ADDR_W-1:3] == ROAD_MODE_BASE[AXIL_ADDR_W-1:3])) begin``
+     - ``test_share_cases``
+     -
+   * - M56
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 259
+     - ``counter_index = COUNTER_INDEX_W'(SHARE_FIRST + SHARE_COUNTERS * 32'(request_addr[7:5]) +``
+     - ``counter_index = COUNTER_INDEX_W'(SHARE_FIRST - SHARE_COUNTERS * 32'(request_addr[7:5]) +``
+     - ``test_share_cases``
+     -
+   * - M57
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 403
+     - ``if (halo_pending_q && !status_pending_q && !list_burst_q && !seg_burst_q) begin``
+     - ``if (!(halo_pending_q && !status_pending_q && !list_burst_q && !seg_burst_q)) begin``
+     - ``test_share_cases``
+     -
+   * - M58
+     - aligner
+     - ``rtl/fsy_aligner.sv``
+     - 348
+     - ``end else if (close) begin``
+     - ``end else if (!(close)) begin``
+     - ``test_share_latency``
+     -
+   * - M59
+     - aligner
+     - ``rtl/fsy_aligner.sv``
+     - 182
+     - ``assign open = window_q == WINDOW_IDLE && !queued_q && held != '0 &&``
+     - ``assign open = window_q == WINDOW_IDLE && !queued_q && held == '0 &&``
+     - ``test_share_latency``
+     -
 
 Rows that are not killed
 ------------------------
