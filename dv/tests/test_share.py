@@ -22,8 +22,8 @@ PERIOD = 32
 BAND_SHIFT = 8
 
 
-def frame_starts(start, count, skew=0):
-    return [start + PERIOD * index + skew for index in range(count)]
+def frame_starts(start, count, skew=0, period=PERIOD):
+    return [start + period * index + skew for index in range(count)]
 
 
 @pyuvm.test()
@@ -161,6 +161,53 @@ class test_share_latency_caps(SP.ShareTest):
         assert complete == self.FRAMES, f"{complete} of {self.FRAMES} frames with both halos"
         assert crossing > 0, "no track goes through the upper halo"
         assert set(latencies.values()) == {S.LATENCY}, f"latencies {sorted(set(latencies.values()))}"
+
+
+@pyuvm.test()
+class test_share_frames_26_apart(SP.ShareTest):
+    """Bursts of frames with trailers 26 cycles apart and tracks across the edges, sharing on.
+
+    Consecutive deadlines then lie 26 cycles apart, so each frame's window tests must keep its
+    own halo while the next frame's packets arrive and its deadline comes. Bursts of six frames
+    alternate with pauses that keep the average at one frame per 32 cycles. Each neighbour sends
+    on the same bursts with its own skew of -20 to +6 cycles.
+    """
+
+    SEED = 54
+    BURSTS = 4
+    BURST = 6
+    SPACING = 26
+
+    async def body(self):
+        self.start_share()
+        build = self.build
+        total = self.BURSTS * self.BURST
+        event = SP.CrossingFrames(build, self.rng, total, crossings=(4, 6))
+        tables = event.tables(self.rng, SP.tracking_config())
+        await self.load_tables(tables, SP.RELATIVE)
+        await self.share_ctrl(SP.SHARE_ON)
+        skews = [int(v) for v in self.rng.integers(-20, 7, 2)]
+        for burst in range(self.BURSTS):
+            chosen = slice(burst * self.BURST, (burst + 1) * self.BURST)
+            start = self.bench.cycle + LEAD
+            numbers, last = self.run.send(event.home[chosen], start=start, period=self.SPACING)
+            lanes = [SP.neighbour_lanes(build, planes[chosen],
+                                        frame_starts(start, self.BURST, skew, self.SPACING), numbers)
+                     for planes, skew in zip((event.lower, event.upper), skews)]
+            self.drive_neighbours(*lanes)
+            await self.bench.wait_until(last + (PERIOD - self.SPACING) * self.BURST)
+        await self.drain()
+        expected, _ = await self.check(frames=total)
+
+        # Check that every frame had both halos and that tracks went through them
+        missing = [released.frame for released, _, _ in expected.frames
+                   if not all(halo.present for halo in released.halos)]
+        crossing = sum(SP.halo_tracks(build, result, released.halos, tables, SP.RELATIVE)
+                       for released, _, result in expected.frames)
+        self.logger.info(f"neighbour skews {skews}, frames without a halo {missing}, "
+                         f"{crossing} tracks through a halo segment")
+        assert not missing, f"the model misses halos in frames {missing[:4]}"
+        assert crossing > 0, "no track goes through a halo segment"
 
 
 @pyuvm.test()
