@@ -31,11 +31,9 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
 # A unit whose ports outnumber what the die edge of a 40% core can hold gets a
-# lower utilization, so that every port finds a track. The share send unit
-# takes the pairers' results of every position and has 7,885 ports.
+# lower utilization, so that every port finds a track.
 UTILIZATION_fsy_noise_filter = 15
 UTILIZATION_fsy_compactor = 25
-UTILIZATION_fsy_share_tx = 6
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
