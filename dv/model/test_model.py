@@ -1051,7 +1051,7 @@ def test_coefficient_fit_on_sixteenths():
         fine = tuple(16 * c + int(v) for c, v in zip(cells, rng.integers(-8, 8, 6)))
         codes = tuple(int(round(b + law[k] @ fine)) for k, b in enumerate(bases))
         kept.append((5, TB.Sample(0, 0, 0, 0, cells, codes, fine)))
-    row = TB.fit_coefficients(kept)[5].astype(int)
+    row = TB.fit_coefficients(kept, units=(1, 1, 1))[5].astype(int)
     limit = TB.COEF_LIMIT
     for code in range(2):
         assert abs(row[7 * code] - bases[code]) <= 2
@@ -1065,6 +1065,11 @@ def test_coefficient_fit_on_sixteenths():
     held = np.round(law[2] * 4096)
     held[1] = limit
     assert residual(row[14], row[15:21]) <= residual(bases[2], held)
+
+    # Fit the momentum and the azimuth in two units by default
+    halved = TB.fit_coefficients(kept)[5].astype(int)
+    assert abs(halved[0] - bases[0] / 2) <= 2 and abs(halved[14] - bases[2] / 2) <= 2
+    assert np.all(np.abs(halved[15:21] - law[2] * 2048) <= 4)
 
     # Fall back to 16 times the cell offsets without corrections
     plain = TB.Sample(0, 0, 0, 0, (1, -2, 3, 0, 4, 1), (0, 0, 0))

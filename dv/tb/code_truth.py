@@ -7,6 +7,7 @@ import numpy as np
 from fsymodel import frame as F
 from fsymodel import params as P
 from fsymodel import records as R
+from fsymodel import tables as TB
 from fsymodel import tracks as T
 
 CODE_NAMES = ("momentum", "polar", "azimuth")
@@ -63,7 +64,8 @@ def code_errors(frames, timed, beats, tables):
 
     frames are the model's (released, status, result) in the order of `timed`. The model's
     matches name each record's segments, and only the first record of each generated track
-    counts, so a track that several road entries find is counted once.
+    counts, so a track that several road entries find is counted once. A received code is
+    taken in the tables' code units and the errors are in the generator's units.
     """
     found = CodeErrors([])
     for (released, _, result), frame in zip(frames, timed):
@@ -82,5 +84,6 @@ def code_errors(frames, timed, beats, tables):
             seen.add(index)
             fields = R.unpack_track(beat)
             truth = frame.tracks[index].codes()
-            found.errors.append([fields[name] - value for name, value in zip(CODE_NAMES, truth)])
+            found.errors.append([fields[name] * unit - value for name, unit, value
+                                 in zip(CODE_NAMES, TB.CODE_UNITS, truth)])
     return found

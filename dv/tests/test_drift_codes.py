@@ -74,9 +74,9 @@ class test_drift_codes(RunTest):
         unrefined = CT.code_errors([by_number[n] for n in numbers_off], timed, beats, tables)
         refined = CT.code_errors([by_number[n] for n in numbers_on], timed, beats, tables)
         self.logger.info(f"refinement off: {unrefined.records} records, {len(unrefined.errors)} "
-                         f"tracks found; RMS in code units {code_figures(unrefined)}")
+                         f"tracks found; RMS in MeV and 0.01 degree {code_figures(unrefined)}")
         self.logger.info(f"refinement on: {refined.records} records, {len(refined.errors)} "
-                         f"tracks found; RMS in code units {code_figures(refined)}")
+                         f"tracks found; RMS in MeV and 0.01 degree {code_figures(refined)}")
         ratios = refined.rms() / unrefined.rms()
         self.logger.info("refined over unrefined RMS: " + ", ".join(
             f"{name} {ratio:.3f}" for name, ratio in zip(CT.CODE_NAMES, ratios)))

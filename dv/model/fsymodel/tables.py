@@ -13,6 +13,11 @@ from . import tracks as T
 CHUNK = 500
 COEF_LIMIT = 32767
 
+# Code units of the tables in the generator's units (MeV, 0.01 degree, 0.01 degree). The
+# momentum and the azimuth take two, because one unit needs more than the 128 code units per
+# cell that a 16-bit coefficient reaches.
+CODE_UNITS = (2, 1, 2)
+
 
 @dataclass
 class Sample:
@@ -167,11 +172,12 @@ def bounded_fit(offsets, targets, limit):
     return mean_target - mean_offsets @ coefficients, coefficients
 
 
-def fit_coefficients(kept):
+def fit_coefficients(kept, units=CODE_UNITS):
     """Base and coefficients per class on offsets in 1/16 cell, signed 16-bit.
 
     A code is B + sum K_i x_i / 4096 with x_i in 1/16 cell, which is the cell
-    fit with 8 fractional bits when every correction is zero.
+    fit with 8 fractional bits when every correction is zero. Code k is
+    fitted in units[k] of the samples' codes.
     """
     coefs = np.zeros((P.CLASSES, P.COEFS), dtype=np.int16)
     scale = 1 << P.FIT_SCALE
@@ -180,7 +186,7 @@ def fit_coefficients(kept):
         by_class[class_id].append(sample)
     for class_id, members in sorted(by_class.items()):
         offsets = np.array([s.fit_offsets for s in members], dtype=float)
-        targets = np.array([s.codes for s in members], dtype=float)
+        targets = np.array([s.codes for s in members], dtype=float) / units
         for code in range(P.CODES):
             base, terms = bounded_fit(offsets, targets[:, code],
                                       COEF_LIMIT / scale)
