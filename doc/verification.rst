@@ -431,9 +431,107 @@ Every code depends on the segment positions, so ``test_drift_codes`` holds all t
 offset carries the corrections of its segments, and the generator moves the segments with every track
 parameter. The polar angle sets the axial positions (x0, and x2 and x4 through the spread between regions),
 the curvature sets the bend between regions (x2 and x4), and the azimuth sets the stereo offsets (x1, x3 and
-x5) through the 6 degree skew of the stereo wires. The true codes are the generator's, which are charge times
-momentum in MeV and the two angles in 0.01 degree. The coefficient tables are fitted to 20,000 other tracks of
+x5) through the 6 degree skew of the stereo wires. The true codes are the generator's, charge times momentum
+in MeV and the two angles in 0.01 degree. The generated coefficient tables give the momentum in 2 MeV and the
+azimuth in 0.02 degree, which a 16-bit coefficient reaches where a finer unit does not, and the test converts
+the received codes to the generator's units before it compares them. The coefficient tables are fitted to 20,000 other tracks of
 the generator, and each frame holds one track, so that no code is decided by a wrong stereo partner.
+
+Segment-sharing tests
+---------------------
+
+Every module below runs on both builds except the ring, which runs three blocks of the small build. Each
+checks every record bit-exactly against the model, and the send ports beat by beat (content and cycle)
+against the model's packets, where it sends frames. Neighbour packets are the model's, computed from
+neighbour frames of the same generated event. Review findings G1 to G4 are named where a test covers them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - What it checks
+   * - ``test_share``
+     - ``test_share_crossing_tracks``
+     - Random events with tracks across both edges, sharing on, off, and on for one edge, with roads in
+       relative mode, and the share counters and error log at the end
+   * -
+     - ``test_share_latency_caps``
+     - One frame per 32 cycles at both caps, packets exactly K = 12 cycles after the send cycle, latency 152
+       on every frame
+   * -
+     - ``test_share_frames_26_apart``
+     - Bursts of frames 26 cycles apart, so that each frame's window tests keep its own halo while the next
+       frame's packets and deadline come
+   * -
+     - ``test_share_reset_mid_traffic``
+     - A reset with packets going out and coming in: send ports low in reset, no packet used after it, and a
+       register read presented in the first cycle after it
+   * - ``test_share_cases``
+     - ``test_share_tolerance``
+     - Packets at K (used), K + 1 and K + 3 (late), 20 cycles and a frame early (used)
+   * -
+     - ``test_share_sector_restart``
+     - A restart from 1,000,000 to 0 with both neighbours early and a stale packet for a frame never
+       released (G1)
+   * -
+     - ``test_share_cleared_relative_bank``
+     - Sharing cleared on a relative-mode bank: no match outside the sector and no fake track (G2)
+   * -
+     - ``test_share_swap_window_mode``
+     - Table swaps between an absolute and a relative bank with frames in flight (G2)
+   * -
+     - ``test_share_late_release_halo``
+     - A late release after a time-out close with the neighbours 20 cycles early (G3)
+   * -
+     - ``test_share_degraded_neighbour``
+     - Neighbour frames with a zero-filled middle or outer superlayer: halo used, not complete, cause
+       degraded, log entry and interrupt cause 11 (G4)
+   * -
+     - ``test_share_bad_packets``
+     - A CRC error in each beat, a wrong marker, a wrong edge and gaps between beats, with the cause bad
+   * -
+     - ``test_share_buffer_replacement``
+     - Duplicate packets, a second copy with another band, both buffers full, and packets in a deadline's
+       own cycle
+   * -
+     - ``test_share_disabled_edge``
+     - Packets at a disabled edge are counted and freed and never used
+   * -
+     - ``test_share_ctrl_in_flight``
+     - SHARE_CTRL changed between closes of a steady stream, each frame with the value of its release
+   * -
+     - ``test_share_spy_halos``
+     - The spy's halo rows of a degraded and of a missing halo
+   * - ``test_share_latency``
+     - ``test_share_latency_worst``
+     - The tightest frames: released 40 and 38 cycles after their anchors, with an input-loss gap record, 16
+       matches from the last two inner segments, caps reached and packets at K: none late, latency 152
+   * -
+     - ``test_share_latency_resume_after_timeout``
+     - The same with every lane resuming two cycles after the time-out close, so the next window opens with
+       two lanes before the others lock
+   * -
+     - ``test_share_spy_halo_on_floor``
+     - The spy's halo rows of frames released on the 24-cycle floor, whose halo arrives while the spy writes
+       the next frame's rows (mutation row M57)
+   * - ``ring`` (unit folder ``dv/unit/ring``)
+     - ``test_ring_crossing``
+     - Three blocks of the small build in a ring with 2-cycle links, fed from one generated event stream of
+       360 events with three crossing tracks each. Every record, send beat and share counter of every block
+       matches the model. Of the tracks that cross an edge, whose three region segments are kept in their
+       own sectors (or lie in the band facing the owner) and whose road windows reach at most 8 positions
+       past the edge, the test prints the fraction reported by the block that owns the inner segment and
+       fails below 99%. It fails if two blocks report tracks with the same middle and outer segments
+   * - ``linker`` (unit)
+     - ``halo_absolute``, ``halo_relative``, ``window_mode_words``
+     - Random halos of both edges in absolute and relative window mode against the model's linker, and the
+       window mode words on the road target
+
+The ring's figure holds for events whose tracks lie at least 12 wires apart. Denser events lose tracks that
+the model loses too: crossing tracks near an edge merge into one segment or take each other's road window,
+since the lowest position in a window wins. With the generator's defaults of 8 tracks an event, 75% of them
+crossing, the model reports about 73% of the crossing tracks.
 
 Netlist checks
 --------------
