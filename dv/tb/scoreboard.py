@@ -97,7 +97,7 @@ class Scoreboard:
                 self.fail(f"{label}packet {index}: received {self.describe(got)} "
                           f"expected {self.describe_model(model)}")
                 if len(self.failures) > 20:
-                    return
+                    return on_time
                 continue
             if latency_until is not None and model.due is not None and model.due >= latency_until:
                 continue
