@@ -1055,7 +1055,7 @@ Register map
      - BUILD
      - RO
      - build
-     - 15:0 wires per layer, 23:16 slope patterns, 27:24 minor version (1), 31:28 major version (1)
+     - 15:0 wires per layer, 23:16 slope patterns, 27:24 minor version (2), 31:28 major version (1)
    * - 0x008
      - SIZES
      - RO
