@@ -21,7 +21,7 @@ GATE_LEVEL = True
 
 CONTROL_OUTPUTS = ("m_axis_tvalid_o", "m_axis_tlast_o", "m_axis_tuser_o", "s_axil_awready_o",
                    "s_axil_wready_o", "s_axil_bvalid_o", "s_axil_arready_o", "s_axil_rvalid_o",
-                   "irq_o")
+                   "irq_o", "share_lower_valid_o", "share_upper_valid_o")
 SETTLE_CYCLES = 64
 RESET_LEAD_NS = 10
 DRAIN_IDLE = 200
