@@ -3,6 +3,7 @@
 import numpy as np
 import pyuvm
 
+from fsymodel import banks as MB
 from fsymodel import frame as F
 from fsymodel import params as P
 from fsymodel import share as SH
@@ -281,3 +282,166 @@ class test_share_latency_resume_after_timeout(WorstCase):
 
     SEED = 82
     RESUME = 2
+
+
+def varied_neighbours(build, hits, index):
+    """Both neighbours' planes for frame `index`, with bands that change from frame to frame.
+
+    The lower neighbour's upper band holds one middle and one outer segment whose position and
+    phi follow the index. The upper neighbour adds a pair at band position 7 to the worst case's
+    planted pair. Neither lies in a road window, so the matches stay those of the worst case.
+    """
+    phi = P.PHI_CENTER - 1 + index % 3
+    lower = hits.copy()
+    lower[list(MASKED), :, -BAND_CLEAR:] = False
+    upper = upper_neighbour(build, hits)
+    for region in (1, 2):
+        SP.place_segment(lower, build, region, build.wires - 2 * SH.BAND + 2 * (index % SH.BAND),
+                         BAND_PATTERN, phi)
+        SP.place_segment(upper, build, region, 2 * SH.BAND - 2, BAND_PATTERN, phi)
+    return lower, upper
+
+
+@pyuvm.test()
+class test_share_spy_halo_on_floor(WorstCase):
+    """Spy captures of frames whose halos arrive while the next frame's rows are written.
+
+    The run is the worst case's, with the spy armed throughout and neighbour bands that differ
+    from frame to frame. SPY_REQUEST freezes frame T of the first group, then a frame from T+2
+    on in each of the other two, and the frame after every target is released on the 24-cycle
+    floor. Frame T+1 closes one cycle after T, so no request can reach it alone. Each capture's
+    halo rows and SPY_FRAME must match the model's halos and number of the requested frame.
+    """
+
+    SEED = 83
+    FRAMES = 26
+    GROUPS = (3, 11, 19)
+
+    def spy_targets(self, released):
+        """Indexes of the frames to freeze, one per group.
+
+        A frame whose window closed while the frame before it waited for its release takes the
+        spy commands when it is handed over, not at its close, so the target's predecessor must
+        not be such a queued frame. The frame after the target must follow on the floor.
+        """
+        targets = []
+        for first, offset in zip(self.GROUPS, (0, 2, 3)):
+            for index in range(first + offset, first + 6):
+                queued = released[index - 1].close <= released[index - 2].release
+                following = released[index + 1].release - released[index].release
+                if not queued and following == S.RELEASE_FLOOR:
+                    targets.append(index)
+                    break
+            else:
+                raise AssertionError(f"no frame to freeze after frame {released[first].frame:#x}")
+        return targets
+
+    async def body(self):
+        self.start_share()
+        build = self.build
+        rng = self.rng
+        cfg = dict(SP.tracking_config(), dead_credit=FULL_CREDIT)
+
+        # Draw the worst case's frames and roads
+        dead = masked_plane(rng, build)
+        classes = [int(c) for c in rng.choice(P.CLASSES, 8, replace=False)]
+        for _ in range(50):
+            shapes = home_planes(rng, build, dead, 3)
+            roads = worst_roads(build, shapes, F.Tables(build, dead=dead), cfg, classes)
+            if roads is not None:
+                break
+        assert roads is not None, "no inner layouts with separate matching rows"
+        tables = F.Tables(build, dead=dead, roads=roads, coefs=TS.random_coefficients(rng, classes))
+
+        # Load the tables and arm the spy
+        await self.wait_init()
+        loader = SP.RecordedLoader(self)
+        await loader.load_masks(MASK_BANK, dead=dead)
+        await self.load_tables(tables, SP.ABSOLUTE)
+        await self.ctrl(RG.MASK_SWAP)
+        await self.write_ok(self.regs.DEAD_CREDIT, FULL_CREDIT)
+        await self.share_ctrl(SP.SHARE_ON)
+        await self.ctrl(RG.SPY_ARM)
+
+        # Send the run with its late groups
+        planes = [shapes[index % len(shapes)] for index in range(self.FRAMES)]
+        gaps = {index for first in self.GROUPS for index in (first, first + 1)}
+        first_number = self.run.number
+        numbers = []
+        for index in range(self.FRAMES):
+            skipped = sum(1 for gap in gaps if gap <= index)
+            numbers.append((first_number + index + skipped) & SP.MASK32)
+
+        def edit(plan):
+            for index, lane_frames in enumerate(plan.frames):
+                for lane_frame in lane_frames:
+                    lane_frame.renumber(numbers[index])
+            late_timing(plan, self.GROUPS, self.RESUME)
+
+        _, last = self.run.send(planes, start=self.bench.cycle + LEAD, edit=edit)
+        self.run.number = (numbers[-1] + 1) & SP.MASK32
+
+        # Place both neighbours' packets at each frame's deadline
+        released = self.timing()
+        assert [r.frame for r in released] == numbers, "the model releases other frames"
+        for index, frame in enumerate(released):
+            deadline = frame.send_cycle + SH.TOLERANCE
+            lower, upper = varied_neighbours(build, planes[index], index)
+            for edge, neighbour in ((SH.LOWER, lower), (SH.UPPER, upper)):
+                beats = SP.band_packet(build, neighbour, frame.frame, 1 - edge)
+                self.ports.drive_packet(edge, beats, deadline)
+        for index in range(1, len(released)):
+            frame, before = released[index], released[index - 1]
+            self.logger.info(f"frame {frame.frame:#x}: close {frame.close}, release "
+                             f"{frame.release} (anchor + {frame.release - frame.anchor}, "
+                             f"{frame.release - before.release} after its predecessor)")
+
+        # Freeze each target with a request between its predecessor's close and its own
+        targets = self.spy_targets(released)
+        captures = []
+        for index in targets:
+            opens, closes = released[index - 1].close, released[index].close
+            await self.bench.wait_until(opens + 1)
+            answered = await self.ctrl(RG.SPY_REQUEST)
+            self.logger.info(f"SPY_REQUEST for frame {numbers[index]:#x} answered in cycle "
+                             f"{answered}, between closes {opens} and {closes}")
+            assert opens < answered <= closes - MB.APPLY_LEAD, \
+                f"SPY_REQUEST answered in cycle {answered}, outside {opens} to {closes}"
+            waited = await self.spy.wait_frozen()
+            frozen = await self.spy.frame()
+            words = await SP.read_spy_halos(self.bus)
+            self.logger.info(f"spy frozen on {frozen:#x} after {waited} cycles, halo rows read "
+                             f"by cycle {self.bench.cycle}")
+            captures.append((index, frozen, words))
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+
+        # Check records, send ports, counters and log against the model
+        expected, _ = await self.check()
+
+        # Check that the targets have the intended timing and bands
+        by_number = SP.status_by_frame(expected)
+        model = [by_number[number][0] for number in numbers]
+        first = self.GROUPS[0]
+        assert model[first].release - model[first].anchor == S.RELEASE_RESERVE, model[first]
+        for index in targets:
+            for edge in SP.EDGES:
+                halo = model[index].halos[edge]
+                others = [model[k].halos[edge].band for k in (index - 1, index + 1)]
+                assert halo.complete and halo.band, f"frame {numbers[index]:#x}: {halo}"
+                assert halo.band not in others, \
+                    f"frame {numbers[index]:#x}: {SP.EDGE_NAMES[edge]} band as a neighbour frame's"
+
+        # Compare each capture with the model's halos of its frame
+        problems = []
+        for index, frozen, words in captures:
+            target = numbers[index]
+            want = [SP.halo_words(halo) for halo in model[index].halos]
+            self.logger.info(f"frame {target:#x}: spy halo rows "
+                             f"{[[hex(w) for w in row] for row in words]}, model "
+                             f"{[[hex(w) for w in row] for row in want]}")
+            if frozen != target:
+                problems.append(f"SPY_FRAME {frozen:#x}, the request reached {target:#x}")
+            if words != want:
+                problems.append(f"frame {target:#x}: spy halo rows {words}, the model {want}")
+        self.fail_on(problems)
