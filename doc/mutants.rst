@@ -124,6 +124,9 @@ result column then reads as follows.
    * - equivalent
      - ``scripts/mutants.py equiv ID`` proved the change equivalent with eqy. A run keeps this
        result without a simulation while the row's line exists.
+   * - waived
+     - The row survives and is waived with its reason below the table. A run keeps this result without a
+       simulation while the row's line exists, and fails when more than two rows are waived.
 
 A survivor either gets a new test or is proved equivalent with eqy or mcy. At
 most two survivors may be waived, each with its reason below the table.
@@ -389,7 +392,7 @@ Rows
      - ``if (reference_tag_q.valid) begin``
      - ``if (!(reference_tag_q.valid)) begin``
      - ``test_drift_cases::test_first_track_last_segments``
-     - killed
+     - survived
    * - M34
      - refine
      - ``rtl/fsy_shift_table.sv``
@@ -405,14 +408,6 @@ Rows
      - ``if (refine_done_i) begin``
      - ``if (!(refine_done_i)) begin``
      - ``test_drift_cases::test_first_track_last_segments``
-     - killed
-   * - M36
-     - linker
-     - ``rtl/fsy_road_linker.sv``
-     - 260
-     - ``outer_index |= INDEX_W'(j) & {INDEX_W{outer_pick[j]}};``
-     - ``outer_index |= INDEX_W'(j) | {INDEX_W{outer_pick[j]}};``
-     - ``test_drift_cases::test_time_header_bit_error``
      - killed
    * - M37
      - fitter
@@ -485,7 +480,7 @@ Rows
      - ``match[b] = buffer_valid_q[b] && buffer_q[b].frame == deadline_frame_q;``
      - ``match[b] = buffer_valid_q[b] || buffer_q[b].frame == deadline_frame_q;``
      - ``test_share_cases``
-     -
+     - killed
    * - M46
      - share
      - ``rtl/fsy_share_rx.sv``
@@ -493,7 +488,7 @@ Rows
      - ``buffer_valid_q <= '0;``
      - ``buffer_valid_q <= 1;``
      - ``test_share_cases``
-     -
+     - killed
    * - M47
      - share
      - ``rtl/fsy_share_tx.sv``
@@ -501,7 +496,7 @@ Rows
      - ``step_q    <= step_q + 1'b1;``
      - ``step_q    <= step_q - 1'b1;``
      - ``test_share_cases``
-     -
+     - killed
    * - M48
      - share
      - ``rtl/fsy_share_tx.sv``
@@ -509,7 +504,7 @@ Rows
      - ``crc_d[e] = ~(CRC_START ^ crc_part({band_q[e], header_q[e]}));``
      - ``crc_d[e] = ~(CRC_START & crc_part({band_q[e], header_q[e]}));``
      - ``test_share_cases``
-     -
+     - killed
    * - M49
      - linker
      - ``rtl/fsy_road_linker.sv``
@@ -517,7 +512,7 @@ Rows
      - ``lists_in_use = wait_active_q || issue_active_q || select_token_q.valid;``
      - ``lists_in_use = wait_active_q && issue_active_q || select_token_q.valid;``
      - ``linker``
-     -
+     - survived
    * - M50
      - linker
      - ``rtl/fsy_road_linker.sv``
@@ -525,7 +520,7 @@ Rows
      - ``middle_phi |= candidate_phi[MIDDLE][c] & {PHI_W{middle_pick[e][c]}};``
      - ``middle_phi |= candidate_phi[MIDDLE][c] | {PHI_W{middle_pick[e][c]}};``
      - ``linker``
-     -
+     - killed
    * - M51
      - table_store
      - ``rtl/fsy_road_store.sv``
@@ -533,7 +528,7 @@ Rows
      - ``if (mode_accept) begin``
      - ``if (!(mode_accept)) begin``
      - ``linker``
-     -
+     - killed
    * - M52
      - table_store
      - ``rtl/fsy_road_store.sv``
@@ -541,7 +536,7 @@ Rows
      - ``cfg_req_i.addr[ENTRY_LSB-1:0] == '0;``
      - ``cfg_req_i.addr[ENTRY_LSB-1:0] != '0;``
      - ``linker``
-     -
+     - killed
    * - M53
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -549,7 +544,7 @@ Rows
      - ``if (halo_valid_i) begin``
      - ``if (!(halo_valid_i)) begin``
      - ``test_share_cases``
-     -
+     - waived
    * - M54
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -557,7 +552,7 @@ Rows
      - ``context_q[ctl_i.slot].halo_complete <= '0;``
      - ``context_q[ctl_i.slot].halo_complete <= 1;``
      - ``test_share_cases``
-     -
+     - waived
    * - M55
      - regs
      - ``rtl/fsy_regs.sv``
@@ -565,7 +560,7 @@ Rows
      - ``if (request_addr[AXIL_ADDR_W-1:3] == ROAD_MODE_BASE[AXIL_ADDR_W-1:3]) begin``
      - ``if (!(request_addr[AXIL_ADDR_W-1:3] == ROAD_MODE_BASE[AXIL_ADDR_W-1:3])) begin``
      - ``test_share_cases``
-     -
+     - killed
    * - M56
      - regs
      - ``rtl/fsy_regs.sv``
@@ -573,15 +568,15 @@ Rows
      - ``counter_index = COUNTER_INDEX_W'(SHARE_FIRST + SHARE_COUNTERS * 32'(request_addr[7:5]) +``
      - ``counter_index = COUNTER_INDEX_W'(SHARE_FIRST - SHARE_COUNTERS * 32'(request_addr[7:5]) +``
      - ``test_share_cases``
-     -
+     - killed
    * - M57
      - scrub_spy
      - ``rtl/fsy_spy.sv``
      - 403
      - ``if (halo_pending_q && !status_pending_q && !list_burst_q && !seg_burst_q) begin``
      - ``if (!(halo_pending_q && !status_pending_q && !list_burst_q && !seg_burst_q)) begin``
-     - ``test_share_cases``
-     -
+     - ``test_share_latency::test_share_spy_halo_on_floor``
+     - killed
    * - M58
      - aligner
      - ``rtl/fsy_aligner.sv``
@@ -589,7 +584,7 @@ Rows
      - ``end else if (close) begin``
      - ``end else if (!(close)) begin``
      - ``test_share_latency``
-     -
+     - killed
    * - M59
      - aligner
      - ``rtl/fsy_aligner.sv``
@@ -597,7 +592,7 @@ Rows
      - ``assign open = window_q == WINDOW_IDLE && !queued_q && held != '0 &&``
      - ``assign open = window_q == WINDOW_IDLE && !queued_q && held == '0 &&``
      - ``test_share_latency``
-     -
+     - killed
 
 Rows that are not killed
 ------------------------
@@ -606,7 +601,7 @@ A run of all thirty rows took 209 seconds with six rows at a time on the 8-core 
 (``make mutants MUTANT_JOBS=6``). After the drift-time draw every row of the table was run again on a busy
 machine, in three runs of at most three rows at a time that took 1,509 CPU seconds in all. Each drift-time row
 was then run once more with the one test case that it names. Of the 42 rows, 40 are killed and two (M14 and
-M40) are proved equivalent. No row is waived.
+M40) are proved equivalent. The figures of the rows drawn for segment sharing are given below.
 
 Row M26 left the table when its line in ``fsy_fifo_store.sv`` (``assign append_pop = new_direct || new_stage;``)
 was rewritten, and row M31 was drawn for the same unit in its place. Row M31 left in turn when the second write
@@ -626,6 +621,26 @@ receiver's idle events repeat the buffer and T of its current frame. Each is kil
 that sends only what the port tables allow. ``test_drift_mutants`` (toplevel ``fsy_shift_table``) reads and
 writes just below and above the window, and ``test_drift_mutants_lanes`` (toplevel ``fsy_lane_buffers``) sends
 idle events of all zeros. M40 is proved equivalent below.
+
+Row M36 left the table when the linker's window test was rewritten for the halo candidates, which removed
+its line (``outer_index |= INDEX_W'(j) & {INDEX_W{outer_pick[j]}};``).
+
+Of the rows drawn for segment sharing, M57 survived ``test_share_cases``. It drops a frame's halo row in the
+spy when the halo arrives while the spy still writes another frame's rows, which happens only for frames
+released on the 24-cycle floor. ``test_share_latency::test_share_spy_halo_on_floor`` freezes such frames and
+kills it. Rows M49 and M33 change only signals that an assertion reads (``lists_in_use`` of the linker's
+``StartWhileListsRead`` and the written marks of the refinement's ``ReadBeforeWrite``). M33 was killed by that
+assertion until the window tests moved to the halo deadline, since then no read comes early enough to meet
+the mutated marks. Synthesis drops both signals with their assertions, so both are submitted to the
+equivalence proof. Rows M53 and M54 are waived, the two that the rules allow:
+
+* M53 inverts the formatter's strobe that takes a frame's halo state. The receive ports hold the halo until
+  the next frame's, so the mutant writes the same state into the same slot in every cycle but the strobe's,
+  from the cycle after it on, and the frame leaves long after that. No output changes, and the proof of the
+  changed register's value needs the halo ports' hold, which a proof of the unit alone does not have.
+* M54 sets a frame's halo complete bits at its release instead of clearing them. Every frame's halo strobe
+  writes them before its fitter is done, which the formatter asserts (``HaloBeforeFit``), so the value set at
+  the release never reaches a record.
 
 Rows M33, M38, M41 and M44 change no record in the tests that they name. They are killed by an assertion of
 their unit (``ReadBeforeWrite``, ``OffsetsInRange``, ``EntriesWithHits`` and ``WriteInFrame``), which the

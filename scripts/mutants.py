@@ -16,7 +16,8 @@ test functions of the module, and every run stops at its first failure.
 
 equiv: tries to prove one row's mutant equal to its original module with eqy
 and marks the row equivalent when it succeeds. A run keeps that mark while
-the row's line exists, and counts the row as settled.
+the row's line exists, and counts the row as settled. A row marked waived
+in the table is kept in the same way; at most two may be.
 """
 
 import argparse
@@ -35,6 +36,9 @@ sys.path.insert(0, str(REPO / "scripts"))
 import filelist  # noqa: E402
 
 COLUMNS = ["ID", "Unit", "File", "Line", "Original", "Mutant", "Test", "Result"]
+# Results that a run keeps without a simulation while the row's line exists
+SETTLED = ("equivalent", "waived")
+MAX_WAIVED = 2
 CONTROL_WORDS = re.compile(
     r"\b(if|case|unique|priority|else)\b|state|valid|ready|_en\b|_en_|enable|start|last|stall|flush|busy|full|empty|\bsel_|_sel\b|"
     r"<= 1'b[01];"
@@ -382,8 +386,8 @@ def run_row(row, args, baseline, out):
     index = find_line(lines, row["Original"], int(row["Line"]) - 1)
     if index is None:
         result = "line gone"
-    elif row["Result"] == "equivalent":
-        result = "equivalent"
+    elif row["Result"] in SETTLED:
+        result = row["Result"]
     elif baseline[row["Test"]] != "passed":
         result = "test fails unmutated"
     else:
@@ -430,7 +434,7 @@ def run(args):
     # the slowest check. Checks of the tests with the most rows go first.
     rows_of = {}
     for row in chosen:
-        rows_of.setdefault(row["Test"] if row["Result"] != "equivalent" else None, []).append(row)
+        rows_of.setdefault(row["Test"] if row["Result"] not in SETTLED else None, []).append(row)
     tests = sorted((t for t in rows_of if t is not None), key=lambda t: (-len(rows_of[t]), t))
     baseline = {}
     row_futures = {}
@@ -460,14 +464,17 @@ def run(args):
         row["Result"] = found.get(row["ID"], row["Result"])
     write_table(table, rows)
     killed = sum(r == "killed" for r in results)
-    settled = sum(r == "equivalent" for r in results)
-    for name in ("survived", "no-build", "line gone", "timeout", "test fails unmutated"):
+    settled = sum(r in SETTLED for r in results)
+    waived = sum(row["Result"] == "waived" for row in rows)
+    if waived > MAX_WAIVED:
+        print(f"mutants: {waived} rows are waived, at most {MAX_WAIVED} may be")
+    for name in ("waived", "survived", "no-build", "line gone", "timeout", "test fails unmutated"):
         count = sum(r == name for r in results)
         if count:
             print(f"mutants: {count} {name}")
-    print(f"mutants: {killed} of {len(chosen)} killed and {settled} proved equivalent in "
+    print(f"mutants: {killed} of {len(chosen)} killed and {settled} proved equivalent or waived in "
           f"{time.monotonic() - started:.0f} s, cpu {cpu:.0f} s")
-    return 0 if killed + settled == len(chosen) else 1
+    return 0 if killed + settled == len(chosen) and waived <= MAX_WAIVED else 1
 
 
 # Equivalence
@@ -496,14 +503,19 @@ def equiv(args):
     gate.parent.mkdir()
     gate.write_text("".join(lines))
 
-    # Read the packages and the one module on each side
+    # Read the packages and the module on each side, with every other module of the build and the RAM
+    # models as black boxes, which both sides share
     _, files = filelist.read_list(folder, "rtl/fsy_large.f")
     packages = " ".join(str(f) for f in files if str(f).endswith("_pkg.sv"))
     top = gold.stem
+    others = [f for f in list(files) + sorted((folder / "rtl" / "sim").glob("*.sv"))
+              if not str(f).endswith("_pkg.sv") and Path(f).stem != top]
+    library = " ".join(str(f) for f in others)
+    boxes = " ".join(f"--blackboxed-module {Path(f).stem}" for f in others)
     sides = []
     for side, path in (("gold", gold), ("gate", gate)):
-        sides.append(f"[{side}]\nread_slang -D SYNTHESIS -I {folder / 'rtl'} {packages} {path} --top {top}\n"
-                     f"prep -top {top}\n")
+        sides.append(f"[{side}]\nread_slang -D SYNTHESIS -I {folder / 'rtl'} {packages} {library} {path} "
+                     f"--top {top} {boxes}\nprep -top {top}\n")
     config = folder / f"{row['ID']}.eqy"
     # Prove the partitions with the SMT solver, since the plain SAT strategy
     # takes minutes on each large unchanged partition
