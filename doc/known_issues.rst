@@ -41,11 +41,12 @@ Checks not run
        violation, and setup and hold were met at WC and BC, hold by only 0.7 ps at BC. It took 90 minutes and
        10.4 GB. Its routed netlist is proved only through the units, and its ports were timed against an
        ideal clock. The large build has about 1.4 million cells after synthesis and was not tried.
-   * - ``make equiv-units`` on release 1.1
-     - The units that drift-time refinement added or changed were proved equal to their RTL after layout of
-       the small build (``make pnr``). ``make equiv-units``, which proves every unit of a build and the top
-       against its units, was not run on release 1.1, so the large build's units and the top's wiring of the
-       new unit are not proved.
+   * - ``make equiv-units`` on release 1.2
+     - ``make equiv-units`` proved every unit and parameter set of both builds and the top against its units
+       on the release 1.1 RTL (32 proofs a build). On the release 1.2 RTL only the units that segment sharing
+       and its fixes added or changed were proved, each through the proof of its routed netlist in
+       ``make pnr`` on the small build. The large build's units and the top's wiring of the share units are
+       not proved on release 1.2.
    * - Equivalence of a whole build's netlist
      - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
@@ -86,18 +87,34 @@ Weaknesses
    * - The resolution figure rests on the generator
      - Every timed hit gets the bin nearest to its straight track's exact distance from the wire, with no
        drift-time smearing, and noise hits get random bins. ``test_drift_resolution`` measures the
-       layer-0 estimate ``w + (N[k][0] + c) / 16`` of the specification, while the fit takes ``16 w + c``.
-   * - Refinement brings the track codes only a little closer to the truth
-     - The fit takes the offset 16 w + c of a segment, while its layer-0 estimate is 16 w + N[k][0] + c, so
-       the pattern's nominal crossing stays out of the fit. In the model a refined segment's position in the
-       fit then lies 0.26 cell RMS from the truth in the large build and 0.28 cell in the small build,
-       against 0.29 unrefined and 0.10 and 0.08 for the layer-0 estimate. The azimuth, and the momentum of the fastest tracks, also need
-       more than the 128 code units per cell that a 16-bit coefficient gives, and that error stays with
-       refinement. ``test_drift_codes`` passes with refined over unrefined RMS of 0.975, 0.888 and 0.993
-       (momentum, polar, azimuth) in the large build and 0.992, 0.951 and 0.998 in the small build. Run
-       in the model with three other seeds, the small build's momentum came out worse with refinement once
-       and its azimuth once. With N[k][0] in the offsets the model gives 0.88, 0.37 and 0.94 in the large
-       build and 0.93, 0.17 and 0.91 in the small build.
+       layer-0 estimate ``w + c / 16`` of the specification, which is also the position the fit takes.
+   * - The track code figures rest on the generator and the code units
+     - ``test_drift_codes`` measures refined over unrefined RMS of 0.870, 0.368 and 0.345 (momentum, polar,
+       azimuth) in the large build and 0.897, 0.174 and 0.201 in the small build, on one generator seed, with
+       tables fitted to the same generator. The momentum of the fastest tracks needs more gain than a 16-bit
+       coefficient gives at the tables' unit of 2 MeV, so part of its error stays with refinement. The
+       specification gives no code units; they are the table generator's choice.
+   * - The large build's tightest frame is on time with no cycle to spare
+     - A frame released 40 cycles after its anchor (after a time-out close), with an input-loss gap record
+       and 16 matches from the last two inner segments, has its fitter done one cycle before the formatter
+       launches it, because the window tests wait for the halo deadline. ``test_share_latency_worst`` runs
+       this frame on both builds and it is on time. Any cycle added between the compactor and the formatter
+       makes it late. The small build has 8 cycles to spare.
+   * - A packet in a deadline's cycle can replace the packet that the deadline needs
+     - A good packet that arrives in a deadline's own cycle is handled before the deadline. When both buffers
+       are full it replaces the earlier arrival, which can be the packet of that deadline's frame, and the
+       frame then has no halo of that edge (cause missing). This needs a neighbour early by about a frame
+       plus a stale packet arriving in exactly that cycle. The model and the RTL agree, and
+       ``test_share_sector_restart`` and ``test_share_buffer_replacement`` show it.
+   * - The crossing figure holds for sparse events
+     - The ring test's 99.63% is measured on events whose tracks lie at least 12 wires apart. With denser
+       events crossing tracks near an edge merge into one segment or take each other's road window, and the
+       model reports about 73% of crossing tracks at 8 tracks an event with 75% crossing.
+   * - Share counter events are timed by the design
+     - The specification times a share counter's count from its event but does not give the cycle of the
+       event after the port's beat. The receive ports count good, bad, late and replaced packets three cycles
+       after the deciding beat is at the port, and missing halos with the halo. The tests read the share
+       counters after traffic.
    * - A header missed behind an overrun
      - A header that finds two completions waiting is judged two cycles later, and the two beats after it are
        taken as its hit beats. When it proves an overrun, a good header among those two beats is missed,
