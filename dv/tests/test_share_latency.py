@@ -1,5 +1,7 @@
 """Worst-case latency with segment sharing."""
 
+import os
+
 import numpy as np
 import pyuvm
 
@@ -15,6 +17,7 @@ import track_stimulus as TS
 from scoreboard import split_packets
 
 BUILDS = ["large", "small"]
+BUILD = os.environ.get("FSY_BUILD", "large")
 
 LEAD = 24
 FULL_CREDIT = 6
@@ -445,3 +448,30 @@ class test_share_spy_halo_on_floor(WorstCase):
             if words != want:
                 problems.append(f"frame {target:#x}: spy halo rows {words}, the model {want}")
         self.fail_on(problems)
+
+
+@pyuvm.test(expect_fail=BUILD == "small")
+class test_share_spy_request_after_queued_close(test_share_spy_halo_on_floor):
+    """A spy request answered 5 cycles after the close of a window that the aligner queued.
+
+    The run and checks are the halo test's. Frame T+2 of each group closes in the cycle in which
+    T+1 is released on the floor in the small build, so its window is queued, and 3 cycles after
+    that release in the large build. SPY_REQUEST is answered 5 cycles after T+2's close, so it
+    must freeze T+3, and each capture's halo rows and SPY_FRAME must be those of T+3. The small
+    build freezes T+2, so the test is marked to fail there.
+    """
+
+    def spy_targets(self, released):
+        """The frame after each group's T+2."""
+        targets = []
+        for first in self.GROUPS:
+            before, closed = released[first + 1], released[first + 2]
+            queued = closed.close <= before.release
+            self.logger.info(f"frame {closed.frame:#x} closes {closed.close - before.release} "
+                             f"cycles after frame {before.frame:#x} is released, queued {queued}")
+
+            # Raise an error rather than an assertion, which would pass as the expected failure
+            if queued != (BUILD == "small"):
+                raise RuntimeError(f"frame {closed.frame:#x}: queued {queued} in the {BUILD} build")
+            targets.append(first + 3)
+        return targets
