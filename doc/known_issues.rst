@@ -14,18 +14,10 @@ Failing tests and unmet targets
 
    * - Item
      - Reason
-   * - The noise filter and the wire mask miss hold in unit layout (``make pnr``)
-     - Each has thousands of input ports that reach a register through no logic, and the capturing registers
-       sit behind a wide clock tree. The best of two runs missed by 241 ps at WC and 141 ps at BC (noise
-       filter, ``dead_i`` to ``dead_q``) and by 143 ps at WC and 94 ps at BC (wire mask, ``raw_i`` to
-       ``hits_q``). The first runs timed the ports against an ideal clock and missed by 296 ps and 155 ps.
-       The second gave the port delays a virtual clock that follows the tree's earliest arrival, which
-       closed the suppressor and the spy buffer but not these two, since their input registers are spread
-       over a large die. Hold repair stops with the rows beside those registers full. Setup, routing, DRC and
-       equivalence pass in both units. Inside the block these inputs come from registers behind the same
-       tree, and the one layout of the whole small build (``make pnr PNR_UNIT=fsy_top``) met hold at the data
-       input of every register of both units, the worst by 8.9 ps at BC (``u_wire_mask/dead_q`` to
-       ``u_noise_filter/dead_q``) and by 12.9 ps into the wire mask.
+   * - ``test_share_latency::test_share_spy_request_after_queued_close`` fails on the small build
+     - A spy request answered after the close of a frame whose window was queued freezes that frame, where the
+       specification freezes the next. See "One queued window in the aligner" below. The test is marked as an
+       expected failure on the small build.
 
 Checks not run
 --------------
@@ -126,7 +118,12 @@ Weaknesses
        further window opens, and a header on a lane of the queued window still counts the queued completion
        as waiting. Either differs from the specification only if a third window could open, or a lane could
        complete twice more, before the previous release. The spy takes its commands for a queued frame at the
-       hand-over rather than at the close. Found by reasoning, not by a test.
+       hand-over rather than at the close, so a request answered after a queued frame's close can freeze that
+       frame instead of the next. ``test_share_latency::test_share_spy_request_after_queued_close`` shows this
+       on the small build, where frame T+2 of each group closes in the cycle T+1 is released on the floor
+       and a request answered 5 cycles later freezes T+2 instead of T+3. It is marked as an expected failure
+       there. The large build cannot queue that frame in the test's set-up and passes. The other two points
+       were found by reasoning, not by a test.
    * - Spy reads between a freeze and the next judgement are checked against the specification
      - The model judges a frame at its release and the block at its summary, so ``test_spy`` compares the
        reads between a freeze and the judgement of the next frame that an arm or request reaches with the
@@ -162,10 +159,6 @@ Weaknesses
        have their increments registered. The figures use ideal clocks and wire loads by fan-out, and the
        synthesis report's layout estimate of the same netlist gives -41.3 ps. Wires between units of the
        large build have not been shown by a layout, and hold is not timed in synthesis.
-   * - The spy buffer's unit layout meets setup by 7.3 ps
-     - In ``make pnr PNR_UNIT=fsy_spy`` the path from ``release_i`` through the write select and the SECDED
-       encoder into the hit RAM's data pins meets WC setup by 7.3 ps, behind a chain of hold buffers that the
-       macro's 50 ps hold requirement brings. Registering the hit RAM's write data would give margin back.
    * - Port budgets are assumptions
      - The specification gives no I/O timing. The constraints assume 400 ps of input and output delay, a
        minimum input delay of 40 ps and 100 ps of setup uncertainty.
