@@ -233,10 +233,10 @@ EQUIV_BOXES ?=
 EQUIV_UNITS ?= fsy_reset_sync fsy_lane_rx fsy_aligner fsy_wire_mask fsy_noise_filter \
 	fsy_shift_table fsy_seg_finder fsy_suppressor fsy_region_pairer fsy_compactor \
 	fsy_drift_refine fsy_road_linker fsy_track_fitter fsy_record_fmt fsy_out_fifo fsy_scrubber \
-	fsy_spy fsy_axil_slave fsy_regs
+	fsy_spy fsy_axil_slave fsy_regs fsy_share_tx fsy_share_rx
 EQUIV_VARIANTS ?= $(foreach lane,1 2 3 4 5,fsy_lane_rx:LANE=$(lane)) \
 	$(foreach superlayer,1 2 3 4 5,fsy_suppressor:SUPERLAYER=$(superlayer)) \
-	$(foreach region,1 2,fsy_region_pairer:REGION=$(region))
+	$(foreach region,1 2,fsy_region_pairer:REGION=$(region)) fsy_share_rx:EDGE=1
 EQUIV_APART_DIR = $(BUILD_DIR)/synth/$(SYNTH_BUILD)/fsy_top_apart
 
 .PHONY: equiv equiv-units
