@@ -28,11 +28,10 @@ Checks not run
 
    * - Check
      - Reason
-   * - Layout of the whole large build, and a second layout of the whole small build
-     - The whole small build was laid out once, on the release 1.0 logic. Every net was routed with no DRC
-       violation, and setup and hold were met at WC and BC, hold by only 0.7 ps at BC. It took 90 minutes and
-       10.4 GB. Its routed netlist is proved only through the units, and its ports were timed against an
-       ideal clock. The large build has about 1.4 million cells after synthesis and was not tried.
+   * - Layout of the whole large build
+     - The whole small build was laid out on the release 1.2 logic and met every target (``make pnr
+       PNR_UNIT=fsy_top``). Its routed netlist is proved only through the units. The large build has about 1.6
+       million cells after synthesis and was not tried.
    * - ``make equiv-units`` on release 1.2
      - ``make equiv-units`` proved every unit and parameter set of both builds and the top against its units
        on the release 1.1 RTL (32 proofs a build). On the release 1.2 RTL only the units that segment sharing
@@ -153,18 +152,20 @@ Weaknesses
    * - Synthesis closure rests on the tool's aim
      - Synthesis aims at 88% of the period. Without that aim it spends all slack that its layout estimate
        allows and the netlist missed by about 230 ps. The clock in the constraints is unchanged.
-   * - Synthesis slack of the large build is modest
-     - The large build meets 480 MHz with 31.9 ps to spare (``make synth``), on the refinement unit's set
-       select, which fans out to every entry compare. The counter paths that set the 7 ps of release 1.0 now
-       have their increments registered. The figures use ideal clocks and wire loads by fan-out, and the
-       synthesis report's layout estimate of the same netlist gives -41.3 ps. Wires between units of the
-       large build have not been shown by a layout, and hold is not timed in synthesis.
+   * - Synthesis slack of the large build is thin
+     - The large build meets 480 MHz with 15.5 ps to spare (``make synth``), on the track fitter's path from
+       the fit offsets into a product piece (31.9 ps in release 1.1, on the refinement unit's set select).
+       The figures use ideal clocks and wire loads by fan-out, and the synthesis report's layout estimate of
+       the same netlist gives -43.5 ps. Wires between units of the large build have not been shown by a
+       layout, and hold is not timed in synthesis. The fitter's own layout in the small build meets WC setup
+       by 257.4 ps.
    * - Port budgets are assumptions
      - The specification gives no I/O timing. The constraints assume 400 ps of input and output delay, a
        minimum input delay of 40 ps and 100 ps of setup uncertainty.
    * - Units past 40,000 cells are laid out whole
      - The aligner, wire mask, noise filter, region pairer and compactor have no size parameter and no sub-unit
-       below 40,000 cells, so each is laid out whole.
+       below 40,000 cells, so each is laid out whole, and so are the refinement unit and the record formatter,
+       which pass 40,000 cells with the buffers of layout.
    * - One timing view of the RAM macros
      - The fakeram7 macros have one Liberty view, so the same macro timing is used at both corners.
    * - Layout report limits
