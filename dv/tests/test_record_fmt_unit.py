@@ -1,0 +1,482 @@
+# Record formatter unit tests
+"""Frame packets of the record formatter against the output record layouts.
+
+Every unit strobe is driven as the units at the top give it: one cycle high, with its control word
+and flags held until the unit's next strobe. The halo is held the same way, as the receive ports
+hold it. Packets are checked beat by beat against the cycle that the output latency gives.
+"""
+
+import os
+from dataclasses import dataclass, field
+from types import SimpleNamespace
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from fsymodel import params as P
+from fsymodel import records as R
+
+TOPLEVEL = "fsy_record_fmt"
+BUILDS = ["large", "small"]
+
+BUILD = P.BUILDS[os.environ.get("FSY_BUILD", "large")]
+CLOCK_NS = 2
+LATENCY = 152
+TIME_MASK = 0xFFFF
+SLOTS = 8
+
+# Start the cycle counter close to its wrap, so that some frames straddle it
+NOW_START = 0xFF00
+
+# Compactor done after the release, and the halo after the compactor
+COMPACT_DELAY = BUILD.slopes + 16
+HALO_DELAY = 15
+PAIR_AND_COMPACT = 9
+LATE_FIT_DELAY = 30
+
+# Halo states of one edge: receive enable, present, complete, cause
+HALO_STATES = {
+    "off": (False, False, False, 0),
+    "complete": (True, True, True, 0),
+    "degraded": (True, True, False, 3),
+    "bad": (True, False, False, 2),
+    "missing": (True, False, False, 1),
+}
+
+# Field places of the packed ports
+CTL_TRACK_ON = 4
+CTL_RECEIVE = 1
+CTL_TABLE_BANK = 47
+CTL_MASK_BANK = 48
+CTL_SLOT = 49
+HALO_W = 100
+BAND_BITS = 96
+BEAT_LAST = 68
+BEAT_USER = 64
+
+
+def read(signal):
+    value = signal.value
+    if hasattr(value, "to_unsigned"):
+        return value.to_unsigned()
+    return int(value)
+
+
+def pack(fields):
+    """Pack (value, width) pairs, least significant first."""
+    word, low = 0, 0
+    for value, width in fields:
+        word |= (int(value) & ((1 << width) - 1)) << low
+        low += width
+    return word
+
+
+@dataclass
+class Frame:
+    number: int
+    halos: tuple
+    fit: str
+    tracks: int = 0
+    wait: int = 0
+    track_on: bool = True
+    restart: bool = False
+    gap: tuple = None
+    link_overflow: bool = False
+    road_sec: bool = False
+    road_ded: bool = False
+    coef_sec: bool = False
+    lane_code: list = field(default_factory=lambda: [R.LANE_OK] * P.LANES)
+    lane_seq: list = field(default_factory=lambda: [False] * P.LANES)
+    slot: int = 0
+    table_bank: int = 0
+    mask_bank: int = 0
+    sl_count: list = None
+    region_count: list = None
+    region_overflow: list = None
+    track_list: list = None
+    bands: tuple = (0, 0)
+    anchor: int = 0
+    release: int = 0
+
+    @property
+    def coef_ded(self):
+        return any(track.coef_error for track in self.track_list)
+
+    @property
+    def compact(self):
+        return self.release + COMPACT_DELAY
+
+    @property
+    def halo_cycle(self):
+        return self.compact + HALO_DELAY
+
+    @property
+    def link_cycle(self):
+        return self.compact + 1 if self.fit == "next" else self.halo_cycle + 4
+
+    @property
+    def track_cycles(self):
+        start = self.link_cycle + 1
+        return [start + index for index in range(self.tracks)]
+
+    @property
+    def fit_cycle(self):
+        return self.halo_cycle + 1 if self.fit == "next" else self.halo_cycle + LATE_FIT_DELAY
+
+    @property
+    def beats(self):
+        return 2 + (self.tracks if self.track_on else 0)
+
+    @property
+    def entry(self):
+        """Cycle of the status beat 0 on beat_o, three cycles before the port would want it."""
+        return self.anchor + LATENCY - self.beats - 2
+
+
+def random_track(rng, coef_error=False):
+    if coef_error:
+        codes = (0, 0, 0)
+        saturated = False
+    else:
+        codes = tuple(int(c) for c in rng.integers(0, 1 << 16, 3))
+        saturated = bool(rng.integers(2))
+    return SimpleNamespace(
+        momentum=codes[0], polar=codes[1], azimuth=codes[2],
+        road_address=int(rng.integers(0, 1 << 13)), saturated=saturated, coef_error=coef_error,
+        refined=bool(rng.integers(2)))
+
+
+def random_band(rng):
+    """A band vector whose fields without a segment are zero."""
+    band = 0
+    for place in range(BAND_BITS // 6):
+        if rng.random() < 0.3:
+            band |= (0x20 | int(rng.integers(0, 32))) << (6 * place)
+    return band
+
+
+def plan_frames(rng):
+    """The frames, in release order, with anchors and releases placed."""
+    frames = [
+        Frame(0x0001_2340, ("complete", "complete"), "next", tracks=3,
+              lane_code=[0, 0, 1, 0, 7, 0], lane_seq=[False, True] + [False] * 4),
+        Frame(0x0001_2344, ("degraded", "missing"), "late", tracks=16, wait=12,
+              gap=(0x0001_2341, 0x0001_2343), link_overflow=True, road_sec=True, road_ded=True,
+              coef_sec=True, table_bank=1),
+        Frame(0x0000_0007, ("complete", "off"), "next", track_on=False, restart=True, mask_bank=1,
+              lane_code=[3, 0, 0, 4, 0, 6]),
+        Frame(0x0000_0008, ("bad", "complete"), "next", tracks=1, wait=32, table_bank=1,
+              mask_bank=1),
+        Frame(0x0000_0009, ("complete", "complete"), "late", tracks=5, lane_code=[2, 5, 0, 0, 0, 0]),
+        Frame(0x0000_000C, ("missing", "degraded"), "next", tracks=12, wait=6,
+              gap=(0x0000_000A, 0x0000_000B), road_sec=True),
+        Frame(0x0000_000D, ("off", "off"), "late", tracks=0, lane_seq=[True] * 6),
+        Frame(0x0000_000E, ("complete", "bad"), "next", tracks=8, wait=20),
+        Frame(0x0000_000F, ("missing", "missing"), "next", tracks=2),
+        Frame(0x0000_0010, ("complete", "complete"), "late", tracks=16, wait=3, mask_bank=1),
+    ]
+
+    # Give each frame its counts, tracks and bands
+    for index, frame in enumerate(frames):
+        frame.slot = index % SLOTS
+        frame.sl_count = [int(c) for c in rng.integers(0, 128, P.SUPERLAYERS)]
+        frame.region_count = [int(c) for c in rng.integers(0, 16, P.REGIONS)]
+        frame.region_overflow = [count > 8 for count in frame.region_count]
+        coef_error = [False] * frame.tracks
+        if frame.tracks > 4 and index % 2:
+            coef_error[2] = True
+        frame.track_list = [random_track(rng, error) for error in coef_error]
+        frame.bands = tuple(random_band(rng) if HALO_STATES[state][1] else 0 for state in frame.halos)
+
+    # Place anchors and releases so that every unit port strobes in release order
+    anchor = 40
+    previous = None
+    for frame in frames:
+        frame.anchor = anchor
+        frame.release = anchor + 8 + frame.wait
+        while previous is not None and (frame.release < previous.release + 24
+                                        or frame.anchor < previous.anchor + 32
+                                        or frame.link_cycle <= previous.fit_cycle):
+            frame.anchor += 1
+            frame.release += 1
+        launch = frame.entry - (1 if frame.gap else 0)
+        assert frame.fit_cycle < launch - 1, f"frame {frame.number:#x} is fitted too late"
+        previous = frame
+        anchor = frame.anchor
+    return frames
+
+
+def ctl_word(frame):
+    receive = sum(int(HALO_STATES[state][0]) << edge for edge, state in enumerate(frame.halos))
+    cfg = pack([(0, 1), (receive, 2), (0, 1), (frame.track_on, 1), (7, 4), (2, 3), (2, 2), (2, 3)]
+               + [(8, 4)] * P.REGIONS + [(4, 3)] * P.SUPERLAYERS)
+    return (cfg | frame.table_bank << CTL_TABLE_BANK | frame.mask_bank << CTL_MASK_BANK
+            | frame.slot << CTL_SLOT)
+
+
+def info_word(frame):
+    gap_first, gap_last = frame.gap or (0, 0)
+    stamp = (NOW_START + frame.anchor + 1) & TIME_MASK
+    return pack([(stamp, 16), (gap_last, 32), (gap_first, 32), (frame.gap is not None, 1),
+                 (frame.restart, 1)]
+                + [(bit, 1) for bit in frame.lane_seq] + [(code, 3) for code in frame.lane_code]
+                + [(frame.number, 32)])
+
+
+def halo_word(frame):
+    word = 0
+    for edge, state in enumerate(frame.halos):
+        _, present, complete, cause = HALO_STATES[state]
+        edge_word = pack([(frame.bands[edge], BAND_BITS), (cause, 2), (complete, 1), (present, 1)])
+        word |= edge_word << (HALO_W * edge)
+    return word
+
+
+def track_word(track):
+    return pack([(track.momentum, 16), (track.polar, 16), (track.azimuth, 16),
+                 (track.road_address, 13), (track.saturated, 1), (track.coef_error, 1),
+                 (track.refined, 1)])
+
+
+def expected_status(frame):
+    tracking = frame.track_on
+    return R.Status(
+        frame=frame.number, lane_code=frame.lane_code, lane_seq=frame.lane_seq,
+        region_overflow=frame.region_overflow, track_overflow=tracking and frame.link_overflow,
+        road_ded=tracking and frame.road_ded, coef_ded=tracking and frame.coef_ded,
+        tracking_off=not tracking, restart=frame.restart, sl_count=frame.sl_count,
+        region_count=frame.region_count, track_count=frame.tracks if tracking else 0,
+        table_bank=frame.table_bank, mask_bank=frame.mask_bank,
+        halo_complete=[HALO_STATES[state][2] for state in frame.halos])
+
+
+def expected_summary(frame):
+    lane_error = any(code not in (R.LANE_OK, R.LANE_ABSENT) for code in frame.lane_code)
+    tracking = frame.track_on
+    bits = [lane_error, frame.gap is not None, frame.restart, any(frame.lane_seq),
+            any(frame.region_overflow), tracking and frame.link_overflow, tracking and frame.road_sec,
+            tracking and frame.road_ded, tracking and frame.coef_sec, tracking and frame.coef_ded,
+            False]
+    word = sum(int(bool(bit)) << place for place, bit in enumerate(bits))
+    for edge, state in enumerate(frame.halos):
+        word |= HALO_STATES[state][3] << (11 + 2 * edge)
+    return word
+
+
+def expected_beats(frame):
+    """Return {cycle: (data, user, last)} of the frame's gap record and packet on beat_o."""
+    beats = {}
+    if frame.gap:
+        gap = R.gap_packet(R.KIND_GAP_INPUT, *frame.gap)[0]
+        beats[frame.entry - 1] = (gap.data, gap.user, gap.last)
+    tracks = frame.track_list if frame.track_on else []
+    for offset, beat in enumerate(R.frame_packet(expected_status(frame), tracks)):
+        beats[frame.entry + offset] = (beat.data, beat.user, beat.last)
+    return beats
+
+
+def schedule(frames):
+    """Return {cycle: [(port, value)]} with every strobe of the frames."""
+    events = {}
+
+    def put(cycle, port, value):
+        ports = [name for name, _ in events.setdefault(cycle, [])]
+        assert port not in ports, f"two {port} strobes in cycle {cycle}"
+        events[cycle].append((port, value))
+
+    for frame in frames:
+        ctl = ctl_word(frame)
+        link_flags = pack([(frame.tracks, 5), (frame.link_overflow, 1), (frame.road_sec, 1),
+                           (frame.road_ded, 1)]) if frame.track_on else 0
+        fit_flags = pack([(frame.coef_sec, 1), (frame.coef_ded, 1)]) if frame.track_on else 0
+        put(frame.release, "release", (ctl, info_word(frame)))
+        put(frame.compact - PAIR_AND_COMPACT, "seg",
+            (ctl, pack([(count, 7) for count in frame.sl_count])))
+        put(frame.compact, "region",
+            (ctl, pack([(count, 4) for count in frame.region_count]
+                       + [(flag, 1) for flag in frame.region_overflow])))
+        put(frame.halo_cycle, "halo", (ctl, halo_word(frame)))
+        put(frame.link_cycle, "link", (ctl, link_flags))
+        tracks = frame.track_list if frame.track_on else []
+        for index, (cycle, track) in enumerate(zip(frame.track_cycles, tracks)):
+            put(cycle, "track", (ctl, index, track_word(track)))
+        put(frame.fit_cycle, "fit", (ctl, fit_flags))
+    return events
+
+
+class Bench:
+    def __init__(self, dut, scramble=None):
+        self.dut = dut
+        self.scramble = scramble
+        self.cycle = 0
+        self.beats = {}
+        self.summaries = []
+        self.late = []
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.clk_i.value = 0
+        dut.now_i.value = NOW_START
+        for name in ("release_i", "ctl_i", "info_i", "seg_done_i", "seg_ctl_i", "seg_count_i",
+                     "region_done_i", "region_ctl_i", "region_flags_i", "halo_valid_i", "halo_ctl_i",
+                     "halo_i", "link_done_i", "link_ctl_i", "link_flags_i", "track_valid_i",
+                     "track_index_i", "track_i", "track_ctl_i", "fit_done_i", "fit_ctl_i",
+                     "fit_flags_i"):
+            getattr(dut, name).value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        for _ in range(4):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await FallingEdge(dut.clk_i)
+
+    def sample(self):
+        """Record the outputs of the current cycle."""
+        dut = self.dut
+        if read(dut.beat_valid_o):
+            word = read(dut.beat_o)
+            self.beats[self.cycle] = (word & ((1 << 64) - 1), word >> BEAT_USER & 0xF,
+                                      bool(word >> BEAT_LAST & 1))
+        if read(dut.summary_valid_o):
+            status = read(dut.status_o)
+            self.summaries.append((self.cycle, read(dut.summary_frame_o), read(dut.summary_slot_o),
+                                   read(dut.summary_o), status & ((1 << 64) - 1), status >> 64))
+        if read(dut.late_o):
+            self.late.append(self.cycle)
+
+    def drive(self, events):
+        """Drive the strobes of the current cycle; controls and flags hold between strobes."""
+        dut = self.dut
+        dut.now_i.value = (NOW_START + self.cycle) & TIME_MASK
+        strobes = {"release": dut.release_i, "seg": dut.seg_done_i, "region": dut.region_done_i,
+                   "halo": dut.halo_valid_i, "link": dut.link_done_i, "track": dut.track_valid_i,
+                   "fit": dut.fit_done_i}
+        given = dict(events.get(self.cycle, []))
+        for port, signal in strobes.items():
+            signal.value = int(port in given)
+        if "release" in given:
+            dut.ctl_i.value, dut.info_i.value = given["release"]
+        if "seg" in given:
+            dut.seg_ctl_i.value, dut.seg_count_i.value = given["seg"]
+        if "region" in given:
+            dut.region_ctl_i.value, dut.region_flags_i.value = given["region"]
+        if "halo" in given:
+            dut.halo_ctl_i.value, dut.halo_i.value = given["halo"]
+        elif self.scramble is not None:
+            dut.halo_ctl_i.value = int(self.scramble.integers(0, 1 << 52, dtype=np.uint64))
+            dut.halo_i.value = int.from_bytes(self.scramble.bytes(25), "little")
+        if "link" in given:
+            dut.link_ctl_i.value, dut.link_flags_i.value = given["link"]
+        if "track" in given:
+            dut.track_ctl_i.value, dut.track_index_i.value, dut.track_i.value = given["track"]
+        if "fit" in given:
+            dut.fit_ctl_i.value, dut.fit_flags_i.value = given["fit"]
+
+    async def run(self, events, cycles):
+        for _ in range(cycles):
+            self.sample()
+            self.drive(events)
+            await FallingEdge(self.dut.clk_i)
+            self.cycle += 1
+
+
+def describe(cycle, beat):
+    data, user, last = beat
+    return f"cycle {cycle}: data {data:#018x} user {user} last {int(last)}"
+
+
+def compare_packets(log, frames, seen):
+    """Return the mismatches between the beats seen and those of the frames."""
+    errors = []
+    wanted = {}
+    for frame in frames:
+        wanted.update(expected_beats(frame))
+    for cycle in sorted(set(wanted) | set(seen)):
+        want, got = wanted.get(cycle), seen.get(cycle)
+        if want == got:
+            continue
+        if want is None:
+            errors.append(f"unexpected beat, {describe(cycle, got)}")
+        elif got is None:
+            errors.append(f"no beat, expected {describe(cycle, want)}")
+        else:
+            errors.append(f"{describe(cycle, got)}, expected {describe(cycle, want)}")
+    for frame in frames:
+        status0, status1 = (seen.get(frame.entry + k, (None,))[0] for k in range(2))
+        if status0 is None or status1 is None:
+            continue
+        got = R.Status.unpack(status0, status1)
+        want = expected_status(frame)
+        fields = [name for name in vars(want) if getattr(got, name) != getattr(want, name)]
+        if fields:
+            errors.append(f"frame {frame.number:#x} slot {frame.slot}: status fields {', '.join(fields)} "
+                          f"are {[getattr(got, name) for name in fields]}, expected "
+                          f"{[getattr(want, name) for name in fields]}")
+        else:
+            log.info(f"frame {frame.number:#x} slot {frame.slot} fit {frame.fit}: packet of "
+                     f"{frame.beats} beats at cycle {frame.entry}, halo {'/'.join(frame.halos)}")
+    return errors
+
+
+def compare_summaries(frames, summaries):
+    errors = []
+    if len(summaries) != len(frames):
+        errors.append(f"{len(summaries)} summaries for {len(frames)} frames")
+    for frame, (cycle, number, slot, summary, status0, status1) in zip(frames, summaries):
+        beat0, beat1 = expected_status(frame).pack()
+        want = (frame.number, frame.slot, expected_summary(frame), beat0, beat1)
+        got = (number, slot, summary, status0, status1)
+        if got != want:
+            errors.append(f"cycle {cycle}: summary of frame {number:#x} slot {slot} is {summary:#06x} "
+                          f"with status {status0:#018x} {status1:#018x}, expected frame "
+                          f"{want[0]:#x} slot {want[1]} summary {want[2]:#06x} status {beat0:#018x} "
+                          f"{beat1:#018x}")
+    return errors
+
+
+async def check_frames(dut, scramble=None):
+    rng = np.random.default_rng(53)
+    frames = plan_frames(rng)
+    events = schedule(frames)
+    last_cycle = max(max(expected_beats(frame)) for frame in frames)
+    dut._log.info(f"{BUILD.name} build, {len(frames)} frames, "
+                  f"{sum(frame.fit == 'next' for frame in frames)} with the fitter done right after "
+                  f"the halo, last beat due at cycle {last_cycle}")
+
+    bench = Bench(dut, scramble)
+    await bench.reset()
+    await bench.run(events, last_cycle + 40)
+    dut._log.info(f"{len(bench.beats)} beats and {len(bench.summaries)} summaries seen")
+
+    errors = compare_packets(dut._log, frames, bench.beats)
+    errors += compare_summaries(frames, bench.summaries)
+    if bench.late:
+        errors.append(f"late_o in cycles {bench.late}")
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+
+
+@cocotb.test()
+async def test_halo_then_fit_next_cycle(dut):
+    """Halo complete bits and causes reach the packet when the fitter is done right after the halo.
+
+    Frames alternate between a fitter done in the cycle after the halo strobe and one many cycles
+    later, across every halo state, tracking off, input-loss gap records, track overflow and error
+    flags, with the cycle counter wrapping and two slots reused. Every beat on beat_o must be the one
+    the record layouts give, in the cycle the latency gives, and no frame may be late.
+    """
+    await check_frames(dut)
+
+
+@cocotb.test()
+async def test_halo_sampled_at_strobe(dut):
+    """The halo ports count only in the cycle of the halo strobe.
+
+    The same frames as above, with random halo control and halo words in every cycle without a
+    strobe, must give the same packets and summaries.
+    """
+    await check_frames(dut, np.random.default_rng(530))
