@@ -391,8 +391,8 @@ Rows
      - 372
      - ``if (reference_tag_q.valid) begin``
      - ``if (!(reference_tag_q.valid)) begin``
-     - ``test_drift_cases::test_first_track_last_segments``
-     - survived
+     - ``test_drift_refine_unit::test_corrections_at_done``
+     - killed
    * - M34
      - refine
      - ``rtl/fsy_shift_table.sv``
@@ -512,7 +512,7 @@ Rows
      - ``lists_in_use = wait_active_q || issue_active_q || select_token_q.valid;``
      - ``lists_in_use = wait_active_q && issue_active_q || select_token_q.valid;``
      - ``linker``
-     - survived
+     - waived
    * - M50
      - linker
      - ``rtl/fsy_road_linker.sv``
@@ -543,8 +543,8 @@ Rows
      - 135
      - ``if (halo_valid_i) begin``
      - ``if (!(halo_valid_i)) begin``
-     - ``test_share_cases``
-     - waived
+     - ``test_record_fmt_unit::test_halo_then_fit_next_cycle``
+     - killed
    * - M54
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -628,16 +628,21 @@ its line (``outer_index |= INDEX_W'(j) & {INDEX_W{outer_pick[j]}};``).
 Of the rows drawn for segment sharing, M57 survived ``test_share_cases``. It drops a frame's halo row in the
 spy when the halo arrives while the spy still writes another frame's rows, which happens only for frames
 released on the 24-cycle floor. ``test_share_latency::test_share_spy_halo_on_floor`` freezes such frames and
-kills it. Rows M49 and M33 change only signals that an assertion reads (``lists_in_use`` of the linker's
-``StartWhileListsRead`` and the written marks of the refinement's ``ReadBeforeWrite``). M33 was killed by that
-assertion until the window tests moved to the halo deadline, since then no read comes early enough to meet
-the mutated marks. Synthesis drops both signals with their assertions, so both are submitted to the
-equivalence proof. Rows M53 and M54 are waived, the two that the rules allow:
+kills it. Rows M33, M49 and M53 change only signals that an assertion reads: the written marks of the
+refinement's ``ReadBeforeWrite``, ``lists_in_use`` of the linker's ``StartWhileListsRead`` and the seen marks of
+the formatter's ``HaloBeforeFit``. M33 was killed by its assertion until the window tests moved to the halo
+deadline, since then no read of the corrections comes early enough to meet the mutated marks.
+``test_drift_refine_unit::test_corrections_at_done`` drives the refinement unit alone and reads every
+correction from the cycle of its done, which the architecture guide allows, and the mutated marks fail the
+assertion there. Likewise ``test_record_fmt_unit::test_halo_then_fit_next_cycle`` drives the formatter
+alone and gives a frame's fitter done in the cycle right after its halo strobe, which its port contract allows,
+and the mutated marks of M53 fail ``HaloBeforeFit``. Rows M49 and M54 are waived, the two that the rules allow:
 
-* M53 inverts the formatter's strobe that takes a frame's halo state. The receive ports hold the halo until
-  the next frame's, so the mutant writes the same state into the same slot in every cycle but the strobe's,
-  from the cycle after it on, and the frame leaves long after that. No output changes, and the proof of the
-  changed register's value needs the halo ports' hold, which a proof of the unit alone does not have.
+* M49 weakens the condition under which the linker's assertion refuses a new frame while the compactor's lists
+  are still read. The mutated signal feeds only that assertion, so synthesis drops it with the assertion and no
+  output of the design can change. The equivalence proof (``scripts/mutants.py equiv M49``) was started, but
+  partitioning the linker alone ran for more than 40 minutes without ending, so the row is waived
+  rather than proved.
 * M54 sets a frame's halo complete bits at its release instead of clearing them. Every frame's halo strobe
   writes them before its fitter is done, which the formatter asserts (``HaloBeforeFit``), so the value set at
   the release never reaches a record.

@@ -527,6 +527,15 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
      - ``halo_absolute``, ``halo_relative``, ``window_mode_words``
      - Random halos of both edges in absolute and relative window mode against the model's linker, and the
        window mode words on the road target
+   * - ``test_drift_refine_unit`` (toplevel ``fsy_drift_refine``)
+     - ``test_corrections_at_done``
+     - The refinement unit alone: every correction read from the cycle of its done, as the architecture
+       guide allows, against the model (mutation row M33)
+   * - ``test_record_fmt_unit`` (toplevel ``fsy_record_fmt``)
+     - ``test_halo_then_fit_next_cycle``, ``test_halo_sampled_at_strobe``
+     - The record formatter alone with every halo state, a fitter done in the cycle after the halo strobe
+       and random halo ports between strobes, every beat against the model's record encoders (mutation row
+       M53)
 
 The ring's figure holds for events whose tracks lie at least 12 wires apart. Denser events lose tracks that
 the model loses too: crossing tracks near an edge merge into one segment or take each other's road window,
