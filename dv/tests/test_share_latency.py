@@ -140,7 +140,8 @@ class WorstCase(SP.ShareTest):
     GROUPS = (3, 9, 15)
     RESUME = None
 
-    async def body(self):
+    async def prepare(self):
+        """Draw frames whose rows do not clash, and load their mask, roads and registers."""
         self.start_share()
         build = self.build
         rng = self.rng
@@ -166,8 +167,10 @@ class WorstCase(SP.ShareTest):
         await self.ctrl(RG.MASK_SWAP)
         await self.write_ok(self.regs.DEAD_CREDIT, FULL_CREDIT)
         await self.share_ctrl(SP.SHARE_ON)
+        return shapes, tables
 
-        # Send the run with an input-loss gap ahead of T and T+1 of each group
+    def send_groups(self, shapes):
+        """Send the run with an input-loss gap ahead of T and T+1 of each group."""
         planes = [shapes[index % len(shapes)] for index in range(self.FRAMES)]
         gaps = {index for first in self.GROUPS for index in (first, first + 1)}
         first_number = self.run.number
@@ -184,6 +187,12 @@ class WorstCase(SP.ShareTest):
 
         _, last = self.run.send(planes, start=self.bench.cycle + LEAD, edit=edit)
         self.run.number = (numbers[-1] + 1) & SP.MASK32
+        return planes, numbers, last
+
+    async def body(self):
+        build = self.build
+        shapes, tables = await self.prepare()
+        planes, numbers, last = self.send_groups(shapes)
 
         # Place both neighbours' packets at each frame's deadline
         index_of = {number: index for index, number in enumerate(numbers)}
@@ -340,49 +349,10 @@ class test_share_spy_halo_on_floor(WorstCase):
         return targets
 
     async def body(self):
-        self.start_share()
         build = self.build
-        rng = self.rng
-        cfg = dict(SP.tracking_config(), dead_credit=FULL_CREDIT)
-
-        # Draw the worst case's frames and roads
-        dead = masked_plane(rng, build)
-        classes = [int(c) for c in rng.choice(P.CLASSES, 8, replace=False)]
-        for _ in range(50):
-            shapes = home_planes(rng, build, dead, 3)
-            roads = worst_roads(build, shapes, F.Tables(build, dead=dead), cfg, classes)
-            if roads is not None:
-                break
-        assert roads is not None, "no inner layouts with separate matching rows"
-        tables = F.Tables(build, dead=dead, roads=roads, coefs=TS.random_coefficients(rng, classes))
-
-        # Load the tables and arm the spy
-        await self.wait_init()
-        loader = SP.RecordedLoader(self)
-        await loader.load_masks(MASK_BANK, dead=dead)
-        await self.load_tables(tables, SP.ABSOLUTE)
-        await self.ctrl(RG.MASK_SWAP)
-        await self.write_ok(self.regs.DEAD_CREDIT, FULL_CREDIT)
-        await self.share_ctrl(SP.SHARE_ON)
+        shapes, _ = await self.prepare()
         await self.ctrl(RG.SPY_ARM)
-
-        # Send the run with its late groups
-        planes = [shapes[index % len(shapes)] for index in range(self.FRAMES)]
-        gaps = {index for first in self.GROUPS for index in (first, first + 1)}
-        first_number = self.run.number
-        numbers = []
-        for index in range(self.FRAMES):
-            skipped = sum(1 for gap in gaps if gap <= index)
-            numbers.append((first_number + index + skipped) & SP.MASK32)
-
-        def edit(plan):
-            for index, lane_frames in enumerate(plan.frames):
-                for lane_frame in lane_frames:
-                    lane_frame.renumber(numbers[index])
-            late_timing(plan, self.GROUPS, self.RESUME)
-
-        _, last = self.run.send(planes, start=self.bench.cycle + LEAD, edit=edit)
-        self.run.number = (numbers[-1] + 1) & SP.MASK32
+        planes, numbers, last = self.send_groups(shapes)
 
         # Place both neighbours' packets at each frame's deadline
         released = self.timing()
