@@ -641,7 +641,7 @@ and the mutated marks of M53 fail ``HaloBeforeFit``. Rows M49 and M54 are waived
 * M49 weakens the condition under which the linker's assertion refuses a new frame while the compactor's lists
   are still read. The mutated signal feeds only that assertion, so synthesis drops it with the assertion and no
   output of the design can change. The equivalence proof (``scripts/mutants.py equiv M49``) was started, but
-  partitioning the linker alone ran for more than 40 minutes without ending, so the row is waived
+  partitioning the linker alone ran for 55 minutes without ending before its time limit stopped it, so the row is waived
   rather than proved.
 * M54 sets a frame's halo complete bits at its release instead of clearing them. Every frame's halo strobe
   writes them before its fitter is done, which the formatter asserts (``HaloBeforeFit``), so the value set at
