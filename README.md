@@ -5,20 +5,27 @@ layers. It takes one hit frame per 32 cycles on six 64-bit lanes, finds superlay
 pairs them into region segments, links them through a road table and fits each road with a linear fit. Drift
 times sent in the lane frames refine each segment's position to 1/16 of a cell before the fit. Every
 frame leaves as one status record and up to 16 track records on a 64-bit AXI4-Stream port, at one fixed
-latency. Registers and tables are reached over AXI4-Lite. The design is hand-written SystemVerilog for one
-480 MHz clock in ASAP7.
+latency. Sectors form a ring: each block sends the region segments of its two edge bands to its neighbours
+on share ports and links its own inner segments also against the neighbours' bands, so tracks that cross a
+sector edge are found by the sector that owns their inner segment. Registers and tables are reached over
+AXI4-Lite. The design is hand-written SystemVerilog for one 480 MHz clock in ASAP7.
 
-This is release 1.1, which adds drift-time refinement and which the BUILD register gives as major version 1,
-minor version 1. Its open items are listed in `doc/known_issues.rst`.
+This is release 1.2, which adds segment sharing with the neighbouring sectors and which the BUILD register
+gives as major version 1, minor version 2. Its open items are listed in `doc/known_issues.rst`.
 
 ```
  lanes x6 --> lane_rx x6 --> aligner --> wire_mask --> noise_filter --> seg_finder x6 --> suppressor x6
                                 |                                                            |
                                 | entry lists                                                v
-                                +-----------------------> drift_refine <-- compactor <-- region_pairer x3
-                                                              |                |
-                                                  corrections v                v
- AXI4-Stream <-- out_fifo <-- record_fmt <--------------- track_fitter <-- road_linker
+                                |              send x2 <-- share_tx <-- bands -- region_pairer x3
+                                |                             | deadlines                    |
+                                |           receive x2 --> share_rx x2                       v
+                                |                             | halos                    compactor
+                                |                             v                              |
+                                +-------> drift_refine     road_linker <---------------------+
+                                               |               |         (lists to both)
+                                   corrections v               v
+ AXI4-Stream <-- out_fifo <-- record_fmt <--- track_fitter <---+
 
  AXI4-Lite --> axil_slave --> regs --+-- config bus to shift table, masks, roads, coefficients, spy
                                      +-- counters, error log, interrupt, scrubber, spy buffer
@@ -38,6 +45,9 @@ minor version 1. Its open items are listed in `doc/known_issues.rst`.
   crossings and a distance table, beside the road linker so that it adds no latency.
 - Linear track fit from 1,024 SECDED-protected coefficient classes on offsets in 1/16 cell, rounded and
   saturated to 16 bits.
+- Segment sharing with the two neighbouring sectors: a CRC-checked three-beat packet of each edge band per
+  frame, two packet buffers per receive port matched by frame number, a halo per frame with its state in the
+  status record, and road windows that reach 8 positions past each edge in the road bank's relative mode.
 - Hitless bank swaps, background scrubbing, error log, interrupt and a spy buffer for one frame.
 - A 64-frame output FIFO that drops whole frames and reports every dropped or lost frame in a gap record.
 - Two builds from one source: large (256 wires per layer) and small (128 wires per layer).
@@ -56,8 +66,13 @@ says otherwise. The targets are the requirements' figures.
 | --- | --- | --- | --- |
 | Latency, last input beat to last output beat, 8 segments per region and 16 tracks per frame at one frame per 32 cycles | one value, at most 160 cycles | 152 cycles on all 48 frames | `make test TESTS=test_tracks` (`test_latency_caps`) |
 | The same with six time beats on every lane frame (32 beats, no idle cycle) and refinement on, both builds | one value, at most 160 cycles | 152 cycles on all 48 frames of each build | `make test TESTS=test_drift` (`test_drift_full_rate`) |
+| The same with segment sharing on and both neighbours' packets arriving exactly K = 12 cycles after the block's own, both builds | one value, at most 160 cycles | 152 cycles on all 40 frames of each build | `make test TESTS=test_share` (`test_share_latency_caps`) |
+| The tightest frames: released 40 and 38 cycles after their anchors, with an input-loss gap record, 16 matches from the last two inner segments, caps reached and packets at K, both builds | on time, latency 152 | 152 cycles, no frame late | `make test TESTS=test_share_latency` (`test_share_latency_worst`) |
+| Tracks crossing a sector edge reported, ring of three small-build blocks, 360 events of three crossing tracks, tracks whose region segments are kept in their sectors and whose windows reach at most 8 positions past the edge | at least 99%, none reported twice | 99.63% (1,076 of 1,080), none reported by two blocks | `make test TESTS=ring BUILD=small` (`test_ring_crossing`) |
 | RMS error of a segment's layer-0 position, 1,002 generated tracks with a drift time on every hit | refined at most half the unrefined (cell) figure | 0.1037 cell refined against 0.2889 cell (ratio 0.36) | `make test TESTS=test_drift` (`test_drift_resolution`) |
 | The same on the small build | refined at most half the unrefined figure | 0.0785 cell against 0.2855 cell (ratio 0.27) | `make test TESTS=test_drift BUILD=small` (`test_drift_resolution`) |
+| RMS error of the track codes against the generator's truth, 1,002 generated tracks with a drift time on every hit, refinement off and on (momentum in MeV, polar and azimuth in 0.01 degree) | refined below unrefined for every code | 66.45 to 57.80, 5.91 to 2.17, 120.06 to 41.39 | `make test TESTS=test_drift_codes` |
+| The same on the small build | refined below unrefined for every code | 175.11 to 157.05, 11.21 to 1.95, 118.30 to 23.78 | `make test TESTS=test_drift_codes BUILD=small` |
 | Segment misses, 5,000 tracks per superlayer, 5% per-layer inefficiency, threshold 4 | within the binomial 99% interval around 11.15, which is 4 to 21 | 10, 9, 11, 10, 6, 10 | `make test TESTS=test_segments` (`test_efficiency`) |
 | Segment efficiency with 10% of one superlayer's wires dead and masked | within 1% of the clean run | 0.9984 against 0.9984 clean | `make test TESTS=test_segments` (`test_dead_wires`) |
 | Fake segments per frame in that superlayer | printed | 0.384 with dead wires, 0.028 clean | `make test TESTS=test_segments` (`test_dead_wires`) |
@@ -65,38 +80,42 @@ says otherwise. The targets are the requirements' figures.
 | The same on the small build | at least 99% | 1.0000 (1,197 of 1,197) | `make test TESTS=test_pairing BUILD=small` |
 | Fake region segments per frame in that run | printed | 0.000 in both builds | `make test TESTS=test_pairing` |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
-| Regression, top-level and unit tests, both builds | every test passes | 158 passed, 0 failed | `make test` |
-| Reference model self-tests | every test passes | 73 passed | `make test-model` |
-| Line and branch coverage of `rtl/` | 90% each | 99.9% (2,894 of 2,897) of lines, 99.8% (1,847 of 1,851) of branches | `make coverage` |
-| Proofs of frame-order conservation and of the receiver's overrun rule | every task passes | 5 of 5: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles | `make formal` |
-| Layout of the small build, unit by unit, at 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | 16 of 18 units met, the 9 new and changed units on the release 1.1 RTL; the noise filter and the wire mask miss hold at input ports in their release 1.0 layouts (best -241 ps and -143 ps at WC), every unit routed with no DRC violation and proved equal | `make pnr` |
-| Layout of the whole small build at 480 MHz, release 1.0 logic | the same, proved unit by unit | met: every net routed, no DRC violation, worst setup +139.9 ps (WC), worst hold +0.7 ps (BC), ports timed against an ideal clock | `make pnr PNR_UNIT=fsy_top` |
-| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +31.9 ps, TNS 0, 1,536,967 cells, 282,657 flip-flops, 308,262 um2 with 31 RAM macros | `make synth` |
-| The same on the small build | no negative slack | worst +109.6 ps, TNS 0, 869,565 cells, 164,686 flip-flops, 216,883 um2 with 31 RAM macros | `make synth BUILD=small` |
-| Synthesized netlist equal to the RTL | proved | release 1.1: every routed unit of the small build that was laid out again, proved with `make pnr`; release 1.0: every unit and parameter set of both builds and the top against its units. `make equiv-units` was not run on release 1.1 | `make pnr`, `make equiv-units` |
-| Synthesized small build from an unknown start | every control output known after reset | met | `make gatelevel` (`test_reset_from_unknown`) |
-| Synthesized small build, frames to records | bit-exact with the model | met: 4 frames with 6 tracks bit-exact at latency 152, with time beats and refinement off, in 2,125 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
-| Mutation table, 42 deliberate one-line bugs (12 on the lines of drift-time refinement) | each killed, at most two waived | 40 killed, 2 proved equivalent | `make mutants` |
-| Whole of CI on 2 cores | about half an hour | 39 minutes, 166 passed, 0 failed | `.ci/run` |
+| Regression, top-level and unit tests, both builds | every test passes | 211 passed, 0 failed, with one test marked as an expected failure (a listed known issue) | `make test` |
+| Reference model self-tests | every test passes | 96 passed | `make test-model` |
+| Line and branch coverage of `rtl/` | 90% each | 99.8% (3,321 of 3,326) of lines, 99.7% (2,212 of 2,218) of branches | `make coverage` |
+| Proofs of frame-order conservation, of the receiver's overrun rule and of the share receive rule | every task passes | 8 of 8: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles | `make formal` |
+| Layout of the small build, unit by unit, at 480 MHz, ports timed against the propagated clock | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | met by all 20 units on the release 1.2 logic, the worst setup +257.4 ps (fitter, WC) and hold +7.7 ps (aligner, BC) | `make pnr` |
+| Layout of the whole small build at 480 MHz, release 1.2 logic, ports timed against the propagated clock | the same, proved unit by unit | met: every net routed, no DRC violation, worst setup +218.0 ps (WC), worst hold +7.4 ps (BC), 54 minutes, 12.1 GB | `make pnr PNR_UNIT=fsy_top` |
+| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +15.5 ps, TNS 0, 1,562,803 cells, 285,963 flip-flops, 311,368 um2 with 31 RAM macros | `make synth` |
+| The same on the small build | no negative slack | worst +131.6 ps, TNS 0, 882,077 cells, 168,072 flip-flops, 219,314 um2 with 31 RAM macros | `make synth BUILD=small` |
+| Synthesized netlist equal to the RTL | proved | release 1.2: every unit of the small build, routed and proved with `make pnr`. Release 1.1: every unit and parameter set of both builds and the top against its units, 32 proofs a build. `make equiv-units` was not run on release 1.2 | `make pnr`, `make equiv-units` |
+| Synthesized small build from an unknown start | every control output known after reset | met, share send valids included | `make gatelevel` (`test_reset_from_unknown`) |
+| Synthesized small build, frames to records | bit-exact with the model | met: 4 frames with 6 tracks bit-exact at latency 152, sharing and refinement off, in 3,248 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
+| Mutation table, 56 deliberate one-line bugs (15 on the lines of segment sharing) | each killed, at most two waived | 52 killed, 2 proved equivalent, 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
+| Whole of CI on 2 cores | about half an hour | 50 minutes, 219 passed, 0 failed (over the aim, listed) | `.ci/run` |
 
-Every figure in the table above that CI checks was measured by one run of `.ci/run` on the release 1.1 RTL, in
-a fresh clone with an empty HOME, held to 2 cores, which took 39 minutes. That is more than the half hour that
-CI aims at, because the regression grew to 158 tests and the mutation table to 42 rows. Synthesis, layout,
-equivalence and the gate-level tests run outside CI. The synthesis and layout figures were measured on the
-release 1.1 RTL before the refinement unit's range assertion was written as two compares, a change that
-synthesis drops with the assertion, and `make synth` took 456 seconds for the large build and 164 for the
-small one with 6 threads. The gate-level tests ran on a small-build netlist synthesized from the release 1.1
-RTL. `.ci/run` prints each check's CPU time (user and system, children included), and that run gave these:
+Every figure in the table above that CI checks was measured by one run of `.ci/run` on the release 1.2 RTL, in
+a fresh clone of commit c9f8f4f with an empty HOME, held to 2 cores, which took 3,003 s (50 minutes) with a
+load average of 1 to 6 on the 8-core machine. That is more than the half hour that CI aims at: its
+checks take 5,672 CPU seconds, so two cores need 47 minutes even with no idle cycle. The regression grew to
+211 tests with segment sharing, the coverage run to the sharing cases and the tightest-frame tests, and the
+mutation table to 56 rows. The test runner now builds Verilator's runtime once for every coverage model, which
+took the coverage run of the release 1.1 RTL from 1,277 to 1,053 CPU seconds, a mutation row starts as soon as
+its own test has passed on the unchanged RTL, and the proofs start longest first, but that is not enough. Synthesis, layout, equivalence and
+the gate-level tests run outside CI. The synthesis and layout figures, and the gate-level tests, were measured
+on the RTL of commit 106ebde, which differs from the release only in the BUILD register's minor version, with
+4 synthesis threads. `make synth` took 928 s for the large build and 318 s for the small one. `.ci/run`
+prints each check's CPU time (user and system, children included), and that run gave these:
 
 | Check | CPU seconds | Measured by |
 | --- | --- | --- |
-| Lint, both builds | 33 | `make lint` |
-| Elaboration, both builds | 10 | `make elab` |
-| Regression, 158 tests | 1,692 | `make test` |
-| Model self-tests | 23 | `make test-model` |
-| Proofs, 5 tasks, beside the regression | 869 | `make formal` |
-| Mutation table, 42 rows | 809 | `make mutants` |
-| Coverage | 1,095 | `make coverage` |
+| Lint, both builds | 25 | `make lint` |
+| Elaboration, both builds | 11 | `make elab` |
+| Regression, 211 tests | 2,132 | `make test` |
+| Model self-tests | 36 | `make test-model` |
+| Proofs, 8 tasks, beside the regression | 788 | `make formal` |
+| Mutation table, 56 rows, beside the coverage | 1,163 | `make mutants` |
+| Coverage, beside the mutation table | 1,518 | `make coverage` |
 
 ## Layout
 
@@ -107,66 +126,61 @@ is laid out as the four modules that `fsy_top` instantiates (`fsy_axil_slave`, `
 `fsy_spy`), and the two-register reset synchronizer is not laid out. `make pnr PNR_UNIT=fsy_top` lays out
 the whole small build with the same settings and constraints, and its row closes the table.
 
-The table gives one `make pnr` run of every unit and constraints. The last column names the release whose
-RTL was laid out. The units that drift-time refinement added or changed were laid out again on the release
-1.1 RTL. The other units changed only in the width of the frame control they pass on (one bit for the
-refinement enable) and were not laid out again. Slack is in ps, and the cell count includes the buffers that
-placement, clock tree and hold repair add. Run times are wall-clock times of the layout flow with 1 to 3
-threads on a shared 8-core machine, which for the release 1.1 rows was heavily loaded.
+The table gives one `make pnr` run of every unit and of the whole small build, all on the RTL of commit
+106ebde, which holds the release 1.2 logic before the BUILD register's minor version was raised. Slack is in
+ps, and the cell count includes the buffers that placement, clock tree and hold repair add. Run times are
+wall-clock times of the layout flow with 2 threads a unit (4 for `fsy_top`) on the 8-core development
+machine, with other runs beside them.
 
-| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) | RTL |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | --- |
-| `fsy_lane_rx` | 2,144 | 0 | 321 | 48.5% | 335.2 | 30.8 | 1189.9 | 10.4 | 0 | 0 | proved | 114 | 1.1 |
-| `fsy_aligner` | 158,141 | 0 | 20,689 | 50.3% | 320.3 | 38.5 | 1021.0 | 6.7 | 0 | 0 | proved | 497 | 1.1 |
-| `fsy_wire_mask` | 210,291 | 0 | 26,528 | 57.2% | 437.3 | -142.6 | 1062.8 | -93.8 | 0 | 0 | proved | 568 | 1.0 |
-| `fsy_noise_filter` | 120,573 | 0 | 13,934 | 25.5% | 491.5 | -241.3 | 1082.9 | -140.9 | 0 | 0 | proved | 353 | 1.0 |
-| `fsy_shift_table` | 4,938 | 0 | 695 | 48.3% | 962.7 | 46.1 | 1291.2 | 20.6 | 0 | 0 | proved | 128 | 1.1 |
-| `fsy_seg_finder` | 29,709 | 0 | 3,285 | 57.7% | 844.5 | 48.1 | 1241.5 | 13.2 | 0 | 0 | proved | 154 | 1.0 |
-| `fsy_suppressor` | 29,618 | 0 | 3,445 | 57.6% | 920.2 | 45.3 | 1282.1 | 9.6 | 0 | 0 | proved | 139 | 1.0 |
-| `fsy_region_pairer` | 86,241 | 0 | 9,264 | 60.7% | 524.1 | 53.5 | 1103.5 | 14.0 | 0 | 0 | proved | 427 | 1.0 |
-| `fsy_compactor` | 72,027 | 0 | 7,655 | 32.5% | 373.2 | 56.8 | 1038.6 | 15.7 | 0 | 0 | proved | 636 | 1.0 |
-| `fsy_drift_refine` | 76,681 | 0 | 8,920 | 54.6% | 282.2 | 45.1 | 968.5 | 10.5 | 0 | 0 | proved | 595 | 1.1 |
-| `fsy_road_linker` | 30,369 | 8 | 31,356 | 41.1% | 798.3 | 41.5 | 1233.2 | 8.5 | 0 | 0 | proved | 476 | 1.1 |
-| `fsy_track_fitter` | 32,657 | 11 | 41,691 | 40.9% | 348.0 | 32.6 | 979.0 | 7.5 | 0 | 0 | proved | 240 | 1.1 |
-| `fsy_record_fmt` | 48,757 | 0 | 6,438 | 45.1% | 394.2 | 55.5 | 1032.3 | 14.5 | 0 | 0 | proved | 346 | 1.1 |
-| `fsy_out_fifo` | 8,959 | 6 | 17,977 | 40.8% | 503.1 | 45.2 | 1062.1 | 10.1 | 0 | 0 | proved | 143 | 1.0 |
-| `fsy_axil_slave` | 835 | 0 | 104 | 62.8% | 782.6 | 17.2 | 988.7 | 13.7 | 0 | 0 | proved | 82 | 1.0 |
-| `fsy_regs` | 30,874 | 0 | 4,221 | 44.9% | 449.6 | 40.8 | 1054.1 | 8.1 | 0 | 0 | proved | 113 | 1.1 |
-| `fsy_scrubber` | 569 | 0 | 78 | 49.0% | 1088.4 | 3.6 | 1345.0 | 5.5 | 0 | 0 | proved | 68 | 1.0 |
-| `fsy_spy` | 26,528 | 6 | 17,086 | 44.2% | 7.3 | 40.3 | 825.8 | 1.6 | 0 | 0 | proved | 1,206 | 1.1 |
-| `fsy_top` (whole small build) | 850,616 | 29 | 208,575 | 41.6% | 139.9 | 29.6 | 875.8 | 0.7 | 0 | 0 | by unit | 5,167 | 1.0 |
+| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
+| `fsy_lane_rx` | 1,889 | 0 | 300 | 45.3% | 329.0 | 10.5 | 1186.6 | 10.5 | 0 | 0 | proved | 83 |
+| `fsy_aligner` | 123,534 | 0 | 17,715 | 42.8% | 392.4 | 24.1 | 1144.0 | 7.7 | 0 | 0 | proved | 584 |
+| `fsy_wire_mask` | 144,675 | 0 | 20,561 | 44.3% | 527.0 | 15.2 | 1054.3 | 17.1 | 0 | 0 | proved | 792 |
+| `fsy_noise_filter` | 82,732 | 0 | 9,976 | 18.2% | 689.4 | 18.8 | 1130.2 | 10.6 | 0 | 0 | proved | 348 |
+| `fsy_shift_table` | 4,801 | 0 | 684 | 47.6% | 898.3 | 43.0 | 1249.0 | 26.5 | 0 | 0 | proved | 94 |
+| `fsy_seg_finder` | 21,642 | 0 | 2,604 | 45.7% | 863.8 | 18.6 | 1273.8 | 10.4 | 0 | 0 | proved | 219 |
+| `fsy_suppressor` | 20,916 | 0 | 2,755 | 46.0% | 1084.3 | 32.0 | 1342.6 | 14.2 | 0 | 0 | proved | 152 |
+| `fsy_region_pairer` | 59,138 | 0 | 6,963 | 45.6% | 542.7 | 33.2 | 1076.3 | 15.1 | 0 | 0 | proved | 330 |
+| `fsy_compactor` | 67,712 | 0 | 7,275 | 30.7% | 403.1 | 29.1 | 1010.8 | 14.0 | 0 | 0 | proved | 563 |
+| `fsy_drift_refine` | 57,469 | 0 | 7,059 | 43.2% | 528.8 | 28.8 | 1080.3 | 11.0 | 0 | 0 | proved | 257 |
+| `fsy_share_tx` | 4,954 | 0 | 709 | 45.3% | 1133.3 | 29.8 | 1376.3 | 16.1 | 0 | 0 | proved | 79 |
+| `fsy_share_rx` | 4,385 | 0 | 673 | 43.7% | 1113.2 | 9.0 | 1447.8 | 11.2 | 0 | 0 | proved | 100 |
+| `fsy_road_linker` | 30,901 | 8 | 31,562 | 40.5% | 757.2 | 28.2 | 1182.1 | 8.5 | 0 | 0 | proved | 352 |
+| `fsy_track_fitter` | 27,753 | 11 | 41,236 | 40.5% | 257.4 | 18.9 | 1068.4 | 7.8 | 0 | 0 | proved | 402 |
+| `fsy_record_fmt` | 42,006 | 0 | 5,918 | 41.3% | 446.2 | 44.5 | 1039.2 | 13.9 | 0 | 0 | proved | 185 |
+| `fsy_out_fifo` | 8,190 | 6 | 17,915 | 40.6% | 438.3 | 44.8 | 1021.5 | 10.1 | 0 | 0 | proved | 127 |
+| `fsy_axil_slave` | 656 | 0 | 89 | 53.7% | 952.2 | 29.6 | 1075.4 | 19.2 | 0 | 0 | proved | 77 |
+| `fsy_regs` | 30,305 | 0 | 4,320 | 42.8% | 565.8 | 9.9 | 1080.2 | 8.9 | 0 | 0 | proved | 267 |
+| `fsy_scrubber` | 562 | 0 | 77 | 48.7% | 1044.0 | 38.1 | 1320.0 | 20.4 | 0 | 0 | proved | 74 |
+| `fsy_spy` | 20,452 | 6 | 16,601 | 42.7% | 339.2 | 11.8 | 928.3 | 8.2 | 0 | 0 | proved | 229 |
+| `fsy_top` (whole small build) | 973,321 | 31 | 228,833 | 41.5% | 218.0 | 21.0 | 940.9 | 7.4 | 0 | 0 | by unit | 2,896 |
 
-The whole small build was laid out once, on the RTL of commit 9846f7b, which holds the release 1.0 logic with
-the new ports of drift-time refinement tied off. Synthesis gave 764,904 cells and 144,999 flip-flops, and the
-clock tree, repair and 13,593 hold buffers brought the layout to the count above. The run took 90 minutes
-of wall-clock time with 4 threads, of which synthesis took 213 s and the layout flow 5,167 s (placement 23
-minutes, clock tree 16, global routing 11, detailed routing 18, and fill, final report and GDS 13). Its peak
-memory was 10.4 GB, in detailed routing. Other engineers' simulator regressions, Verilator runs, formal
-proofs, a synthesis of the large build (7.8 GB) and unit layouts ran beside it, with a load average of up to
-46 on the 8 cores, so the flow got about 1.2 cores on average. The routed netlist was not proved equal to the
-RTL, because a build is proved unit by unit (`make equiv-units`). Note that in this run the port clock kept
-a latency of 0 from the clock tree on, against a tree arrival of about 690 ps at the registers, so the ports
-of `fsy_top` were timed against an ideal clock.
+The whole small build's synthesis gave 882,077 cells and 168,072 flip-flops, and the layout took 54 minutes of
+wall-clock time with 4 threads, of which synthesis took 318 s and the layout flow 2,896 s (floorplan 5
+minutes, placement 15, clock tree 7, global routing 4, detailed routing 7, and fill, GDS merge and final
+report 7). Its peak memory was 12.1 GB, in detailed routing, with a load average of 8 to 19 on the 8 cores.
+The routed netlist was not proved equal to the RTL as a whole, because a build is proved unit by unit.
 
 The aligner, wire mask, noise filter, region pairer and compactor have more than 40,000 cells after
 synthesis. They are laid out whole, because none has a size parameter and none splits into sub-units below
-40,000 cells (the aligner's lane buffers alone have about 49,000). The noise filter and the compactor get a core
-utilization of 15% and 25% in place of 40%, so that the die edge holds all of their ports.
+40,000 cells (the aligner's lane buffers alone have about 49,000). The refinement unit and the record
+formatter pass 40,000 cells with the buffers of layout and are laid out whole as well. The noise filter and the
+compactor get a core utilization of 15% and 25% in place of 40%, so that the die edge holds all of their ports.
 
-The port delays are given against a virtual clock that layout aligns with the clock tree's arrival at the
-unit's registers, since inside the block every port is driven or read by registers behind the same tree. With
-the ports timed against an ideal clock instead, four units missed hold. The noise filter and the wire mask
-still miss hold on input ports that reach a register through no logic, because their input registers are
-spread over a large die and hold repair stops with the rows beside them full. Both are listed in
-`doc/known_issues.rst` with the best figure of two runs. In the whole layout these inputs are driven by the
-registers of the unit before, and every register of both units meets hold at WC and BC. The sign-off hook
-writes the worst hold path into each of them (`6_signoff_hold_<corner>_<instance>.rpt`), and `make pnr`
-prints it:
+Every port delay of `syn/fsy.sdc` counts, in layout, from the clock's arrival at one register of the unit
+(for `fsy_top` the first lane receiver's `beat_q[0]`), with separate minimum and maximum delays. Before the
+clock tree that arrival is 0, and after it the port paths see the propagated arrival at each corner, as the
+registers of the unit before and after do inside the block. The whole build's ports saw 514 to 541 ps at
+WC and 320 to 336 ps at BC. A port is therefore timed within the tree's skew of the other registers, not
+against its earliest and latest arrival. `scripts/pnr_report.py` fails a unit whose ports are still timed
+against an ideal clock. The sign-off hook also writes the worst hold path into the noise filter and the wire
+mask, whose inputs missed hold in earlier unit layouts with an ideal port clock (`6_signoff_hold_<corner>_<instance>.rpt`):
 
-| Instance | Hold WC | Hold BC | Worst path at BC |
-| --- | ---: | ---: | --- |
-| `u_noise_filter` | 55.2 | 8.9 | `u_wire_mask/dead_q[329]` to `u_noise_filter/dead_q[329]` |
-| `u_wire_mask` | 56.8 | 12.9 | `u_aligner/ctl_q[41]` to `u_wire_mask/ctl_q[41]` |
+| Instance | Hold WC | Hold BC |
+| --- | ---: | ---: |
+| `u_noise_filter` | 52.3 | 12.9 |
+| `u_wire_mask` | 53.9 | 13.6 |
 
 ## Running the checks
 
@@ -181,7 +195,7 @@ logs go to `build/`, which git ignores.
 | `make lint` | Verilator `-Wall` and slang on the large and the small build |
 | `make elab` | The elaboration check on both builds, refusing latches, loops and undriven or multiply driven nets |
 | `make test` | Every cocotb test module on the simulator, on the large build and on the small build where a module asks for it |
-| `make test TESTS=name` | One test module, named with or without its `test_` prefix |
+| `make test TESTS=name` | One test module, named with or without its `test_` prefix (`name::test` or `name::first,second` runs only those tests of it) |
 | `make test BUILD=small` | Only the modules that run on the small build |
 | `make test SIM=verilator` | The same modules under Verilator |
 | `make test SEED=n` | Another seed for the random initial state and for cocotb |
