@@ -146,9 +146,13 @@ Weaknesses
      - The specification gives the cycle in which a counter counts its event, but not the beat cycles under
        backpressure, and the reference model's counters are not cycle-exact. The tests check counters within
        windows and the beats against the port.
-   * - CI takes 39 minutes on 2 cores
-     - CI aims at half an hour on a 2-core machine. One run of ``.ci/run`` held to 2 cores took 39 minutes,
-       because the regression grew to 158 tests and the mutation table to 42 rows with drift-time refinement.
+   * - CI takes 50 minutes on 2 cores
+     - CI aims at half an hour on a 2-core machine. One run of ``.ci/run`` held to 2 cores took 3,003 s, and its
+       checks took 5,672 CPU seconds, so two cores need 47 minutes at best. The regression has 211 tests, the
+       coverage run includes the sharing cases, and the mutation table has 56 rows. Building Verilator's
+       runtime once, starting each mutation row after its own test's check and starting the longest proofs
+       first saved time, and no test, row, proof or coverage point was dropped. Choosing the coverage runs
+       again at test level, and one Verilator model fewer, are the next steps.
    * - Synthesis closure rests on the tool's aim
      - Synthesis aims at 88% of the period. Without that aim it spends all slack that its layout estimate
        allows and the netlist missed by about 230 ps. The clock in the constraints is unchanged.

@@ -613,15 +613,21 @@ Line and branch coverage
 ``make coverage`` runs a selection of module runs under Verilator with line coverage and reports the lines
 and branch arms of ``rtl/`` against a target of 90% each. The guide "Proofs and coverage" describes how the
 points are counted and excluded. The selection holds ``test_regs``, ``test_spy``, ``test_lanes``,
-``test_drift_cases``, ``test_drift_coverage``, ``test_drift_mutants``, ``test_drift_mutants_lanes`` and the
-finder and FIFO benches on the large build, and the linker bench and ``test_scrub`` on the small build. It was
+``test_drift_cases``, ``test_drift_coverage``, ``test_drift_mutants``, ``test_drift_mutants_lanes``,
+``test_share_cases``, ``test_share_latency`` and the finder and FIFO benches on the large build, and the linker
+bench and ``test_scrub`` on the small build. It was
 chosen from one run of every module on both builds under Verilator, as the cheapest set that reaches every
 point those runs reach together, save the three points that ``doc/known_issues.rst`` lists. For that choice,
 ``test_drift``, ``test_drift_cases`` and ``test_stress`` were run on a copy of the RTL whose refinement range
-check was written as two comparisons, because the committed check stops them under Verilator.
+check was written as two comparisons, because the committed check stops them under Verilator. The two sharing
+modules were added later for the share units and the aligner's queued window, without choosing the selection
+again.
 
-The figures below come from the run of ``make coverage`` in one run of ``.ci/run`` on the release 1.1 RTL,
-held to 2 cores, which took 1,095 CPU seconds. Every module of the selection passed under Verilator.
+The figures below come from the run of ``make coverage`` in one run of ``.ci/run`` on the release 1.2 RTL,
+held to 2 cores, which took 1,518 CPU seconds. Every module of the selection passed under Verilator. The lines
+missed are the two noise filter lines and the CRC line that the known issues list, the default arm of the
+aligner's two-state window case, and the relative-mode return of the linker's window start, which the
+relative-mode sharing cases need for their records but which the line count of this run does not show.
 
 .. list-table::
    :header-rows: 1
@@ -632,12 +638,12 @@ held to 2 cores, which took 1,095 CPU seconds. Every module of the selection pas
      - Coverage
      - Measured by
    * - Lines
-     - 2,894
-     - 2,897
-     - 99.9%
+     - 3,321
+     - 3,326
+     - 99.8%
      - ``make coverage``
    * - Branch arms
-     - 1,847
-     - 1,851
-     - 99.8%
+     - 2,212
+     - 2,218
+     - 99.7%
      - ``make coverage``
