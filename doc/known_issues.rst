@@ -34,10 +34,9 @@ Checks not run
        million cells after synthesis and was not tried.
    * - ``make equiv-units`` on release 1.2
      - ``make equiv-units`` proved every unit and parameter set of both builds and the top against its units
-       on the release 1.1 RTL (32 proofs a build). On the release 1.2 RTL only the units that segment sharing
-       and its fixes added or changed were proved, each through the proof of its routed netlist in
-       ``make pnr`` on the small build. The large build's units and the top's wiring of the share units are
-       not proved on release 1.2.
+       on the release 1.1 RTL (32 proofs a build). On the release 1.2 RTL every unit of the small build was proved
+       through the proof of its routed netlist in ``make pnr``. The large build's units and the top's wiring
+       of the units against them are not proved on release 1.2.
    * - Equivalence of a whole build's netlist
      - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
