@@ -355,6 +355,25 @@ def frame_records(released, snapshot, halos=None):
     return status, result
 
 
+def judge_late(order, aligner, released, beats):
+    """Judge a frame's lateness by release and by entry order."""
+    entry, behind = order.place(released, beats)
+    if released.late:
+        on_time = entry_cycle(released.anchor, beats)
+        released.late_unspecified = released.release <= on_time and not behind
+    elif behind:
+        released.late = True
+        aligner.count("late_frames", entry)
+
+
+def run_stats(aligner, receivers):
+    """Counters and events of the aligner and the lane receivers."""
+    events = sorted(aligner.events + [e for r in receivers for e in r.events],
+                    key=lambda e: (e[0], -1 if e[1] is None else e[1]))
+    return {"sector": aligner.counters,
+            "lanes": [r.counters for r in receivers], "events": events}
+
+
 def send_packets(released, result):
     """Both packets of a frame whose SEND_EN snapshot is set, by edge."""
     lane_ok = SH.lane_ok_bits(released.lane_code)
@@ -403,34 +422,11 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
         released = aligner.step(cycle)
         if released is None:
             continue
-        if callable(cfg):
-            frame_cfg, frame_tables, table_bank, mask_bank = cfg(cycle)
-        else:
-            frame_cfg, frame_tables, table_bank, mask_bank = cfg, tables, 0, 0
-        result = F.run_frame(released.hits, frame_tables, frame_cfg,
-                             entries=released.entries)
-        status = R.Status(
-            released.frame, released.lane_code, released.lane_seq,
-            result.region_overflow, result.track_overflow, result.road_ded,
-            result.coef_ded, result.tracking_off, released.restart,
-            result.sl_count, result.region_count, len(result.tracks),
-            table_bank, mask_bank)
-
-        # Judge lateness by release and by entry order
-        beats = 2 + len(result.tracks)
-        entry, behind = order.place(released, beats)
-        if released.late:
-            on_time = entry_cycle(released.anchor, beats)
-            released.late_unspecified = (released.release <= on_time
-                                         and not behind)
-        elif behind:
-            released.late = True
-            aligner.count("late_frames", entry)
+        snapshot = cfg(cycle) if callable(cfg) else (cfg, tables, 0, 0)
+        status, result = frame_records(released, snapshot)
+        judge_late(order, aligner, released, 2 + len(result.tracks))
         frames.append((released, status, result))
-    events = sorted(aligner.events + [e for r in receivers for e in r.events],
-                    key=lambda e: (e[0], -1 if e[1] is None else e[1]))
-    stats = {"sector": aligner.counters,
-             "lanes": [r.counters for r in receivers], "events": events}
+    stats = run_stats(aligner, receivers)
     return frames, stats
 
 
@@ -483,22 +479,10 @@ def run_shared(lanes, build, tables, cfg, timeout, until, time_en, share):
             if send:
                 released.packets = send_packets(released, result)
 
-            # Judge lateness by release and by entry order
-            count = 2 + len(result.tracks)
-            entry, behind = order.place(released, count)
-            if released.late:
-                on_time = entry_cycle(released.anchor, count)
-                released.late_unspecified = (released.release <= on_time
-                                             and not behind)
-            elif behind:
-                released.late = True
-                aligner.count("late_frames", entry)
+            judge_late(order, aligner, released, 2 + len(result.tracks))
             frames.append((released, status, result))
         cycle += 1
-    events = sorted(aligner.events + [e for r in receivers for e in r.events],
-                    key=lambda e: (e[0], -1 if e[1] is None else e[1]))
-    stats = {"sector": aligner.counters,
-             "lanes": [r.counters for r in receivers], "events": events,
-             "share": [port.counters for port in ports],
-             "share_events": sorted(e for port in ports for e in port.events)}
+    stats = run_stats(aligner, receivers)
+    stats["share"] = [port.counters for port in ports]
+    stats["share_events"] = sorted(e for port in ports for e in port.events)
     return frames, stats
