@@ -112,22 +112,21 @@ def pack_entries(rng, entries):
     return value
 
 
-def pack_shift(tables):
+def pack_patterns(rows, pack, width):
+    """Pack one row per pattern of each bank, bank 0's patterns lowest."""
     value = 0
-    for bank, table in enumerate(tables):
+    for bank, table in enumerate(rows):
         for slope in range(BUILD.slopes):
-            word = P.pack_shift_pattern(table.shift[slope])
-            value |= word << ((bank * BUILD.slopes + slope) * SHIFT_W)
+            value |= pack(table[slope]) << ((bank * BUILD.slopes + slope) * width)
     return value
+
+
+def pack_shift(tables):
+    return pack_patterns([t.shift for t in tables], P.pack_shift_pattern, SHIFT_W)
 
 
 def pack_nominal(tables):
-    value = 0
-    for bank, table in enumerate(tables):
-        for slope in range(BUILD.slopes):
-            word = DR.pack_nominal(table.nominal[slope])
-            value |= word << ((bank * BUILD.slopes + slope) * NOMINAL_W)
-    return value
+    return pack_patterns([t.nominal for t in tables], DR.pack_nominal, NOMINAL_W)
 
 
 def pack_distance(tables):
