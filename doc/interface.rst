@@ -154,7 +154,7 @@ already presented when the block leaves reset is accepted in the first cycle aft
 
 A reset clears every register to its reset value and every counter to zero, empties the output FIFO and the
 error log, returns every lane receiver to hunting, forgets the expected frame number, empties the share packet
-buffers and forgets their past deadlines, restores the default
+buffers and forgets their past deadlines, forgets the kept frame and the used marks, restores the default
 shift table in both banks, clears both mask banks, sets both road banks to absolute window mode, makes bank 0 active for tables and masks, disarms the spy
 buffer, and starts the memory initializer. Frames in flight are lost without records. The initializer writes
 zero data with valid check bits to every row of the road and coefficient stores (both banks) and clears the
@@ -367,7 +367,8 @@ Frame processing
 ----------------
 
 This section gives the exact computation of one frame from its released hits. The lane's hit beats become the
-hit plane ``H[s][l][w]`` of superlayer s. A zero-filled lane has no hits.
+hit plane ``H[s][l][w]`` of superlayer s. A zero-filled lane has no hits. In a frame with a union, H is
+the union of F's and F-1's planes (see Hit time windows spanning two frames).
 
 Masks
 ~~~~~
@@ -478,7 +479,8 @@ Compactor
 
 The region segments of a region are taken in ascending ``wa`` and the first 8 are kept. The region count is
 the number found, saturating at 15, and the region overflow flag is set when more than 8 were found. The
-position of a kept segment is ``wa div 2``.
+position of a kept segment is ``wa div 2``. A frame with a union keeps its new segments first (see Old
+segments at the compactor).
 
 Drift-time refinement
 ~~~~~~~~~~~~~~~~~~~~~
@@ -586,7 +588,8 @@ its middle window holds a middle candidate and its outer window holds an outer c
 low position ``low`` and length field ``len`` covers positions ``low`` to ``low + len`` (length 1 to 8).
 The candidates are the kept segments of the region, and with segment sharing the halo segments (see
 Linking with the halo, which also gives the window start in relative mode). The matched middle and outer
-segments are the candidates with the lowest position in their windows.
+segments are the candidates with the lowest position in their windows. In a frame with a union the pick
+follows the inner segment's seen bit, and repeats are not reported (see Repeats).
 Matches are ordered by inner segment, then entry. The first 16 are the frame's tracks, and the track overflow
 flag is set when there were more. The row of every kept inner segment is read, also after the 16th track. An
 entry with a double-bit error is ignored, and a double-bit error in any of the eight entries of a row that the
@@ -699,7 +702,7 @@ position j in bits 6f+5 to 6f with f = 8 (r - 1) + j.
    * -
      - 47:44
      - Lane-OK bits of superlayers 2 to 5, superlayer s in bit 44+s-2: set when the sender's lane code of
-       that superlayer was OK for the frame
+       that superlayer was OK for the frame, and for a frame with a union also for the frame before it
    * -
      - 43:41
      - Zero when sent, ignored when received
@@ -733,7 +736,7 @@ Every released frame whose ``SHARE_CTRL.SEND_EN`` snapshot is set sends one pack
 lower port sends the lower edge's band with edge 0 and the upper port the upper edge's band with edge 1.
 Frames are sent in release order, with at least 21 idle cycles between packets. The packet's timing depends
 on its release only. Its *send cycle* ``t_send``, in which its last beat is on the ports, is
-``t_anchor + 40`` in the large build and ``t_anchor + 32`` in the small build for a frame that every lane
+``t_anchor + 41`` in the large build and ``t_anchor + 33`` in the small build for a frame that every lane
 completes within its window and that waits for no earlier release. A frame released w cycles later sends w
 cycles later. A frame released with ``SEND_EN`` clear has a send cycle too, which the receive deadline below
 uses, but sends nothing.
@@ -843,6 +846,138 @@ A halo segment's corrections are zero and it is not refined, so a track through 
 beat bit 63 clear. The fitter uses its ``wa`` and p in the extended coordinates, so for example
 ``x2 = 16 (wa_mid - wa_in) - c_in_a`` for a halo middle segment. Every offset stays within 14 bits signed.
 
+Hit time windows spanning two frames
+------------------------------------
+
+A track's drift times spread its hits over up to two consecutive frames, so a track whose hits straddle a
+frame boundary may reach no threshold in either frame. In two-frame mode the segment search of frame F runs
+on the hits of frames F-1 and F together, and a track that frame F-1 already reported is not reported again.
+With ``WINDOW_CTRL`` at its reset value every record is what it is without this feature.
+
+Window control
+~~~~~~~~~~~~~~
+
+``WINDOW_CTRL`` holds three datapath fields, taken by each frame at its release like the other datapath
+registers. Its reset value is 0, which is the mode off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``TWO_FRAME_EN``
+     - 0
+     - Two-frame mode
+   * - ``POS_TOL`` (D_pos)
+     - 5:4
+     - Position tolerance, 0 to 3 two-cell positions
+   * - ``PHI_TOL`` (D_phi)
+     - 9:8
+     - Phi offset tolerance, 0 to 3
+
+Every value of the fields is in range. The testbench measures its figures at D_pos = 1 and D_phi = 2, which
+you should use unless your tracks call for others.
+
+The kept frame and the union
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block keeps the *kept frame*: the raw hits of the last released frame, after zero-fill and before the
+masks, with its sector frame number and its lane codes. The kept frame is loaded with F's own raw hits at
+every release, whatever the mode, so the mode can be switched on for any frame. A reset and a window that
+releases nothing (FRAMES_DISCARDED) leave no kept frame.
+
+At the release of frame F the *union* is formed when all of these hold:
+
+* ``TWO_FRAME_EN`` is set in F's snapshot,
+* a kept frame exists, that is a frame was released after the last reset and no window released nothing
+  since that release, and
+* the kept frame's number is F - 1 modulo 2^32.
+
+The kept frame is then frame F-1, the frame released just before F. With a union, the hit plane of every
+superlayer is the OR of F's raw hits and F-1's raw hits. Without one it is F's raw hits alone. So after an
+input-loss gap, a restart, a discarded window or a reset there is no union, and a zero-filled lane of either
+frame adds nothing for its superlayer. The masks, the noise filter, the dead-wire credit, the segment search,
+the suppressor and the pairer then work on the union with F's own register values and F's mask and shift
+table bank, exactly as they work on one frame. Status beat 1 bit 63 is set when F's union was formed.
+
+The union changes nothing else of F. Its lane codes, ``lane_seq``, frame number and gap records are F's own.
+Drift-time refinement uses F's own entry lists only, so a hit that arrived in F-1 has no entry in F and the
+reference-layer search passes over it unless F has an entry for the same layer and wire. The spy buffer's raw
+hit rows hold the hit planes that the masks saw, which is the union when it was formed.
+
+With a union, the lane-OK bit that F's share packets send for superlayer s is set only when the lane codes of
+superlayer s were OK in both F and F-1, so a neighbour receiving a union that lacks half of a superlayer
+counts its halo as degraded. Without a union it is F's lane code alone.
+
+Old segments at the compactor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A union finds again every region segment of F-1, so with a union the compactor keeps the new segments first.
+A region segment of F at position k with phi offset p is *old* when F's union was formed and F-1's kept list
+of the same region holds a segment at position k' with phi offset p' where ``|k - k'| <= D_pos`` and
+``|p - p'| <= D_phi``. Every other segment is *new*. D_pos and D_phi are F's snapshot.
+
+The compactor keeps the new segments in ascending position, up to 8, and fills the remaining places with the
+old segments in ascending position. The kept list is then in ascending position. The region count is still
+the number of region segments found, new and old, and the overflow flag is still set when more than 8 were
+found, so it is set whenever a segment is dropped. Without a union every segment is new and the rule is the
+one of the Compactor section.
+
+Repeats
+~~~~~~~
+
+The road linker records, for each frame, which region segments the frame's matches used. A match *marks* its
+segments when it becomes one of the frame's tracks or when it is a repeat (below). A match dropped by the
+16-track cap marks nothing. A marked inner segment is the kept inner segment of the match's row, and a marked
+middle or outer segment is the kept or halo segment that the match picked. Each mark holds the segment's
+region, its position in the extended range (-8 to P+7) and its phi offset. With tracking off a frame marks
+nothing. A reset clears the marks.
+
+A segment of frame F, a kept segment of any region or a halo segment of the middle or outer region, is *seen*
+when F's union was formed and F-1 marked a segment of the same region at position k' with phi offset p' where
+``|k - k'| <= D_pos`` and ``|p - p'| <= D_phi``, with k and k' in the extended range, so halo and kept
+segments compare alike. D_pos and D_phi are F's snapshot. Without a union no segment is seen.
+
+Each window's pick follows the seen bit of its row's inner segment:
+
+* a row whose inner segment is seen takes the lowest-position seen candidate of the window, if the window
+  holds one, and otherwise the lowest-position candidate, and
+* a row whose inner segment is not seen takes the lowest-position candidate that is not seen, if the window
+  holds one, and otherwise the lowest-position candidate.
+
+Without a union this is the rule of the Road linker section. A match whose inner segment and both picked
+segments are seen is a *repeat*. A repeat is not reported, takes no track place, does not count toward the
+16-track cap, the track count or the track overflow flag, and is counted in ``REPEATS``. It still marks its
+segments, so a track found in F-2, F-1 and F is reported in F-2 only. The other matches are ordered and capped
+as in the Road linker section, and a match on a road that F-1 matched with other segments is not a repeat.
+
+The rule works on segments, not on roads, because a track found from part of its hits in F-1 often has another
+inner slope bin, and so another road, than with all its hits in F. It has two costs:
+
+* a new track of F whose inner, middle and outer segments each lie within the tolerances of segments that F-1
+  marked is suppressed as a repeat, or is matched with such segments, and
+* a track whose segments found in F-1 and F lie farther apart than the tolerances is reported in both frames.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sector counter
+     - Counts
+   * - UNION_FRAMES (21)
+     - Released frames whose union was formed
+   * - UNION_MISSES (22)
+     - Released frames with ``TWO_FRAME_EN`` set in their snapshot and no union
+   * - REPEATS (23)
+     - Repeat matches, one for each
+
+UNION_FRAMES and UNION_MISSES count a frame's event in the cycle after its release. REPEATS counts a
+frame's repeats in the cycles of its road reads, so every event of a frame has been counted when its status
+record leaves. Nothing of this feature goes into the frame summary or the error log.
+
 Output records
 --------------
 
@@ -928,7 +1063,7 @@ Status beat 1
    * - 62
      - Upper halo complete
    * - 63
-     - Zero
+     - Union formed (see The kept frame and the union)
 
 With tracking off, the track count, track overflow, ``road_ded`` and ``coef_ded`` are zero. The halo
 complete bits and the summary's halo causes are given also with tracking off.
@@ -970,8 +1105,8 @@ to last modulo 2^32.
 Latency
 ~~~~~~~
 
-The last beat of a frame packet is transferred exactly ``L = 152`` cycles after ``t_anchor``, at any track
-count, with segment sharing on or off, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
+The last beat of a frame packet is transferred exactly ``L = 155`` cycles after ``t_anchor``, at any track
+count, with segment sharing on or off and two-frame mode on or off, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
 frame's own input-loss gap record, one beat just ahead of the status beat, does not count as older. When all
 lanes complete within the window, ``t_anchor`` is the last input beat of the frame, so the latency from the
 last input beat to the last output beat is L for every frame.
@@ -1160,6 +1295,12 @@ Register map
      - 0
      - 0 SEND_EN, 1 RECV_LOWER_EN, 2 RECV_UPPER_EN (see Segment sharing). Datapath bits, taken by each
        frame at its release
+   * - 0x058
+     - WINDOW_CTRL
+     - RW
+     - 0
+     - 0 TWO_FRAME_EN, 5:4 POS_TOL, 9:8 PHI_TOL (see Window control). Datapath bits, taken by each frame
+       at its release
    * - 0x100
      - Lane counters
      - RO
@@ -1254,6 +1395,18 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
      -
      - 20
      - TRACKS_SENT (track records transferred)
+   * -
+     -
+     - 21
+     - UNION_FRAMES (frames with a union)
+   * -
+     -
+     - 22
+     - UNION_MISSES (frames in two-frame mode without a union)
+   * -
+     -
+     - 23
+     - REPEATS (repeat matches, see Repeats)
 
 Each receive port has five share counters.
 
@@ -1491,7 +1644,7 @@ Spy buffer
 ~~~~~~~~~~
 
 Writing ``CTRL.SPY_ARM`` arms the spy buffer and unfreezes it. While armed it captures every released frame:
-the raw hit beats after zero-fill and before the masks, the entry lists, the superlayer segment bitmaps, the
+the hit planes that the masks saw (the raw hits after zero-fill, or the union), the entry lists, the superlayer segment bitmaps, the
 kept region lists, the two halos and the status beats. A halo's band vector is captured when the edge is
 present, also when the packet was degraded. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
 first frame that ``CTRL.SPY_REQUEST`` reaches, is frozen. ``SPY_REQUEST`` also arms the buffer when it is

@@ -65,10 +65,13 @@ package fsy_pkg;
   localparam logic [15:0] SHARE_MARKER = 16'hF5C3;
   localparam int unsigned EXT_POS_W = 9;
 
-  // Schedule of the halo from the compactor's done: the last send beat leaves in that cycle, and the
-  // frame's halo is valid HALO_DELAY cycles later
-  localparam int unsigned SEND_LAST_DELAY = 0;
-  localparam int unsigned HALO_DELAY = SEND_LAST_DELAY + SHARE_TOLERANCE + 3;
+  // Schedule of the halo in cycles from the pairers' done: the compactor's done follows COMPACT_STEPS
+  // later, the last send beat SEND_LAST_STEP later and the frame's halo HALO_STEP later, which is
+  // HALO_DELAY after the compactor's done
+  localparam int unsigned COMPACT_STEPS = 4;
+  localparam int unsigned SEND_LAST_STEP = 3;
+  localparam int unsigned HALO_STEP = SEND_LAST_STEP + SHARE_TOLERANCE + 3;
+  localparam int unsigned HALO_DELAY = HALO_STEP - COMPACT_STEPS;
 
   // Field widths, fixed across builds so record layouts never change
   localparam int unsigned WIRE_W = 8;
@@ -111,7 +114,7 @@ package fsy_pkg;
   localparam int unsigned TIMEOUT_MAX = 40;
 
   // Latency from the anchor trailer beat to the last output beat
-  localparam int unsigned LATENCY = 152;
+  localparam int unsigned LATENCY = 155;
   localparam int unsigned RELEASE_RESERVE = 40;
 
   // Output FIFO
@@ -170,8 +173,18 @@ package fsy_pkg;
     logic send;
   } share_cfg_t;
 
+  // Two-frame hit window control, part of the frame snapshot
+  localparam int unsigned TOL_W = 2;
+
+  typedef struct packed {
+    logic [TOL_W-1:0] phi_tol;
+    logic [TOL_W-1:0] pos_tol;
+    logic two_frame;
+  } window_cfg_t;
+
   // Datapath registers, snapshotted per frame at release
   typedef struct packed {
+    window_cfg_t window;
     logic [SUPERLAYERS-1:0][COUNT_W-1:0] sl_min;
     logic [REGIONS-1:0][SUM_W-1:0] region_min;
     logic [COUNT_W-1:0] dead_credit;
@@ -186,6 +199,7 @@ package fsy_pkg;
   // Frame control that travels with every start strobe
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic union_formed;
     logic mask_bank;
     logic table_bank;
     cfg_t cfg;
@@ -412,7 +426,7 @@ package fsy_pkg;
   } status0_t;
 
   typedef struct packed {
-    logic reserved;
+    logic union_formed;
     logic [EDGES-1:0] halo_complete;
     logic mask_bank;
     logic table_bank;
@@ -520,6 +534,9 @@ package fsy_pkg;
     logic late_frame;
     logic frame_sent;
     logic track_sent;
+    logic union_formed;
+    logic union_missed;
+    logic [3:0] repeats;
     share_events_t [EDGES-1:0] share;
   } count_events_t;
 
@@ -616,6 +633,7 @@ package fsy_pkg;
     cfg.track_on = 1'b0;
     cfg.refine_on = 1'b0;
     cfg.share = '0;
+    cfg.window = '0;
     return cfg;
   endfunction
 

@@ -228,7 +228,7 @@ module fsy_record_fmt
       };
 
   assign status1 = '{
-          reserved: '0,
+          union_formed: 1'b0,
           halo_complete: head.halo_complete,
           mask_bank: head.mask_bank,
           table_bank: head.table_bank,

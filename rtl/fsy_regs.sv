@@ -795,6 +795,7 @@ module fsy_regs
     cfg_o.track_on = track_en_q && init_done_q;
     cfg_o.refine_on = refine_en_q;
     cfg_o.share = share_q;
+    cfg_o.window = '0;
   end
 
   assign timeout_o = timeout_q;

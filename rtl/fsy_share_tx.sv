@@ -26,14 +26,13 @@ module fsy_share_tx
     output logic        [  FRAME_W-1:0] deadline_frame_o
 );
 
-  // Steps count from the pairers' done, and the compactor's done follows three steps later. A
-  // beat or strobe loaded at step k is on its port at step k + 1. Each receive port registers the
-  // deadline strobe and shows the frame's halo in the cycle after, two cycles after the strobe.
-  localparam int unsigned COMPACT_STEPS = 3;
-  localparam int unsigned HEADER_STEP = COMPACT_STEPS + SEND_LAST_DELAY - SHARE_BEATS;
+  // Steps count from the pairers' done. A beat or strobe loaded at step k is on its port at step
+  // k + 1. Each receive port registers the deadline strobe and shows the frame's halo in the cycle
+  // after, two cycles after the strobe.
+  localparam int unsigned HEADER_STEP = SEND_LAST_STEP - SHARE_BEATS;
   localparam int unsigned BAND_STEP = HEADER_STEP + 1;
   localparam int unsigned LAST_STEP = HEADER_STEP + 2;
-  localparam int unsigned DEADLINE_STEP = COMPACT_STEPS + HALO_DELAY - 3;
+  localparam int unsigned DEADLINE_STEP = HALO_STEP - 3;
   localparam int unsigned MARKER_LOW = 48;
   localparam int unsigned LANE_OK_LOW = 44;
   localparam int unsigned EDGE_BIT = 40;

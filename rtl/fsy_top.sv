@@ -677,6 +677,9 @@ module fsy_top
     count_events.late_frame = late_frame;
     count_events.frame_sent = frame_sent;
     count_events.track_sent = track_sent;
+    count_events.union_formed = 1'b0;
+    count_events.union_missed = 1'b0;
+    count_events.repeats = '0;
     count_events.share = share_events;
   end
 
