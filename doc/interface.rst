@@ -948,7 +948,8 @@ Each window's pick follows the seen bit of its row's inner segment:
 
 Without a union this is the rule of the Road linker section. A match whose inner segment and both picked
 segments are seen is a *repeat*. A repeat is not reported, takes no track place, does not count toward the
-16-track cap, the track count or the track overflow flag, and is counted in ``REPEATS``. It still marks its
+16-track cap, the track count or the track overflow flag, and is counted in ``REPEATS``. It is not
+fitted, so it reads no coefficients and adds nothing to COEF_SEC or COEF_DED. It still marks its
 segments, so a track found in F-2, F-1 and F is reported in F-2 only. The other matches are ordered and capped
 as in the Road linker section, and a match on a road that F-1 matched with other segments is not a repeat.
 
