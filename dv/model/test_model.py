@@ -216,8 +216,8 @@ def test_newer_pending_code_replaces_older():
 
 
 @pytest.mark.parametrize("timeout, late, unspecified", [
-    (60, False, False), (61, True, True), (168, True, True),
-    (169, True, False)])
+    (60, False, False), (61, True, True), (S.LATENCY + 16, True, True),
+    (S.LATENCY + 17, True, False)])
 def test_late_release_is_marked_unspecified(timeout, late, unspecified):
     # Stall lanes 2 to 5 inside frame 1 until they time out
     rng = np.random.default_rng(10)
@@ -1539,7 +1539,7 @@ def test_send_cycles_packets_and_halos_in_a_stream(build):
             start=40), build, F.Tables(build), cfg)
     frames, _ = share_run(build, cfg, SH.ShareInput())
     released = frames[0][0]
-    delay = 40 if build is P.LARGE else 32
+    delay = 41 if build is P.LARGE else 33
     assert released.send_cycle == released.anchor + delay
     assert released.deadline == released.send_cycle + 12
     assert released.packets is None

@@ -8,6 +8,7 @@ import pyuvm
 from fsymodel import frame as F
 from fsymodel import lanes as LN
 from fsymodel import params as P
+from fsymodel.stream import LATENCY
 from fsymodel import tables as TB
 
 import coverage_points as CV
@@ -24,7 +25,6 @@ FRAMES = 120
 ROAD_SAMPLES = 600
 RANDOM_READY_FRAMES = 40
 READY_PROBABILITY = 0.6
-LATENCY = 152
 
 
 class RandomFramesBase(FsyTest):

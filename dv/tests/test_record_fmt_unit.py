@@ -17,13 +17,13 @@ from cocotb.triggers import FallingEdge, Timer
 
 from fsymodel import params as P
 from fsymodel import records as R
+from fsymodel.stream import LATENCY
 
 TOPLEVEL = "fsy_record_fmt"
 BUILDS = ["large", "small"]
 
 BUILD = P.BUILDS[os.environ.get("FSY_BUILD", "large")]
 CLOCK_NS = 2
-LATENCY = 152
 TIME_MASK = 0xFFFF
 SLOTS = 8
 

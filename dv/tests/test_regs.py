@@ -331,7 +331,7 @@ class test_reset_mid_traffic(FsyTest):
                                                        lost_allowed=True, label="before reset: ")
         for index in missing:
             released = early.frames[index][0]
-            assert released.anchor + 152 >= reset_at - 20, \
+            assert released.anchor + S.LATENCY >= reset_at - 20, \
                 f"frame {released.frame:#x} due well before the reset is missing"
         assert not [p for p in packets if R.split_tuser(p[0].user)[0] == R.KIND_GAP_FIFO]
         board.assert_clean()

@@ -41,9 +41,9 @@ def send_delay(build):
     """Cycles from the model's release to the send cycle.
 
     The model releases an unwaited frame in its anchor cycle, so this is the
-    specification's t_anchor + 40 (large) or + 32 (small).
+    specification's t_anchor + 41 (large) or + 33 (small).
     """
-    return build.slopes + 24
+    return build.slopes + 25
 
 
 def send_cycle(build, release):
