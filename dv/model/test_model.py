@@ -490,15 +490,16 @@ def test_register_reset_values_and_access():
                 RG.SCRUB_CTRL: 0x101, RG.IRQ_STATUS: 0, RG.IRQ_ENABLE: 0,
                 RG.SPY_TRIGGER: 0, RG.SPY_FRAME: 0, RG.LOG_STATUS: 0,
                 RG.LOG_HEAD0: 0, RG.LOG_HEAD1: 0, RG.DRIFT_CTRL: 0,
-                RG.sector_counter_address(20): 0,
+                RG.SHARE_CTRL: 0, RG.WINDOW_CTRL: 0,
+                RG.sector_counter_address(23): 0,
                 RG.lane_counter_address(5, 7): 0}
     for address, value in expected.items():
         assert rf.read(address) == (value, RG.OKAY), hex(address)
     small = RG.RegisterFile(P.SMALL)
     assert small.read(RG.BUILD)[0] == 0x12080080
     assert small.read(RG.SIZES)[0] == 0x04000800
-    for address in (0x058, 0x0FC, RG.lane_counter_address(6, 0),
-                    0x1FC, RG.sector_counter_address(21), 0x800):
+    for address in (0x05C, 0x0FC, RG.lane_counter_address(6, 0),
+                    0x1FC, RG.sector_counter_address(24), 0x800):
         assert rf.read(address) == (0, RG.SLVERR), hex(address)
         assert rf.write(address, 1) == RG.SLVERR
     for address in (RG.ID, RG.STATUS, RG.LOG_HEAD1,
@@ -537,6 +538,25 @@ def test_register_fields_and_commands():
     assert rf.read(RG.LOG_POP) == (0, RG.OKAY)
 
 
+def test_window_ctrl_fields_and_reserved_bits():
+    rf = RG.RegisterFile(P.LARGE)
+    for value in (0x331, 0x001, 0x210, 0x100):
+        assert rf.write(RG.WINDOW_CTRL, value) == RG.OKAY
+        assert rf.read(RG.WINDOW_CTRL) == (value, RG.OKAY)
+    assert rf.write(RG.WINDOW_CTRL, 0xFFFFFFFF) == RG.OKAY
+    assert rf.read(RG.WINDOW_CTRL)[0] == P.WINDOW_CTRL_MASK == 0x331
+    assert P.window_fields(0x121) == (True, 2, 1)
+    assert P.window_ctrl(True, 1, 2) == 0x211
+    cfg = P.config_from_registers({"WINDOW_CTRL": 0xFFFFFCCE})
+    assert cfg["window_ctrl"] == 0
+    for k, name in ((21, "union_frames"), (22, "union_misses"),
+                    (23, "repeats")):
+        rf.count(name)
+        assert rf.read(RG.sector_counter_address(k)) == (1, RG.OKAY)
+    print("WINDOW_CTRL reads back its fields, drops reserved bits, "
+          "counters 21 to 23 mapped")
+
+
 def test_interrupt_w1c_event_wins_and_level():
     rf = RG.RegisterFile(P.LARGE)
     rf.irq_event(RG.IRQ_FIFO_DROP)
@@ -566,7 +586,7 @@ def test_counters_saturate_and_clear():
     rf.write(RG.CTRL, RG.COUNTER_CLEAR)
     rf.count("released")
     rf.end_cycle()
-    assert rf.sector_counters == [0] * 21
+    assert rf.sector_counters == [0] * 24
     assert rf.lane_counters == [[0] * 8] * 6
     rf.count("released")
     assert rf.read(RG.sector_counter_address(0))[0] == 1

@@ -118,7 +118,7 @@ SECTOR_COUNTERS = ("FRAMES_RELEASED", "FRAMES_DISCARDED", "INPUT_GAPS", "RESTART
                    "FIFO_DROPPED", "GAP_MERGES", "REGION_OVERFLOWS", "TRACK_OVERFLOWS",
                    "ROAD_SEC", "ROAD_DED", "COEF_SEC", "COEF_DED", "FIFO_SEC", "FIFO_DED",
                    "SPY_SEC", "SPY_DED", "SCRUB_SEC", "SCRUB_DED", "LATE_FRAMES", "FRAMES_SENT",
-                   "TRACKS_SENT")
+                   "TRACKS_SENT", "UNION_FRAMES", "UNION_MISSES", "REPEATS")
 
 # Interrupt causes in bit order
 IRQ_CAUSES = ("lane error", "input-loss gap", "FIFO drop", "overflow", "corrected ECC",
@@ -149,3 +149,15 @@ LANE_INDEX = [_HEADER.find(f"LANE_{name}") for name in LANE_COUNTER_NAMES]
 DRIFT_CTRL = _HEADER.find("DRIFT_CTRL")
 TIME_EN = _HEADER.find("DRIFT_CTRL_TIME_EN")
 REFINE_EN = _HEADER.find("DRIFT_CTRL_REFINE_EN")
+
+WINDOW_CTRL = _HEADER.find("WINDOW_CTRL")
+TWO_FRAME_EN = _HEADER.find("WINDOW_CTRL_TWO_FRAME_EN")
+POS_TOL_SHIFT = _HEADER.find("WINDOW_CTRL_POS_TOL_SHIFT")
+PHI_TOL_SHIFT = _HEADER.find("WINDOW_CTRL_PHI_TOL_SHIFT")
+WINDOW_CTRL_MASK = (TWO_FRAME_EN | _HEADER.find("WINDOW_CTRL_POS_TOL_MASK")
+                    | _HEADER.find("WINDOW_CTRL_PHI_TOL_MASK"))
+
+
+def window_ctrl(enable=True, pos_tol=1, phi_tol=2):
+    """WINDOW_CTRL word of the given fields."""
+    return (TWO_FRAME_EN if enable else 0) | pos_tol << POS_TOL_SHIFT | phi_tol << PHI_TOL_SHIFT

@@ -30,6 +30,7 @@ def reset_values(build, regs):
         regs.FILTER: 0x22, regs.SLOPE_TOL: 7, regs.LANE_TIMEOUT: 32, regs.SCRUB_CTRL: 0x101,
         regs.IRQ_STATUS: 0, regs.IRQ_ENABLE: 0, regs.SPY_TRIGGER: 0, regs.SPY_FRAME: 0,
         regs.LOG_STATUS: 0, regs.LOG_HEAD0: 0, regs.LOG_HEAD1: 0,
+        RG.DRIFT_CTRL: 0, RG.WINDOW_CTRL: 0,
     }
 
 
@@ -88,7 +89,7 @@ class test_error_responses(FsyTest):
         build = self.build
 
         # Unmapped reads
-        unmapped = [0x058, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(21), 0x314,
+        unmapped = [0x05C, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(24), 0x314,
                     0x334, 0x340, 0x30008, 0x010C0, 0x01088, regs.shift_word(2, 0), 0xFFFFC]
         if build.slopes < 16:
             unmapped.append(regs.shift_word(0, build.slopes))
@@ -131,7 +132,10 @@ class test_error_responses(FsyTest):
                                      (regs.SL_MIN, 0xFFFC0000 | 0x36DB6, 0x36DB6),
                                      (regs.REGION_MIN, 0xCCC, 0xCCC),
                                      (regs.FILTER, 0x63, 0x63), (regs.SLOPE_TOL, 0xF, 0xF),
-                                     (regs.SCRUB_CTRL, 0xFF1, 0xFF1)):
+                                     (regs.SCRUB_CTRL, 0xFF1, 0xFF1),
+                                     (RG.WINDOW_CTRL, 0xFFFFFFFF, RG.WINDOW_CTRL_MASK),
+                                     (RG.WINDOW_CTRL, RG.window_ctrl(True, 1, 2), 0x211),
+                                     (RG.WINDOW_CTRL, 0, 0)):
             assert await bus.write(address, value) == OKAY, f"in-range write to {address:#x}"
             assert await bus.read_ok(address) == want, f"{address:#x} does not read {want:#x}"
 

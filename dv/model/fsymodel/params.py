@@ -98,6 +98,7 @@ def default_config():
         "track_on": False,
         "refine_on": False,
         "share_ctrl": 0,
+        "window_ctrl": 0,
     }
 
 
@@ -120,7 +121,7 @@ def unpack_shift_pattern(word):
 
 REGISTER_DEFAULTS = {"SL_MIN": 0x24924, "REGION_MIN": 0x888, "DEAD_CREDIT": 2,
                      "FILTER": 0x22, "SLOPE_TOL": 7, "CTRL": 0, "DRIFT_CTRL": 0,
-                     "SHARE_CTRL": 0}
+                     "SHARE_CTRL": 0, "WINDOW_CTRL": 0}
 
 # DRIFT_CTRL bits
 TIME_EN = 1 << 0
@@ -128,6 +129,26 @@ REFINE_EN = 1 << 1
 
 # SHARE_CTRL: SEND_EN, RECV_LOWER_EN, RECV_UPPER_EN
 SHARE_CTRL_MASK = 0x7
+
+# WINDOW_CTRL fields
+TWO_FRAME_EN = 1 << 0
+POS_TOL_SHIFT = 4
+PHI_TOL_SHIFT = 8
+TOL_MASK = 0x3
+WINDOW_CTRL_MASK = (TWO_FRAME_EN | TOL_MASK << POS_TOL_SHIFT
+                    | TOL_MASK << PHI_TOL_SHIFT)
+
+
+def window_fields(value):
+    """Return (two-frame enable, D_pos, D_phi) of a WINDOW_CTRL value."""
+    return (bool(value & TWO_FRAME_EN), value >> POS_TOL_SHIFT & TOL_MASK,
+            value >> PHI_TOL_SHIFT & TOL_MASK)
+
+
+def window_ctrl(enable=True, pos_tol=1, phi_tol=2):
+    """WINDOW_CTRL value of the given fields."""
+    return (int(enable) | (pos_tol & TOL_MASK) << POS_TOL_SHIFT
+            | (phi_tol & TOL_MASK) << PHI_TOL_SHIFT)
 
 
 def config_from_registers(registers, init_done=True):
@@ -144,4 +165,5 @@ def config_from_registers(registers, init_done=True):
         "track_on": bool(values["CTRL"] & 1) and init_done,
         "refine_on": bool(values["DRIFT_CTRL"] & REFINE_EN),
         "share_ctrl": values["SHARE_CTRL"] & SHARE_CTRL_MASK,
+        "window_ctrl": values["WINDOW_CTRL"] & WINDOW_CTRL_MASK,
     }

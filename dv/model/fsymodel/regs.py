@@ -36,6 +36,7 @@ LOG_HEAD1 = 0x048
 LOG_POP = 0x04C
 DRIFT_CTRL = 0x050
 SHARE_CTRL = SH.CTRL_ADDRESS
+WINDOW_CTRL = 0x058
 LANE_COUNTER_BASE = 0x100
 LANE_COUNTER_STRIDE = 0x20
 SECTOR_COUNTER_BASE = 0x200
@@ -61,6 +62,11 @@ REFINE_EN = P.REFINE_EN
 SEND_EN = SH.SEND_EN
 RECV_LOWER_EN = SH.RECV_LOWER_EN
 RECV_UPPER_EN = SH.RECV_UPPER_EN
+
+# WINDOW_CTRL fields
+TWO_FRAME_EN = P.TWO_FRAME_EN
+POS_TOL_SHIFT = P.POS_TOL_SHIFT
+PHI_TOL_SHIFT = P.PHI_TOL_SHIFT
 
 # STATUS bits
 INIT_DONE = 1 << 0
@@ -118,7 +124,7 @@ SECTOR_COUNTERS = (
     "gap_merges", "region_overflows", "track_overflows", "road_sec",
     "road_ded", "coef_sec", "coef_ded", "fifo_sec", "fifo_ded", "spy_sec",
     "spy_ded", "scrub_sec", "scrub_ded", "late_frames", "frames_sent",
-    "tracks_sent")
+    "tracks_sent", "union_frames", "union_misses", "repeats")
 
 LANE_ERROR_CODES = (R.LANE_CRC, R.LANE_TIMEOUT, R.LANE_LATE, R.LANE_SKEWED,
                     R.LANE_MISALIGNED, R.LANE_OVERRUN)
@@ -195,6 +201,7 @@ REGISTERS = (
     Register("LOG_POP", LOG_POP, "WO"),
     Register("DRIFT_CTRL", DRIFT_CTRL, "RW", 0, TIME_EN | REFINE_EN),
     Register("SHARE_CTRL", SHARE_CTRL, "RW", 0, P.SHARE_CTRL_MASK),
+    Register("WINDOW_CTRL", WINDOW_CTRL, "RW", 0, P.WINDOW_CTRL_MASK),
 )
 BY_OFFSET = {r.offset: r for r in REGISTERS}
 BY_NAME = {r.name: r for r in REGISTERS}
