@@ -102,7 +102,9 @@ async def check_sector_counters(test, expected, names=None):
              "INPUT_GAPS": sector["input_gaps"], "RESTARTS": sector["restarts"],
              "LATE_FRAMES": sector["late_frames"],
              "FIFO_DROPPED": expected.counters["fifo_dropped"],
-             "GAP_MERGES": expected.counters["gap_merges"]}
+             "GAP_MERGES": expected.counters["gap_merges"],
+             "UNION_FRAMES": sector["union_frames"], "UNION_MISSES": sector["union_misses"],
+             "REPEATS": sector["repeats"]}
     # Accept either count for a frame whose lateness the specification leaves open
     open_late = sum(1 for released, _, _ in expected.frames if released.late_unspecified)
     for name in names or model:

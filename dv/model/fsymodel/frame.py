@@ -155,14 +155,67 @@ class RegionSegment:
         return self.wire >> 1
 
 
-def compact(cells):
-    """Return (kept list, saturated count, overflow) for one region."""
+def compact(cells, old=None):
+    """Return (kept list, saturated count, overflow) for one region.
+
+    old, a function of a RegionSegment, marks the segments that the union
+    found again; the new ones are kept first.
+    """
     wires = np.flatnonzero(cells.valid)
-    kept = [RegionSegment(int(w), int(cells.phi[w]), int(cells.sum[w]),
-                          int(cells.lo_axial[w]), int(cells.lo_stereo[w]),
-                          int(cells.hits_axial[w]), int(cells.hits_stereo[w]))
-            for w in wires[: P.SEG_CAP]]
-    return kept, min(len(wires), 15), len(wires) > P.SEG_CAP
+    found = [RegionSegment(int(w), int(cells.phi[w]), int(cells.sum[w]),
+                           int(cells.lo_axial[w]), int(cells.lo_stereo[w]),
+                           int(cells.hits_axial[w]),
+                           int(cells.hits_stereo[w]))
+             for w in wires]
+    if old is None:
+        kept = found[: P.SEG_CAP]
+    else:
+        new = [s for s in found if not old(s)][: P.SEG_CAP]
+        fill = [s for s in found if old(s)][: P.SEG_CAP - len(new)]
+        kept = sorted(new + fill, key=lambda s: s.wire)
+    return kept, min(len(found), 15), len(found) > P.SEG_CAP
+
+
+@dataclass(frozen=True)
+class Mark:
+    """A region segment that a match used, in the extended positions."""
+
+    region: int
+    position: int
+    phi: int
+
+
+def within(position, phi, marks, pos_tol, phi_tol):
+    """True when a mark lies within the position and phi tolerances."""
+    return any(abs(position - m.position) <= pos_tol
+               and abs(phi - m.phi) <= phi_tol for m in marks)
+
+
+@dataclass
+class Window:
+    """What frame F compares with frame F-1 when F's union was formed."""
+
+    pos_tol: int
+    phi_tol: int
+    kept_lists: list
+    marks: list
+
+    def old(self, region, segment):
+        marks = [Mark(region, s.position, s.phi)
+                 for s in self.kept_lists[region]]
+        return within(segment.position, segment.phi, marks, self.pos_tol,
+                      self.phi_tol)
+
+    def seen(self, region, segment):
+        marks = [m for m in self.marks if m.region == region]
+        return within(segment.position, segment.phi, marks, self.pos_tol,
+                      self.phi_tol)
+
+
+def union_window(previous, cfg):
+    """The Window of a frame with a union, given F-1's FrameResult."""
+    _, pos_tol, phi_tol = P.window_fields(cfg.get("window_ctrl", 0))
+    return Window(pos_tol, phi_tol, previous.region_lists, previous.marks)
 
 
 def wire_list(segment, table_axial, table_stereo):
@@ -244,24 +297,42 @@ def window_start(low, position, mode):
     return position + delta
 
 
-def candidates(kept, halo):
-    """Lower halo, kept list and upper halo as (segment, index, halo) rows.
+def candidates(kept, halo, seen=None):
+    """Lower halo, kept list and upper halo as (segment, index, halo, seen)
+    rows.
 
     A kept segment's index is its place in the kept list and a halo
-    segment's its band position.
+    segment's its band position. seen, a function of a segment, gives its
+    seen bit.
     """
     lower, upper = halo if halo is not None else ([], [])
-    return ([(s, s.band_position, True) for s in lower]
-            + [(s, index, False) for index, s in enumerate(kept)]
-            + [(s, s.band_position, True) for s in upper])
+    seen = seen or (lambda segment: False)
+    return ([(s, s.band_position, True, seen(s)) for s in lower]
+            + [(s, index, False, seen(s)) for index, s in enumerate(kept)]
+            + [(s, s.band_position, True, seen(s)) for s in upper])
 
 
-def lowest_candidate(rows, low, length):
-    """The row with the lowest position in the window, or None."""
-    for row in rows:
-        if low <= row[0].position < low + length:
-            return row
-    return None
+def lowest_candidate(rows, low, length, inner_seen=None):
+    """The row with the lowest position in the window, or None.
+
+    With inner_seen given, a row whose seen bit equals it is taken first.
+    """
+    inside = [row for row in rows if low <= row[0].position < low + length]
+    if inner_seen is not None:
+        preferred = [row for row in inside if row[3] == inner_seen]
+        inside = preferred or inside
+    return inside[0] if inside else None
+
+
+@dataclass
+class Linking:
+    """Road linker results of one frame."""
+
+    matches: list
+    overflow: bool
+    road_ded: bool
+    repeats: list = field(default_factory=list)
+    marks: list = field(default_factory=list)
 
 
 def link(lists, roads, road_ded, wires, corrections=None, halo=None,
@@ -273,35 +344,53 @@ def link(lists, roads, road_ded, wires, corrections=None, halo=None,
     region the lower and upper halo segments, and mode is the table bank's
     window mode.
     """
+    linking = link_frame(lists, roads, road_ded, wires, corrections, halo,
+                         mode)
+    return linking.matches, linking.overflow, linking.road_ded
+
+
+def link_frame(lists, roads, road_ded, wires, corrections=None, halo=None,
+               mode=ABSOLUTE, window=None):
+    """Road linker with two-frame mode; return a Linking.
+
+    window, a Window, gives the seen bits of a frame with a union. Repeats
+    are kept apart from the matches, and both mark their segments.
+    """
     inner, middle, outer = lists
     halo = halo or [None] * P.REGIONS
-    middle_rows = candidates(middle, halo[1])
-    outer_rows = candidates(outer, halo[2])
-    matches = []
-    overflow = False
-    ded_seen = False
+    seen = [(lambda s, r=region: window.seen(r, s)) if window else None
+            for region in range(P.REGIONS)]
+    middle_rows = candidates(middle, halo[1], seen[1])
+    outer_rows = candidates(outer, halo[2], seen[2])
+    linking = Linking([], False, False)
+    matches = linking.matches
+    marked = {}
     for inner_index, segment in enumerate(inner):
         position, slope_bin = segment.position, segment.lo_axial >> 1
+        inner_seen = bool(window and window.seen(0, segment))
         for entry_index in range(P.ROAD_ENTRIES):
             if road_ded[position, slope_bin, entry_index]:
-                ded_seen = True
+                linking.road_ded = True
                 continue
             entry = decode_road(roads[position, slope_bin, entry_index])
             if not entry["valid"]:
                 continue
             mid_row = lowest_candidate(
                 middle_rows, window_start(entry["middle_low"], position, mode),
-                entry["middle_len"])
+                entry["middle_len"], inner_seen)
             out_row = lowest_candidate(
                 outer_rows, window_start(entry["outer_low"], position, mode),
-                entry["outer_len"])
+                entry["outer_len"], inner_seen)
             if mid_row is None or out_row is None:
                 continue
-            if len(matches) == P.TRACK_CAP:
-                overflow = True
+            (mid, mid_index, mid_halo, mid_seen), \
+                (out, out_index, out_halo, out_seen) = mid_row, out_row
+            repeat = inner_seen and mid_seen and out_seen
+            if not repeat and len(matches) == P.TRACK_CAP:
+                linking.overflow = True
                 continue
-            (mid, mid_index, mid_halo), (out, out_index, out_halo) = \
-                mid_row, out_row
+            for region, used in enumerate((segment, mid, out)):
+                marked[Mark(region, used.position, used.phi)] = True
             indexes = (inner_index, mid_index, out_index)
             marks = (False, mid_halo, out_halo)
 
@@ -316,11 +405,13 @@ def link(lists, roads, road_ded, wires, corrections=None, halo=None,
                        mid.phi - P.PHI_CENTER,
                        out.wire - segment.wire,
                        out.phi - P.PHI_CENTER)
-            matches.append(Match(
+            match = Match(
                 offsets, entry["class_id"], position, slope_bin, entry_index,
                 indexes, DR.fit_corrections(pairs),
-                all(a.refined and s.refined for a, s in pairs), marks))
-    return matches, overflow, ded_seen
+                all(a.refined and s.refined for a, s in pairs), marks)
+            (linking.repeats if repeat else matches).append(match)
+    linking.marks = list(marked)
+    return linking
 
 
 def saturate(value, bits):
@@ -470,6 +561,14 @@ class FrameResult:
     coef_ded_words: int = 0
     corrections: list = None
     halos: tuple = None
+    union: bool = False
+    old_segments: list = None
+    marks: list = field(default_factory=list)
+    repeat_matches: list = field(default_factory=list)
+
+    @property
+    def repeats(self):
+        return len(self.repeat_matches)
 
     @property
     def road_sec(self):
@@ -503,14 +602,16 @@ def count_reads(result, tables, matches):
 
 
 def run_frame(hits, tables, cfg, tracking=True, entries=None, halos=None,
-              road_mode=None):
+              road_mode=None, previous=None):
     """Run one frame (superlayers, layers, wires) through the whole datapath.
 
     entries holds the six lanes' entry lists handed over at release; the
     frame is refined when cfg["refine_on"] is set. halos holds the frame's
     lower and upper share.Halo, and road_mode overrides the table bank's
-    window mode.
+    window mode. previous, the FrameResult of frame F-1, is given when F's
+    union was formed, and hits is then the union.
     """
+    window = None if previous is None else union_window(previous, cfg)
     wires = tables.build.wires
     segments = segment_stage(hits, tables, cfg)
     sl_count = [min(int(n), 127) for n in segments.valid.sum(axis=-1)]
@@ -519,12 +620,16 @@ def run_frame(hits, tables, cfg, tracking=True, entries=None, halos=None,
     for region in range(P.REGIONS):
         region_cells = RegionCells(*(getattr(cells, name)[region] for name in
                                      cells.__dataclass_fields__))
-        kept, count, overflow = compact(region_cells)
+        old = (lambda s, r=region: window.old(r, s)) if window else None
+        kept, count, overflow = compact(region_cells, old)
         lists.append(kept)
         counts.append(count)
         overflows.append(overflow)
     result = FrameResult(sl_count, lists, counts, overflows,
-                         segments=segments, cells=cells, halos=halos)
+                         segments=segments, cells=cells, halos=halos,
+                         union=window is not None)
+    result.old_segments = [[bool(window and window.old(r, s)) for s in kept]
+                           for r, kept in enumerate(lists)]
     result.corrections = DR.refine_lists(
         lists, entries, tables.shift, tables.nominal, tables.distance,
         bool(cfg.get("refine_on", False)) and entries is not None)
@@ -532,9 +637,13 @@ def run_frame(hits, tables, cfg, tracking=True, entries=None, halos=None,
         result.tracking_off = True
         return result
     mode = tables.road_mode if road_mode is None else road_mode
-    matches, result.track_overflow, result.road_ded = link(
+    linking = link_frame(
         lists, tables.roads, tables.road_uncorrectable(), wires,
-        result.corrections, SH.halo_segments(tables.build, halos), mode)
+        result.corrections, SH.halo_segments(tables.build, halos), mode,
+        window)
+    matches = linking.matches
+    result.track_overflow, result.road_ded = linking.overflow, linking.road_ded
+    result.marks, result.repeat_matches = linking.marks, linking.repeats
     coef_ded = tables.coef_uncorrectable()
     result.tracks = [fit(m, tables.coefs, coef_ded) for m in matches]
     result.coef_ded = any(t.coef_error for t in result.tracks)

@@ -48,6 +48,7 @@ class Status:
     table_bank: int = 0
     mask_bank: int = 0
     halo_complete: list = field(default_factory=lambda: [False, False])
+    union_formed: bool = False
 
     def pack(self):
         beat0 = self.frame & MASK32
@@ -67,7 +68,8 @@ class Status:
         beat1 |= (self.track_count << 54 | self.table_bank << 59
                   | self.mask_bank << 60
                   | int(self.halo_complete[0]) << 61
-                  | int(self.halo_complete[1]) << 62)
+                  | int(self.halo_complete[1]) << 62
+                  | int(self.union_formed) << 63)
         return beat0, beat1
 
     @classmethod
@@ -86,7 +88,8 @@ class Status:
             region_count=[beat1 >> (42 + 4 * r) & 15 for r in range(3)],
             track_count=beat1 >> 54 & 31, table_bank=beat1 >> 59 & 1,
             mask_bank=beat1 >> 60 & 1,
-            halo_complete=[bit(beat1, 61), bit(beat1, 62)])
+            halo_complete=[bit(beat1, 61), bit(beat1, 62)],
+            union_formed=bit(beat1, 63))
 
 
 def signed16(value):

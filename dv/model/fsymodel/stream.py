@@ -150,6 +150,15 @@ class LaneReceiver:
 
 
 @dataclass
+class KeptFrame:
+    """Raw hits, number and lane codes of the last released frame."""
+
+    frame: int
+    hits: np.ndarray
+    lane_code: list
+
+
+@dataclass
 class Released:
     """One released sector frame."""
 
@@ -170,6 +179,10 @@ class Released:
     share_ctrl: int = 0
     packets: dict = None
     halos: tuple = None
+    raw_hits: np.ndarray = None
+    kept: KeptFrame = None
+    two_frame: bool = False
+    union: bool = False
 
 
 class Aligner:
@@ -182,8 +195,10 @@ class Aligner:
         self.last_close = None
         self.last_release = None
         self.expected = None
+        self.kept = None
         self.counters = {"released": 0, "discarded": 0, "input_gaps": 0,
-                         "restarts": 0, "late_frames": 0}
+                         "restarts": 0, "late_frames": 0, "union_frames": 0,
+                         "union_misses": 0, "repeats": 0}
         self.events = []
 
     def count(self, name, cycle):
@@ -249,6 +264,7 @@ class Aligner:
             codes.append(code)
         if number is None:
             self.count("discarded", cycle)
+            self.kept = None
             return None
 
         # Release no earlier than the floor after the previous release
@@ -281,10 +297,36 @@ class Aligner:
         late = release - anchor > RELEASE_RESERVE
         if late:
             self.count("late_frames", release)
-        return Released(number, cycle, anchor, release, codes, seq, restart,
-                        gap, hits, late, entries=entries,
-                        send_cycle=SH.send_cycle(self.build, release),
-                        deadline=SH.deadline_cycle(self.build, release))
+        released = Released(number, cycle, anchor, release, codes, seq,
+                            restart, gap, hits, late, entries=entries,
+                            send_cycle=SH.send_cycle(self.build, release),
+                            deadline=SH.deadline_cycle(self.build, release),
+                            raw_hits=hits, kept=self.kept)
+
+        # Keep this frame's raw hits for the next release
+        self.kept = KeptFrame(number, hits, list(codes))
+        return released
+
+    def form_union(self, released, cfg):
+        """Decide F's union from its WINDOW_CTRL snapshot and count it.
+
+        With a union, released.hits becomes the OR of both frames' raw hits.
+        """
+        enable, _, _ = P.window_fields(cfg.get("window_ctrl", 0))
+        kept = released.kept
+        released.two_frame = enable
+        released.union = (enable and kept is not None
+                          and kept.frame == (released.frame - 1) & LN.MASK32)
+        if released.union:
+            released.hits = released.raw_hits | kept.hits
+            self.count("union_frames", released.release + 1)
+        elif enable:
+            self.count("union_misses", released.release + 1)
+
+    def count_repeats(self, released, result):
+        """Count a frame's repeat matches with its other frame counters."""
+        for _ in range(result.repeats):
+            self.count("repeats", released.release)
 
     def sector_number(self, numbers):
         if not numbers:
@@ -339,17 +381,22 @@ class EntryOrder:
         return entry, behind
 
 
-def frame_records(released, snapshot, halos=None):
-    """Run a released frame; return (status, result)."""
+def frame_records(released, snapshot, halos=None, previous=None):
+    """Run a released frame; return (status, result).
+
+    previous is the FrameResult of the frame released before, which a frame
+    with a union compares its segments with.
+    """
     frame_cfg, frame_tables, table_bank, mask_bank = snapshot
     result = F.run_frame(released.hits, frame_tables, frame_cfg,
-                         entries=released.entries, halos=halos)
+                         entries=released.entries, halos=halos,
+                         previous=previous if released.union else None)
     status = R.Status(
         released.frame, released.lane_code, released.lane_seq,
         result.region_overflow, result.track_overflow, result.road_ded,
         result.coef_ded, result.tracking_off, released.restart,
         result.sl_count, result.region_count, len(result.tracks),
-        table_bank, mask_bank)
+        table_bank, mask_bank, union_formed=released.union)
     if halos is not None:
         status.halo_complete = [halo.complete for halo in halos]
     return status, result
@@ -366,6 +413,11 @@ def judge_late(order, aligner, released, beats):
         aligner.count("late_frames", entry)
 
 
+def previous_result(frames):
+    """FrameResult of the last frame run, or None."""
+    return frames[-1][2] if frames else None
+
+
 def run_stats(aligner, receivers):
     """Counters and events of the aligner and the lane receivers."""
     events = sorted(aligner.events + [e for r in receivers for e in r.events],
@@ -377,6 +429,10 @@ def run_stats(aligner, receivers):
 def send_packets(released, result):
     """Both packets of a frame whose SEND_EN snapshot is set, by edge."""
     lane_ok = SH.lane_ok_bits(released.lane_code)
+
+    # Send a lane OK only when it was OK in both frames of a union
+    if released.union:
+        lane_ok &= SH.lane_ok_bits(released.kept.lane_code)
     return {edge: SH.packet(released.frame, edge, lane_ok,
                             SH.band(result, edge))
             for edge in (SH.LOWER, SH.UPPER)}
@@ -423,7 +479,10 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
         if released is None:
             continue
         snapshot = cfg(cycle) if callable(cfg) else (cfg, tables, 0, 0)
-        status, result = frame_records(released, snapshot)
+        aligner.form_union(released, snapshot[0])
+        status, result = frame_records(released, snapshot,
+                                       previous=previous_result(frames))
+        aligner.count_repeats(released, result)
         judge_late(order, aligner, released, 2 + len(result.tracks))
         frames.append((released, status, result))
     stats = run_stats(aligner, receivers)
@@ -462,6 +521,7 @@ def run_shared(lanes, build, tables, cfg, timeout, until, time_en, share):
         if released is not None:
             snapshot = cfg(cycle) if callable(cfg) else (cfg, tables, 0, 0)
             released.share_ctrl = snapshot[0].get("share_ctrl", 0)
+            aligner.form_union(released, snapshot[0])
             waiting.append((released, snapshot))
 
         # Sample the ports before the cycle's deadline
@@ -475,7 +535,9 @@ def run_shared(lanes, build, tables, cfg, timeout, until, time_en, share):
                 port.deadline(cycle, released.frame, receive[port.edge])
                 for port in ports)
             status, result = frame_records(released, snapshot,
-                                           released.halos)
+                                           released.halos,
+                                           previous_result(frames))
+            aligner.count_repeats(released, result)
             if send:
                 released.packets = send_packets(released, result)
 
