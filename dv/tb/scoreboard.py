@@ -61,6 +61,10 @@ class Scoreboard:
         self.log.info(f"model: {len(frames)} frames released, "
                       f"{stats['sector']['discarded']} discarded, "
                       f"{counters['fifo_dropped']} dropped")
+        if stats["sector"]["union_frames"] or stats["sector"]["union_misses"]:
+            self.log.info(f"model: {stats['sector']['union_frames']} frames with a union, "
+                          f"{stats['sector']['union_misses']} without, "
+                          f"{stats['sector']['repeats']} repeats")
         return Expected(frames, stats, sent, counters)
 
     # Checks
