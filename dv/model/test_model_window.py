@@ -11,6 +11,8 @@ from fsymodel import replay as RP
 from fsymodel import share as SH
 from fsymodel import spy as SP
 from fsymodel import stream as S
+from fsymodel import tables as TB
+from fsymodel import tracks as T
 
 BUILD = P.LARGE
 WINDOW_ON = P.window_ctrl(True, 1, 2)
@@ -435,3 +437,68 @@ def test_lane_ok_bits_of_a_union():
     frames, _ = run_planes(planes, dict(cfg, window_ctrl=0), lanes=lanes)
     ok = [SH.parse_packet(r.packets[SH.LOWER])[2] for r, _, _ in frames]
     assert ok == [0b1011, 0b1111, 0b1111]
+
+
+# Random frames
+
+@pytest.fixture(scope="module")
+def random_tables():
+    roads, coefs, _ = TB.generate(BUILD, 800, 17)
+    return F.Tables(BUILD, roads=roads, coefs=coefs)
+
+
+def random_planes(count, seed):
+    """Frames whose tracks carry on into the next frame with some of their layers."""
+    rng = np.random.default_rng(seed)
+    planes, carried = [], plane()
+    for _ in range(count):
+        hits, _ = T.generate_frame(rng, BUILD, 4, occupancy=0.002)
+        planes.append(hits | carried)
+        keep = rng.random((P.SUPERLAYERS, P.LAYERS, 1)) < 0.5
+        carried = hits & keep
+    return planes
+
+
+def test_random_frames_keep_the_rules(random_tables):
+    planes = random_planes(16, 23)
+    cfg = window_cfg()
+    frames, stats = run_planes(planes, cfg, random_tables)
+    previous = None
+    for released, status, result in frames:
+        assert released.union == (previous is not None) == result.union
+        window = F.union_window(previous, cfg) if previous is not None else None
+        for region, kept_list in enumerate(result.region_lists):
+            wires = [s.wire for s in kept_list]
+            found = int(result.cells.valid[region].sum())
+            assert wires == sorted(wires)
+            assert result.region_count[region] == min(found, 15)
+            assert result.region_overflow[region] == (found > P.SEG_CAP)
+            if window is None:
+                assert wires == list(np.flatnonzero(result.cells.valid[region])[:P.SEG_CAP])
+                continue
+            new_found = sum(1 for w in np.flatnonzero(result.cells.valid[region])
+                            if not window.old(region, F.RegionSegment(int(w), int(
+                                result.cells.phi[region][w]), 0, 0, 0, 0, 0)))
+            new_kept = result.old_segments[region].count(False)
+            assert new_kept == min(new_found, P.SEG_CAP)
+        assert len(result.tracks) <= P.TRACK_CAP
+        assert status.track_count == len(result.tracks)
+        for match in result.repeat_matches:
+            assert window is not None and not any(match.halo)
+            inner = result.region_lists[0][match.indexes[0]]
+            middle = result.region_lists[1][match.indexes[1]]
+            outer = result.region_lists[2][match.indexes[2]]
+            assert all(window.seen(r, s) for r, s in enumerate((inner, middle, outer)))
+        previous = result
+    repeats = sum(r.repeats for _, _, r in frames)
+    tracks = sum(len(r.tracks) for _, _, r in frames)
+    print(f"{len(frames)} frames, {tracks} tracks, {repeats} repeats, "
+          f"{sum(any(r.region_overflow) for _, _, r in frames)} with a region overflow")
+    assert repeats > 0 and stats["sector"]["repeats"] == repeats
+
+    # Mode off gives the records of a run without the register
+    off, _ = run_planes(planes, window_cfg(0), random_tables)
+    plain, _ = run_planes(planes, dict(P.default_config(), track_on=True), random_tables)
+    assert [(s.pack(), [R.pack_track(t) for t in r.tracks]) for _, s, r in off] == \
+        [(s.pack(), [R.pack_track(t) for t in r.tracks]) for _, s, r in plain]
+    assert not any(s.union_formed for _, s, _ in off)

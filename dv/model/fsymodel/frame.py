@@ -298,8 +298,8 @@ def window_start(low, position, mode):
 
 
 def candidates(kept, halo, seen=None):
-    """Lower halo, kept list and upper halo as (segment, index, halo, seen)
-    rows.
+    """Rows (segment, index, halo, seen) of the lower halo, kept list and
+    upper halo.
 
     A kept segment's index is its place in the kept list and a halo
     segment's its band position. seen, a function of a segment, gives its
