@@ -17,6 +17,7 @@ module fsy_aligner
     input  logic                                       table_bank_i,
     input  logic                                       mask_bank_i,
     output logic                                       close_o,
+    output logic                                       handover_o,
     output logic                                       release_o,
     output frame_ctl_t                                 ctl_o,
     output frame_info_t                                info_o,
@@ -39,8 +40,9 @@ module fsy_aligner
   // A window that closes while the previous frame is still in the decision or waits for its
   // release is queued. Its completions stay at the head of the held completions, and the receiver
   // is told of the take, only when the previous frame has left, because a receiver keeps one taken
-  // buffer awaiting release. The next window opens only after that hand-over, and close_o pulses
-  // at the hand-over so that the spy pairs each pulse with the next release.
+  // buffer awaiting release. The next window opens only after that hand-over. close_o pulses at
+  // every close and handover_o at every hand-over, so the spy can judge commands at the close and
+  // pair each hand-over with the next release.
 
   localparam int unsigned BUFFERS = LANE_BUFFERS;
   localparam int unsigned LANE_COUNT_W = 3;
@@ -161,6 +163,7 @@ module fsy_aligner
   logic        [       LANES-1:0][      BUFFERS-1:0] free_d;
   logic        [       LANES-1:0][      BUFFERS-1:0] free_q;
   logic                                              close_q;
+  logic                                              handover_q;
   logic                                              release_q;
   frame_ctl_t                                        ctl_q;
   frame_info_t                                       info_q;
@@ -459,6 +462,7 @@ module fsy_aligner
       take_q <= '0;
       free_q <= '0;
       close_q <= 1'b0;
+      handover_q <= 1'b0;
       release_q <= 1'b0;
       ctl_q <= '0;
       info_q <= '0;
@@ -470,7 +474,8 @@ module fsy_aligner
     end else begin
       take_q <= take_d;
       free_q <= free_d;
-      close_q <= start;
+      close_q <= close;
+      handover_q <= start;
       release_q <= release_fire;
       discarded_q <= discard_fire;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -492,6 +497,7 @@ module fsy_aligner
   assign buffer_taken_o = take_q;
   assign buffer_free_o = free_q;
   assign close_o = close_q;
+  assign handover_o = handover_q;
   assign release_o = release_q;
   assign ctl_o = ctl_q;
   assign info_o = info_q;

@@ -15,6 +15,7 @@ module fsy_spy
     input logic     request_i,
     input summary_t trigger_i,
     input logic     close_i,
+    input logic     handover_i,
 
     // Raw frame at release
     input logic                          release_i,
@@ -123,6 +124,12 @@ module fsy_spy
   logic                                                            arm_wait_q;
   logic                                                            request_wait_q;
   summary_t                                                        trigger_wait_q;
+  logic                                                            queued_arm_q;
+  logic                                                            queued_request_q;
+  summary_t                                                        queued_trigger_q;
+  logic                                                            closed_arm;
+  logic                                                            closed_request;
+  summary_t                                                        closed_trigger;
   logic                                                            arm_due_q;
   logic                                                            request_due_q;
   summary_t                                                        trigger_due_q;
@@ -219,12 +226,19 @@ module fsy_spy
   logic                                                            read_double;
 
   // Commands and SPY_TRIGGER reach a frame at its close, delayed as the aligner delays the
-  // registers, so one answered after a close never reaches that frame. Each frame carries its
+  // registers, so one answered after a close never reaches that frame. The aligner hands a queued
+  // window over only after the previous release, so the commands of its close wait in the queued
+  // registers until then, and every hand-over pairs with the next release. Each frame carries its
   // trigger and marks, and its summary judges it under the arming of its close. The summaries
   // trail the closes by several frames, so frame_armed_q is the arming as frames see it, while
   // armed_q is what STATUS shows. An arm of an idle or frozen buffer shows at once, since the
   // earlier frames cannot freeze it without a command of their own.
   assign wake = (arm_i || request_i) && !(armed_q && !freeze);
+
+  // Take the commands of the frame handed over, closed now or queued
+  assign closed_arm = close_i ? arm_wait_q : queued_arm_q;
+  assign closed_request = close_i ? request_wait_q : queued_request_q;
+  assign closed_trigger = close_i ? trigger_wait_q : queued_trigger_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,6 +248,9 @@ module fsy_spy
       arm_wait_q <= 1'b0;
       request_wait_q <= 1'b0;
       trigger_wait_q <= '0;
+      queued_arm_q <= 1'b0;
+      queued_request_q <= 1'b0;
+      queued_trigger_q <= '0;
       arm_due_q <= 1'b0;
       request_due_q <= 1'b0;
       trigger_due_q <= '0;
@@ -251,11 +268,18 @@ module fsy_spy
       end
       trigger_wait_q <= trigger_pipe_q[COMMAND_DELAY-1];
 
+      // Keep the commands of a close whose window is queued
+      if (close_i && !handover_i) begin
+        queued_arm_q <= arm_wait_q;
+        queued_request_q <= request_wait_q;
+        queued_trigger_q <= trigger_wait_q;
+      end
+
       // Hand an arm to the next released frame and a request to the next captured one
-      if (close_i) begin
-        arm_due_q <= arm_wait_q || arm_due_q;
-        request_due_q <= request_wait_q || (request_due_q && !arm_wait_q);
-        trigger_due_q <= trigger_wait_q;
+      if (handover_i) begin
+        arm_due_q <= closed_arm || arm_due_q;
+        request_due_q <= closed_request || (request_due_q && !closed_arm);
+        trigger_due_q <= closed_trigger;
       end else begin
         if (release_i) begin
           arm_due_q <= 1'b0;
@@ -796,7 +820,7 @@ module fsy_spy
                     frozen_q && list_burst_q && list_slot_q == frozen_slot_q, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(FrozenHaloOverwritten,
                     frozen_q && halo_pending_q && halo_slot_q == frozen_slot_q, clk_i, rst_ni)
-  `FSY_ASSERT_NEVER(CloseAtRelease, close_i && release_i, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(HandoverAtRelease, handover_i && release_i, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {cfg_rsp_o.ready, init_done_o, armed_o, frozen_o, freeze_o},
                     clk_i, rst_ni)
 

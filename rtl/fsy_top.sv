@@ -107,6 +107,7 @@ module fsy_top
 
   // Aligner
   logic window_close;
+  logic window_handover;
   logic release_pulse;
   frame_ctl_t release_ctl;
   frame_info_t release_info;
@@ -130,6 +131,7 @@ module fsy_top
       .table_bank_i  (table_bank_next),
       .mask_bank_i   (mask_bank_next),
       .close_o       (window_close),
+      .handover_o    (window_handover),
       .release_o     (release_pulse),
       .ctl_o         (release_ctl),
       .info_o        (release_info),
@@ -602,6 +604,7 @@ module fsy_top
       .request_i      (spy_request),
       .trigger_i      (spy_trigger),
       .close_i        (window_close),
+      .handover_i     (window_handover),
       .release_i      (release_pulse),
       .release_ctl_i  (release_ctl),
       .raw_i          (raw_frame),
