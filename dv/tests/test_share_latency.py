@@ -332,16 +332,13 @@ class test_share_spy_halo_on_floor(WorstCase):
     def spy_targets(self, released):
         """Indexes of the frames to freeze, one per group.
 
-        A frame whose window closed while the frame before it waited for its release takes the
-        spy commands when it is handed over, not at its close, so the target's predecessor must
-        not be such a queued frame. The frame after the target must follow on the floor.
+        The frame after the target must follow on the floor.
         """
         targets = []
         for first, offset in zip(self.GROUPS, (0, 2, 3)):
             for index in range(first + offset, first + 6):
-                queued = released[index - 1].close <= released[index - 2].release
                 following = released[index + 1].release - released[index].release
-                if not queued and following == S.RELEASE_FLOOR:
+                if following == S.RELEASE_FLOOR:
                     targets.append(index)
                     break
             else:
@@ -420,15 +417,15 @@ class test_share_spy_halo_on_floor(WorstCase):
         self.fail_on(problems)
 
 
-@pyuvm.test(expect_fail=BUILD == "small")
+@pyuvm.test()
 class test_share_spy_request_after_queued_close(test_share_spy_halo_on_floor):
     """A spy request answered 5 cycles after the close of a window that the aligner queued.
 
     The run and checks are the halo test's. Frame T+2 of each group closes in the cycle in which
-    T+1 is released on the floor in the small build, so its window is queued, and 3 cycles after
-    that release in the large build. SPY_REQUEST is answered 5 cycles after T+2's close, so it
-    must freeze T+3, and each capture's halo rows and SPY_FRAME must be those of T+3. The small
-    build freezes T+2, so the test is marked to fail there.
+    T+1 is released on the floor in the small build, so its window is queued and handed over only
+    after that release, and 3 cycles after that release in the large build. SPY_REQUEST is
+    answered 5 cycles after T+2's close, so it must freeze T+3, and each capture's halo rows and
+    SPY_FRAME must be those of T+3.
     """
 
     def spy_targets(self, released):
@@ -440,8 +437,7 @@ class test_share_spy_request_after_queued_close(test_share_spy_halo_on_floor):
             self.logger.info(f"frame {closed.frame:#x} closes {closed.close - before.release} "
                              f"cycles after frame {before.frame:#x} is released, queued {queued}")
 
-            # Raise an error rather than an assertion, which would pass as the expected failure
-            if queued != (BUILD == "small"):
-                raise RuntimeError(f"frame {closed.frame:#x}: queued {queued} in the {BUILD} build")
+            assert queued == (BUILD == "small"), \
+                f"frame {closed.frame:#x}: queued {queued} in the {BUILD} build"
             targets.append(first + 3)
         return targets
