@@ -124,6 +124,7 @@ module fsy_spy
   logic                                                            arm_wait_q;
   logic                                                            request_wait_q;
   summary_t                                                        trigger_wait_q;
+  logic                                                            queued_q;
   logic                                                            queued_arm_q;
   logic                                                            queued_request_q;
   summary_t                                                        queued_trigger_q;
@@ -248,6 +249,7 @@ module fsy_spy
       arm_wait_q <= 1'b0;
       request_wait_q <= 1'b0;
       trigger_wait_q <= '0;
+      queued_q <= 1'b0;
       queued_arm_q <= 1'b0;
       queued_request_q <= 1'b0;
       queued_trigger_q <= '0;
@@ -268,11 +270,17 @@ module fsy_spy
       end
       trigger_wait_q <= trigger_pipe_q[COMMAND_DELAY-1];
 
-      // Keep the commands of a close whose window is queued
+      // Keep the commands of a close whose window is queued until its hand-over
       if (close_i && !handover_i) begin
+        queued_q <= 1'b1;
         queued_arm_q <= arm_wait_q;
         queued_request_q <= request_wait_q;
         queued_trigger_q <= trigger_wait_q;
+      end else if (handover_i) begin
+        queued_q <= 1'b0;
+        queued_arm_q <= 1'b0;
+        queued_request_q <= 1'b0;
+        queued_trigger_q <= '0;
       end
 
       // Hand an arm to the next released frame and a request to the next captured one
@@ -821,6 +829,11 @@ module fsy_spy
   `FSY_ASSERT_NEVER(FrozenHaloOverwritten,
                     frozen_q && halo_pending_q && halo_slot_q == frozen_slot_q, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(HandoverAtRelease, handover_i && release_i, clk_i, rst_ni)
+  `FSY_ASSERT(HandoverAfterClose, handover_i |-> close_i || queued_q, clk_i, rst_ni)
+  `FSY_ASSERT(OneQueuedClose, close_i |-> !queued_q, clk_i, rst_ni)
+  `FSY_ASSERT(QueuedCommandsEmpty,
+              !queued_q |-> !queued_arm_q && !queued_request_q && queued_trigger_q == '0, clk_i,
+              rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {cfg_rsp_o.ready, init_done_o, armed_o, frozen_o, freeze_o},
                     clk_i, rst_ni)
 
