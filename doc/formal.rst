@@ -66,6 +66,9 @@ then.
      - Two releases are at least 24 cycles apart.
    * - ``WindowClosesInTime``
      - A window closes at most 8 cycles after the cycle it opens in.
+   * - ``HandoverInTime``
+     - A window is handed over to the decision at most 23 cycles after the cycle it opens in, also when it
+       was queued behind the previous frame.
    * - ``OverrunExact``
      - A started frame is dropped as an overrun exactly when the aligner held two completions of its lane
        at its header, and a header is refused at once only while all three buffers are in use.

@@ -64,6 +64,8 @@ module fsy_aligner_checks
   logic [SINCE_W-1:0]                                 since_release_q;
   logic                                               waiting_q;
   logic [  AGE_W-1:0]                                 wait_age_q;
+  logic [SINCE_W-1:0]                                 since_open_d;
+  logic [SINCE_W-1:0]                                 since_open_q;
 
   // Holders of each completion
   logic [  LANES-1:0][      BUFFERS-1:0]              in_head;
@@ -144,6 +146,9 @@ module fsy_aligner_checks
     end
   end
 
+  // Count the cycles since the latest opening, zero in the opening cycle
+  assign since_open_d = open_i ? '0 : since_open_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       completed_q <= '0;
@@ -158,6 +163,7 @@ module fsy_aligner_checks
       since_release_q <= SINCE_MAX;
       waiting_q <= 1'b0;
       wait_age_q <= '0;
+      since_open_q <= SINCE_MAX;
       in_frame_q <= '0;
       judging_q <= '0;
       judged_q <= '0;
@@ -207,6 +213,11 @@ module fsy_aligner_checks
       end else if (waiting_q) begin
         wait_age_q <= wait_age_q + 1'b1;
       end
+      if (since_open_d != SINCE_MAX) begin
+        since_open_q <= since_open_d + 1'b1;
+      end else begin
+        since_open_q <= SINCE_MAX;
+      end
     end
   end
 
@@ -234,6 +245,9 @@ module fsy_aligner_checks
   WindowClosesInTime :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !waiting_q || close_i || wait_age_q < AGE_W'(SKEW_WINDOW));
+  HandoverInTime :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !start_i || since_open_d <= SINCE_W'(RELEASE_FLOOR - 1));
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_proof_lane
 
@@ -274,6 +288,8 @@ module fsy_aligner_checks
 
   // Progress
   `FSY_ASSERT(WindowClosesInTime, open_i |-> ##[0:SKEW_WINDOW] close_i, clk_i, rst_ni)
+  `FSY_ASSERT(HandoverInTime, start_i |-> since_open_d <= SINCE_W'(RELEASE_FLOOR - 1), clk_i,
+              rst_ni)
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_sim_lane
 
