@@ -116,9 +116,12 @@ Aligner (``fsy_aligner``)
      - Banks that a frame released now uses
    * - ``close_o``
      - 1
-     - Pulse one cycle after each window's hand-over to the decision, by which the spy applies its
-       commands. The hand-over is the close, or the cycle after the previous release for a window that
-       closed while the previous frame waited for its release
+     - Pulse one cycle after each window's close, at which the spy takes the commands for that frame
+   * - ``handover_o``
+     - 1
+     - Pulse one cycle after each window's hand-over to the decision. The hand-over is the close, or the
+       cycle after the previous release for a window that closed while the previous frame was still in
+       flight (a queued window)
    * - ``release_o``, ``ctl_o``, ``info_o``
      - 1, ``frame_ctl_t``, ``frame_info_t``
      - Release strobe with the frame's control and information
@@ -419,6 +422,27 @@ for writable banks. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber
 ``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The spy writes both halos of a
 captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the frame's status row, so the
 halo rows carry SECDED like every other spy word.
+
+The spy judges ``CTRL.SPY_ARM``, ``CTRL.SPY_REQUEST`` and SPY_TRIGGER at the aligner's ``close_o``, after
+the same delay that the aligner gives the registers, and hands them to a frame at ``handover_o``. The next
+release after a hand-over is always the frame handed over. For a queued window the commands of its close
+are held in the spy until its hand-over, which comes after the previous frame's release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``close_i``
+     - 1
+     - Aligner ``close_o``. Commands answered before it reach the frame that closed
+   * - ``handover_i``
+     - 1
+     - Aligner ``handover_o``. The commands of the latest close become due for the next release
+   * - ``release_i``, ``release_ctl_i``
+     - 1, ``frame_ctl_t``
+     - Release strobe and slot of the frame that is captured
 
 The counter file holds the lane counters, then the sector counters, then the five share counters of each
 receive port. Every counter event passes the register block's event stage and the counter file's increment

@@ -155,6 +155,14 @@ architecture, and they were not reviewed in the same way. Tests are named as ``m
      - Low
      - TUSER and TLAST are held low while TVALID is low.
      - ``test_gatelevel::test_reset_from_unknown``
+   * - S12
+     - In the small build a frame closed in the cycle the frame before it was released on the floor, so its
+       window was queued. A spy request answered 5 cycles after that close froze the queued frame instead of
+       the next one, because the spy took its commands at the hand-over.
+     - Medium
+     - The aligner gives the close and the hand-over as separate strobes. The spy takes the commands at the
+       close and keeps those of a queued window until its hand-over.
+     - ``test_share_latency::test_share_spy_request_after_queued_close``
 
 Drift-time refinement
 ---------------------

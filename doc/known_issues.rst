@@ -8,16 +8,7 @@ when the test that shows it passes or the item is built.
 Failing tests and unmet targets
 -------------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - Reason
-   * - ``test_share_latency::test_share_spy_request_after_queued_close`` fails on the small build
-     - A spy request answered after the close of a frame whose window was queued freezes that frame, where the
-       specification freezes the next. See "One queued window in the aligner" below. The test is marked as an
-       expected failure on the small build.
+None.
 
 Checks not run
 --------------
@@ -111,17 +102,20 @@ Weaknesses
        where the specification would start a frame on it. Within the input contract those beats can only be
        hit data that happens to carry the header marker and the lane's id. Found by reasoning, not by a test.
    * - One queued window in the aligner
-     - A window that closes while the previous frame waits for its release is queued, and its completions are
-       handed to the decision, and shown to the receiver as taken, once that frame has left. Until then no
-       further window opens, and a header on a lane of the queued window still counts the queued completion
-       as waiting. Either differs from the specification only if a third window could open, or a lane could
-       complete twice more, before the previous release. The spy takes its commands for a queued frame at the
-       hand-over rather than at the close, so a request answered after a queued frame's close can freeze that
-       frame instead of the next. ``test_share_latency::test_share_spy_request_after_queued_close`` shows this
-       on the small build, where frame T+2 of each group closes in the cycle T+1 is released on the floor
-       and a request answered 5 cycles later freezes T+2 instead of T+3. It is marked as an expected failure
-       there. The large build cannot queue that frame in the test's set-up and passes. The other two points
-       were found by reasoning, not by a test.
+     - A window that closes while the previous frame is still in flight is queued. Its completions are handed
+       to the decision, and shown to the receiver as taken, once that frame has left, and no further window
+       opens until then. This departs from the specification only if a lane of the queued window completes
+       again before the hand-over, or if the completions outside it would open a window before then. Within
+       the input contract, with every lane delivering, no window is queued at all. A sector frame's window
+       closes at most 8 cycles after its first completion and the frame is released within 6 cycles of the
+       close or on the floor, so each release comes at most 14 cycles after its sector frame's first
+       completion, and the next window closes at least 26 cycles after that completion. A window can be
+       queued after lanes time out, as in ``test_share_latency``. The proof shows that a window is handed
+       over at most 23 cycles after it opens (``HandoverInTime``), which excludes both cases only when the
+       queued window's completions arrived at most 2 cycles before it opened. After a time-out close the next
+       frame's completions can be held longer than that, so the two cases are not proved impossible there.
+       The aligner asserts both in every simulation (``QueuedLaneCompletesOnce`` and
+       ``ThirdWindowWhileQueued``), and no test has made either fail. Found by reasoning.
    * - Spy reads between a freeze and the next judgement are checked against the specification
      - The model judges a frame at its release and the block at its summary, so ``test_spy`` compares the
        reads between a freeze and the judgement of the next frame that an arm or request reaches with the
