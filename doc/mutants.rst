@@ -86,6 +86,22 @@ row, and the fitter's changed lines hold none of either kind, so it drew none.
      - ``test_share_latency``
      - M58, M59
 
+Rows M60 to M63 were drawn in the same way for the aligner's separate close and hand-over strobes and the
+spy's queued commands, on the lines new or changed since the commit ``69c84ac``, with ``MUTANT_COUNT=4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - First test
+     - Rows
+   * - aligner (``fsy_aligner`` only)
+     - ``test_share_latency``
+     - M60, M61
+   * - scrub_spy (spy only)
+     - ``test_share_latency``
+     - M62, M63
+
 Running the rows
 ----------------
 
@@ -593,6 +609,38 @@ Rows
      - ``assign open = window_q == WINDOW_IDLE && !queued_q && held == '0 &&``
      - ``test_share_latency``
      - killed
+   * - M60
+     - aligner
+     - ``rtl/fsy_aligner.sv``
+     - 558
+     - ``assign beyond_held = tail_valid_q | (head_valid_q & ~queued_taken_q);``
+     - ``assign beyond_held = tail_valid_q | (head_valid_q & queued_taken_q);``
+     - ``test_share_latency``
+     - killed
+   * - M61
+     - aligner
+     - ``rtl/fsy_aligner.sv``
+     - 562
+     - ``assign beyond_opens = beyond_held != '0 &&``
+     - ``assign beyond_opens = beyond_held == '0 &&``
+     - ``test_share_latency``
+     - survived
+   * - M62
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 281
+     - ``queued_arm_q <= 1'b0;``
+     - ``queued_arm_q <= 1'b1;``
+     - ``test_share_latency``
+     - killed
+   * - M63
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 288
+     - ``arm_due_q <= closed_arm || arm_due_q;``
+     - ``arm_due_q <= closed_arm && arm_due_q;``
+     - ``test_spy::test_spy_rearm_after_close``
+     - killed
 
 Rows that are not killed
 ------------------------
@@ -650,6 +698,15 @@ and the mutated marks of M53 fail ``HaloBeforeFit``. Rows M49 and M54 are waived
 Rows M33, M38, M41 and M44 change no record in the tests that they name. They are killed by an assertion of
 their unit (``ReadBeforeWrite``, ``OffsetsInRange``, ``EntriesWithHits`` and ``WriteInFrame``), which the
 simulator reports as a failure of the run.
+
+Of the rows drawn for the queued window, M60 and M61 change only signals that the aligner's
+``ThirdWindowWhileQueued`` assertion reads. M60 makes the assertion fail at the first queued window of
+``test_share_latency`` and is killed. M61 survives. It lets the assertion fail only while a window is queued
+and no lane is locked or holds a completion, which needs every lane of the queued window to end its frame with
+a CRC error, and no test does that. The row is neither proved nor waived, because two rows are waived already.
+M62 sets a queued arm out of reset and is killed by the spy's ``QueuedCommandsEmpty``. M63 never lets an arm
+become due, which ``test_share_latency`` does not see because it only requests, and
+``test_spy::test_spy_rearm_after_close`` is named for it.
 
 .. list-table::
    :header-rows: 1
