@@ -25,6 +25,7 @@ rtl/fsy_lane_rx.sv
 rtl/fsy_lane_buffers.sv
 rtl/fsy_align_decide.sv
 rtl/fsy_aligner.sv
+rtl/fsy_hit_window.sv
 rtl/fsy_wire_mask.sv
 rtl/fsy_noise_filter.sv
 rtl/fsy_reg_pkg.sv
