@@ -73,6 +73,7 @@ module fsy_record_fmt
     logic mask_bank;
     logic table_bank;
     logic track_on;
+    logic union_formed;
     logic [SUPERLAYERS-1:0][6:0] sl_count;
     logic [EDGES-1:0] halo_complete;
     halo_cause_e [EDGES-1:0] halo_cause;
@@ -159,6 +160,7 @@ module fsy_record_fmt
     end
     if (seg_done_i) begin
       context_q[seg_ctl_i.slot].sl_count <= seg_count_i;
+      context_q[seg_ctl_i.slot].union_formed <= seg_ctl_i.union_formed;
     end
     if (region_done_i) begin
       context_q[region_ctl_i.slot].region <= region_flags_i;
@@ -228,7 +230,7 @@ module fsy_record_fmt
       };
 
   assign status1 = '{
-          union_formed: 1'b0,
+          union_formed: head.union_formed,
           halo_complete: head.halo_complete,
           mask_bank: head.mask_bank,
           table_bank: head.table_bank,
@@ -345,10 +347,11 @@ module fsy_record_fmt
     end
   end
 
-  // Only the slot of a unit's control is used here
+  // Only the slot of a unit's control is used here, and the union flag of the segments'
   logic unused_ctl;
 
   assign unused_ctl = ^{
+          ctl_i.union_formed,
           halo_ctl_i,
           halo_i,
           seg_ctl_i,

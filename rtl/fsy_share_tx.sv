@@ -14,6 +14,9 @@ module fsy_share_tx
     input  logic                        release_i,
     input  frame_ctl_t                  release_ctl_i,
     input  frame_info_t                 release_info_i,
+    input  logic                        window_start_i,
+    input  frame_ctl_t                  window_ctl_i,
+    input  logic        [    LANES-1:0] lane_ok_i,
     input  logic                        pair_done_i,
     input  frame_ctl_t                  pair_ctl_i,
     input  band_cells_t                 band_cells_i,
@@ -71,13 +74,17 @@ module fsy_share_tx
   frame_ctl_t                    deadline_ctl_q;
   logic       [     FRAME_W-1:0] deadline_frame_q;
 
-  // Keep each released frame's number and source lane-OK bits
+  // Keep each released frame's number
   always_ff @(posedge clk_i) begin
     if (release_i) begin
       frame_q[release_ctl_i.slot] <= release_info_i.frame;
-      for (int s = 0; s < BAND_SOURCES; s++) begin
-        lane_ok_q[release_ctl_i.slot][s] <= release_info_i.lane_code[SOURCE_FIRST+s] == LANE_OK;
-      end
+    end
+  end
+
+  // Keep the source lane-OK bits of the frame's hit window, which cover both frames of a union
+  always_ff @(posedge clk_i) begin
+    if (window_start_i) begin
+      lane_ok_q[window_ctl_i.slot] <= lane_ok_i[SOURCE_FIRST+:BAND_SOURCES];
     end
   end
 
@@ -201,9 +208,9 @@ module fsy_share_tx
   assign deadline_ctl_o   = deadline_ctl_q;
   assign deadline_frame_o = deadline_frame_q;
 
-  // Unused fields of the release
+  // Unused fields of the release and the hit window
   logic unused_inputs;
-  assign unused_inputs = ^{release_ctl_i, release_info_i};
+  assign unused_inputs = ^{release_ctl_i, release_info_i, window_ctl_i, lane_ok_i};
 
   // Check the schedule and the beats
   `FSY_ASSERT(PairDoneSpacing, pair_done_i |=> !pair_done_i [* RELEASE_FLOOR - 1], clk_i, rst_ni)
@@ -216,7 +223,9 @@ module fsy_share_tx
   `FSY_ASSERT(OnePacketPerDone, $rose(lower_valid_o) |-> $past(pair_done_i, HEADER_STEP + 1)
                                 && $past(send, HEADER_STEP + 1), clk_i, rst_ni)
   `FSY_ASSERT(DeadlineAfterDone, pair_done_i |-> ##(DEADLINE_STEP+1) deadline_o, clk_i, rst_ni)
-  `FSY_ASSERT_KNOWN(ControlKnown, {release_i, pair_done_i}, clk_i, rst_ni)
+  `FSY_ASSERT(WindowAfterRelease, release_i |=> window_start_i && window_ctl_i.slot == $past
+                                  (release_ctl_i.slot), clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(ControlKnown, {release_i, window_start_i, pair_done_i}, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {lower_valid_o, lower_data_o, upper_valid_o, upper_data_o,
                                    deadline_o, deadline_ctl_o, deadline_frame_o}, clk_i, rst_ni)
 

@@ -16,7 +16,7 @@ module fsy_spy
     input summary_t trigger_i,
     input logic     close_i,
 
-    // Raw frame at release
+    // Release, and the raw frame from the cycle after it
     input logic                          release_i,
     input frame_ctl_t                    release_ctl_i,
     input sl_plane_t   [SUPERLAYERS-1:0] raw_i,
@@ -144,6 +144,8 @@ module fsy_spy
   logic                                                            init_done_q;
 
   // Hit copy
+  logic                                                            copy_start_q;
+  logic       [        SLOT_W-1:0]                                 copy_start_slot_q;
   logic                                                            copy_q;
   logic       [        SLOT_W-1:0]                                 copy_slot_q;
   logic       [     HIT_ROW_W-1:0]                                 copy_beat_q;
@@ -344,10 +346,24 @@ module fsy_spy
     end
   end
 
-  // Copy the raw frame, one hit beat of every lane per cycle from the release on
-  assign copy_write = capture || copy_q;
-  assign copy_slot  = release_i ? release_ctl_i.slot : copy_slot_q;
-  assign copy_beat  = release_i ? '0 : copy_beat_q;
+  // Start the copy of a captured frame one cycle after its release
+  // The hit window hands the raw frame on one cycle after the release, so the copy starts then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_start_q <= 1'b0;
+      copy_start_slot_q <= '0;
+    end else begin
+      copy_start_q <= capture;
+      if (release_i) begin
+        copy_start_slot_q <= release_ctl_i.slot;
+      end
+    end
+  end
+
+  // Copy the raw frame, one hit beat of every lane per cycle
+  assign copy_write = copy_start_q || copy_q;
+  assign copy_slot  = copy_start_q ? copy_start_slot_q : copy_slot_q;
+  assign copy_beat  = copy_start_q ? '0 : copy_beat_q;
 
   always_comb begin
     for (int beat = 0; beat < 2 ** HIT_ROW_W; beat++) begin
@@ -772,7 +788,7 @@ module fsy_spy
   logic [4*$bits(frame_ctl_t)-1:0] unused_ctl;
   assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i, halo_ctl_i};
 
-  `FSY_ASSERT(CopyInTime, release_i |-> !copy_q, clk_i, rst_ni)
+  `FSY_ASSERT(CopyInTime, copy_start_q |-> !copy_q, clk_i, rst_ni)
   `FSY_ASSERT(CopyAfterInit, copy_write |-> init_done_q, clk_i, rst_ni)
   `FSY_ASSERT(
       EntriesWithHits,

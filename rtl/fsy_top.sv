@@ -141,6 +141,30 @@ module fsy_top
       .discarded_o   (frame_discarded)
   );
 
+  // Two-frame hit window
+  logic window_start;
+  frame_ctl_t window_ctl;
+  sl_plane_t [LANES-1:0] window_raw;
+  logic [LANES-1:0] window_lane_ok;
+  logic union_formed;
+  logic union_missed;
+
+  fsy_hit_window u_hit_window (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .release_i  (release_pulse),
+      .ctl_i      (release_ctl),
+      .info_i     (release_info),
+      .raw_i      (raw_frame),
+      .discarded_i(frame_discarded),
+      .start_o    (window_start),
+      .ctl_o      (window_ctl),
+      .raw_o      (window_raw),
+      .lane_ok_o  (window_lane_ok),
+      .union_o    (union_formed),
+      .miss_o     (union_missed)
+  );
+
   // Wire mask and noise filter
   cfg_req_t mask_req;
   cfg_rsp_t mask_rsp;
@@ -152,9 +176,9 @@ module fsy_top
   fsy_wire_mask u_wire_mask (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
-      .start_i  (release_pulse),
-      .ctl_i    (release_ctl),
-      .raw_i    (raw_frame),
+      .start_i  (window_start),
+      .ctl_i    (window_ctl),
+      .raw_i    (window_raw),
       .cfg_req_i(mask_req),
       .cfg_rsp_o(mask_rsp),
       .done_o   (mask_done),
@@ -350,6 +374,9 @@ module fsy_top
       .release_i       (release_pulse),
       .release_ctl_i   (release_ctl),
       .release_info_i  (release_info),
+      .window_start_i  (window_start),
+      .window_ctl_i    (window_ctl),
+      .lane_ok_i       (window_lane_ok),
       .pair_done_i     (pair_done[0]),
       .pair_ctl_i      (pair_ctl[0]),
       .band_cells_i    (band_cells),
@@ -604,7 +631,7 @@ module fsy_top
       .close_i        (window_close),
       .release_i      (release_pulse),
       .release_ctl_i  (release_ctl),
-      .raw_i          (raw_frame),
+      .raw_i          (window_raw),
       .entries_i      (raw_entries),
       .seg_done_i     (seg_done[0]),
       .seg_ctl_i      (seg_ctl[0]),
@@ -677,8 +704,8 @@ module fsy_top
     count_events.late_frame = late_frame;
     count_events.frame_sent = frame_sent;
     count_events.track_sent = track_sent;
-    count_events.union_formed = 1'b0;
-    count_events.union_missed = 1'b0;
+    count_events.union_formed = union_formed;
+    count_events.union_missed = union_missed;
     count_events.repeats = '0;
     count_events.share = share_events;
   end
