@@ -52,6 +52,9 @@ module fsy_counters
     counter_inc[SECTOR_FIRST+CNT_LATE_FRAMES] = INC_W'(events_i.late_frame);
     counter_inc[SECTOR_FIRST+CNT_FRAMES_SENT] = INC_W'(events_i.frame_sent);
     counter_inc[SECTOR_FIRST+CNT_TRACKS_SENT] = INC_W'(events_i.track_sent);
+    counter_inc[SECTOR_FIRST+CNT_UNION_FRAMES] = INC_W'(events_i.union_formed);
+    counter_inc[SECTOR_FIRST+CNT_UNION_MISSES] = INC_W'(events_i.union_missed);
+    counter_inc[SECTOR_FIRST+CNT_REPEATS] = events_i.repeats;
     for (int edge_index = 0; edge_index < EDGES; edge_index++) begin
       counter_inc[SHARE_FIRST+SHARE_COUNTERS*edge_index+SHARE_CNT_GOOD] =
           INC_W'(events_i.share[edge_index].good);

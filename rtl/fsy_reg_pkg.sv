@@ -27,7 +27,8 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOG_POP = 20'h0004C;
   localparam logic [AXIL_ADDR_W-1:0] REG_DRIFT_CTRL = 20'h00050;
   localparam logic [AXIL_ADDR_W-1:0] REG_SHARE_CTRL = 20'h00054;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LAST = REG_SHARE_CTRL;
+  localparam logic [AXIL_ADDR_W-1:0] REG_WINDOW_CTRL = 20'h00058;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LAST = REG_WINDOW_CTRL;
 
   // Register values
   localparam logic [AXIL_DATA_W-1:0] BUILD_VALUE = {VERSION, 8'(SLOPES), 16'(WIRES)};
@@ -61,6 +62,11 @@ package fsy_reg_pkg;
   localparam int unsigned SHARE_SEND_EN = 0;
   localparam int unsigned SHARE_RECV_LOWER_EN = 1;
   localparam int unsigned SHARE_RECV_UPPER_EN = 2;
+
+  // WINDOW_CTRL fields
+  localparam int unsigned WINDOW_TWO_FRAME_EN = 0;
+  localparam int unsigned WINDOW_POS_TOL = 4;
+  localparam int unsigned WINDOW_PHI_TOL = 8;
 
   // Threshold fields and ranges
   localparam int unsigned SL_MIN_FIELD_W = 3;
@@ -112,7 +118,7 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] LANE_COUNTER_BASE = 20'h00100;
   localparam int unsigned LANE_COUNTERS = 8;
   localparam logic [AXIL_ADDR_W-1:0] SECTOR_COUNTER_BASE = 20'h00200;
-  localparam int unsigned SECTOR_COUNTERS = 21;
+  localparam int unsigned SECTOR_COUNTERS = 24;
   localparam logic [AXIL_ADDR_W-1:0] SHARE_COUNTER_BASE = 20'h00300;
   localparam int unsigned SHARE_COUNTERS = 5;
 
@@ -146,6 +152,9 @@ package fsy_reg_pkg;
   localparam int unsigned CNT_LATE_FRAMES = 18;
   localparam int unsigned CNT_FRAMES_SENT = 19;
   localparam int unsigned CNT_TRACKS_SENT = 20;
+  localparam int unsigned CNT_UNION_FRAMES = 21;
+  localparam int unsigned CNT_UNION_MISSES = 22;
+  localparam int unsigned CNT_REPEATS = 23;
 
   localparam int unsigned SHARE_CNT_GOOD = 0;
   localparam int unsigned SHARE_CNT_BAD = 1;

@@ -127,6 +127,7 @@ module fsy_regs
   logic                                                    time_en_q;
   logic                                                    refine_en_q;
   share_cfg_t                                              share_q;
+  window_cfg_t                                             window_q;
   logic          [       SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
   logic          [           REGIONS-1:0][      SUM_W-1:0] region_min_q;
   logic          [           COUNT_W-1:0]                  dead_credit_q;
@@ -412,6 +413,12 @@ module fsy_regs
         register_rdata[SHARE_RECV_LOWER_EN] = share_q.receive[EDGE_LOWER];
         register_rdata[SHARE_RECV_UPPER_EN] = share_q.receive[EDGE_UPPER];
       end
+      REG_WINDOW_CTRL: begin
+        register_writable = 1'b1;
+        register_rdata[WINDOW_TWO_FRAME_EN] = window_q.two_frame;
+        register_rdata[WINDOW_POS_TOL+:TOL_W] = window_q.pos_tol;
+        register_rdata[WINDOW_PHI_TOL+:TOL_W] = window_q.phi_tol;
+      end
       default: register_mapped = 1'b0;
     endcase
   end
@@ -487,6 +494,7 @@ module fsy_regs
       time_en_q <= 1'b0;
       refine_en_q <= 1'b0;
       share_q <= '0;
+      window_q <= '0;
       sl_min_q <= {SUPERLAYERS{SL_MIN_DEFAULT}};
       region_min_q <= {REGIONS{REGION_MIN_DEFAULT}};
       dead_credit_q <= DEAD_CREDIT_DEFAULT;
@@ -535,6 +543,11 @@ module fsy_regs
             share_q.send <= request_wdata[SHARE_SEND_EN];
             share_q.receive[EDGE_LOWER] <= request_wdata[SHARE_RECV_LOWER_EN];
             share_q.receive[EDGE_UPPER] <= request_wdata[SHARE_RECV_UPPER_EN];
+          end
+          REG_WINDOW_CTRL: begin
+            window_q.two_frame <= request_wdata[WINDOW_TWO_FRAME_EN];
+            window_q.pos_tol   <= request_wdata[WINDOW_POS_TOL+:TOL_W];
+            window_q.phi_tol   <= request_wdata[WINDOW_PHI_TOL+:TOL_W];
           end
           default: ;
         endcase
@@ -795,7 +808,7 @@ module fsy_regs
     cfg_o.track_on = track_en_q && init_done_q;
     cfg_o.refine_on = refine_en_q;
     cfg_o.share = share_q;
-    cfg_o.window = '0;
+    cfg_o.window = window_q;
   end
 
   assign timeout_o = timeout_q;

@@ -49,6 +49,7 @@
 #define FSY_LOG_POP 0x04Cu
 #define FSY_DRIFT_CTRL 0x050u
 #define FSY_SHARE_CTRL 0x054u
+#define FSY_WINDOW_CTRL 0x058u
 
 /* Register values */
 #define FSY_ID_VALUE 0x46535954u
@@ -96,6 +97,14 @@
 #define FSY_SHARE_CTRL_RECV_LOWER_EN (1u << 1)
 #define FSY_SHARE_CTRL_RECV_UPPER_EN (1u << 2)
 #define FSY_SHARE_CTRL_RESET 0u
+
+/* WINDOW_CTRL: taken by each frame at its release, tolerances 0 to 3 */
+#define FSY_WINDOW_CTRL_TWO_FRAME_EN (1u << 0)
+#define FSY_WINDOW_CTRL_POS_TOL_SHIFT 4u
+#define FSY_WINDOW_CTRL_POS_TOL_MASK 0x00000030u
+#define FSY_WINDOW_CTRL_PHI_TOL_SHIFT 8u
+#define FSY_WINDOW_CTRL_PHI_TOL_MASK 0x00000300u
+#define FSY_WINDOW_CTRL_RESET 0u
 
 /* SL_MIN: superlayer s in bits 3s+2 to 3s, 4 to 6 */
 #define FSY_SL_MIN_SHIFT(s) (3u * (s))
@@ -236,7 +245,10 @@
 #define FSY_CNT_LATE_FRAMES 18u
 #define FSY_CNT_FRAMES_SENT 19u
 #define FSY_CNT_TRACKS_SENT 20u
-#define FSY_SECTOR_COUNTERS 21u
+#define FSY_CNT_UNION_FRAMES 21u
+#define FSY_CNT_UNION_MISSES 22u
+#define FSY_CNT_REPEATS 23u
+#define FSY_SECTOR_COUNTERS 24u
 
 /* Share counters: receive port e (0 lower, 1 upper), counter k */
 #define FSY_EDGE_LOWER 0u

@@ -88,7 +88,7 @@ class test_error_responses(FsyTest):
         build = self.build
 
         # Unmapped reads
-        unmapped = [0x058, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(21), 0x314,
+        unmapped = [0x05C, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(24), 0x314,
                     0x334, 0x340, 0x30008, 0x010C0, 0x01088, regs.shift_word(2, 0), 0xFFFFC]
         if build.slopes < 16:
             unmapped.append(regs.shift_word(0, build.slopes))
