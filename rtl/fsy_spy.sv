@@ -346,8 +346,7 @@ module fsy_spy
     end
   end
 
-  // Start the copy of a captured frame one cycle after its release
-  // The hit window hands the raw frame on one cycle after the release, so the copy starts then.
+  // Start the copy one cycle after the release, when the hit window hands on the raw frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_start_q <= 1'b0;
