@@ -111,6 +111,7 @@ MUTANT_TIMEOUT ?= 1800
 MUTANT_UNITS = \
 	lane_rx:test_lanes:rtl/fsy_lane_rx.sv \
 	aligner:test_lanes:rtl/fsy_aligner.sv,rtl/fsy_align_decide.sv,rtl/fsy_lane_buffers.sv \
+	hit_window:test_frames:rtl/fsy_hit_window.sv \
 	mask_filter:test_frames:rtl/fsy_wire_mask.sv,rtl/fsy_noise_filter.sv \
 	finder:seg:rtl/fsy_seg_finder.sv,rtl/fsy_shift_table.sv \
 	suppressor:seg:rtl/fsy_suppressor.sv \
@@ -230,7 +231,7 @@ EQUIV_BOXES ?=
 # parameters that the top gives it, then proves fsy_top with those modules as
 # black boxes. The pieces meet only at ports, so together they cover the whole
 # design.
-EQUIV_UNITS ?= fsy_reset_sync fsy_lane_rx fsy_aligner fsy_wire_mask fsy_noise_filter \
+EQUIV_UNITS ?= fsy_reset_sync fsy_lane_rx fsy_aligner fsy_hit_window fsy_wire_mask fsy_noise_filter \
 	fsy_shift_table fsy_seg_finder fsy_suppressor fsy_region_pairer fsy_compactor \
 	fsy_drift_refine fsy_road_linker fsy_track_fitter fsy_record_fmt fsy_out_fifo fsy_scrubber \
 	fsy_spy fsy_axil_slave fsy_regs fsy_share_tx fsy_share_rx
@@ -315,7 +316,7 @@ gatelevel:
 PNR_UNITS ?= fsy_lane_rx fsy_out_fifo fsy_track_fitter fsy_axil_slave fsy_scrubber \
 	fsy_shift_table fsy_spy fsy_seg_finder fsy_suppressor fsy_drift_refine fsy_road_linker \
 	fsy_regs fsy_record_fmt fsy_compactor fsy_aligner fsy_noise_filter fsy_region_pairer \
-	fsy_wire_mask fsy_share_tx fsy_share_rx
+	fsy_wire_mask fsy_share_tx fsy_share_rx fsy_hit_window
 PNR_UNIT ?=
 PNR_CORES ?= 4
 # The whole build is laid out like a unit (PNR_UNIT=fsy_top), but its routed

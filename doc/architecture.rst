@@ -9,8 +9,8 @@ interface specification. This guide describes the units, what passes between the
 
 .. code-block:: text
 
-   lanes x6 -> lane_rx x6 -> aligner -> wire_mask -> noise_filter -> seg_finder x6 -> suppressor x6
-     -> region_pairer x3 -> compactor -> road_linker -> track_fitter -> record_fmt -> out_fifo -> AXI4-Stream
+   lanes x6 -> lane_rx x6 -> aligner -> hit_window -> wire_mask -> noise_filter -> seg_finder x6
+     -> suppressor x6 -> region_pairer x3 -> compactor -> road_linker -> track_fitter -> record_fmt -> out_fifo -> AXI4-Stream
                    aligner entry lists -> drift_refine (beside the linker) -> corrections to the fitter
    AXI-Lite -> regs (config bus, counters, swaps, interrupt) + err_mgr (log, scrubber) + spy
 
@@ -33,8 +33,9 @@ flight. The record formatter keeps the frame information, the unit flags and the
 
 A free-running 16-bit cycle counter ``now`` stamps completions. A completion's stamp is the value of ``now``
 in the cycle after its trailer is sampled at the port, when the trailer sits in the receiver's input register.
-Without a floor wait the aligner releases a frame 8 cycles after the anchor trailer is at the port, the wire
-mask finishes one cycle later and the noise filter one cycle after that. The formatter computes the output
+Without a floor wait the aligner releases a frame 8 cycles after the anchor trailer is at the port, the hit
+window hands it to the wire mask one cycle later, and the wire mask and the noise filter each take one more
+cycle. The formatter computes the output
 time of a frame from its anchor stamp.
 
 Units and ports
@@ -132,6 +133,45 @@ Aligner (``fsy_aligner``)
      - 6, 6, 6, 1
      - Counter pulses (a late pulse also for every late completion discarded)
 
+Hit window (``fsy_hit_window``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``release_i``, ``ctl_i``, ``info_i``
+     - 1, ``frame_ctl_t``, ``frame_info_t``
+     - The aligner's release
+   * - ``raw_i``
+     - 6 x ``sl_plane_t``
+     - The aligner's raw frame register
+   * - ``discarded_i``
+     - 1
+     - The aligner's ``discarded_o``, a window that released nothing
+   * - ``start_o``, ``ctl_o``
+     - 1, ``frame_ctl_t``
+     - Start of the wire mask, one cycle after ``release_i``, with ``union_formed`` set when the union was formed
+   * - ``raw_o``
+     - 6 x ``sl_plane_t``
+     - The union, or F's own raw planes, held until the next ``start_o``
+   * - ``lane_ok_o``
+     - 6
+     - Bit s set when lane s was OK in F and, with a union, also in F-1. Held with ``raw_o``
+   * - ``union_o``, ``miss_o``
+     - 1, 1
+     - Counter pulses with ``start_o``: a union formed, or two-frame mode without a union
+
+The unit holds the kept frame in flops: the raw planes of the last released frame (6 x 6 x W bits), its
+frame number plus one, its six lane-OK bits and a valid flag. The planes, number and lane bits are loaded at
+every release, whatever the mode. The valid flag is set by a release and cleared by reset and by
+``discarded_i``. At a release the union is formed when the frame's snapshot has ``TWO_FRAME_EN`` set, the
+flag is set and the frame's number equals the stored number, and ``raw_o`` then takes the OR of ``raw_i``
+and the kept planes. The spy copies its raw hit rows from ``raw_o``, so its copy starts one cycle after the
+release. The send unit keeps ``lane_ok_o`` by slot for the share header. The union flag travels in
+``frame_ctl_t`` to the formatter, which takes it with the suppressors' done for status beat 1 bit 63.
+
 Wire mask (``fsy_wire_mask``) and noise filter (``fsy_noise_filter``)
 
 .. list-table::
@@ -142,7 +182,7 @@ Wire mask (``fsy_wire_mask``) and noise filter (``fsy_noise_filter``)
      - Description
    * - ``start_i``, ``ctl_i``
      - 1, ``frame_ctl_t``
-     - Release strobe (mask) or mask done (filter)
+     - Hit window start (mask) or mask done (filter)
    * - ``raw_i`` (mask), ``hits_i`` and ``dead_i`` (filter)
      - 6 x ``sl_plane_t``
      - Frame planes
@@ -438,25 +478,25 @@ Planned budget from the anchor trailer at the port:
      - 8
    * - Release wait reserve
      - up to 40
-   * - Mask and filter
-     - 2
+   * - Hit window, mask and filter
+     - 3
    * - Finder, 16 patterns, 2-stage pipe
      - 18
    * - Suppressor
      - 3
    * - Pairer, 4 offsets per cycle
      - 6
-   * - Compactor
-     - 3
-   * - Linker, halo wait, 8 reads, RAM, SECDED, window tests, first of 16 matches from the last two rows
-     - 25
+   * - Compactor, old-segment test
+     - 4
+   * - Linker, seen stage, halo wait, 8 reads, RAM, SECDED, window tests, first of 16 matches from the last two rows
+     - 26
    * - Fitter, 16 tracks, 8 cycles from a match to its track (each product in four pieces), done with the
        last track
      - 23
    * - Formatter and FIFO
      - 24
-   * - Total, L = 152
-     - 152 planned
+   * - Total, L = 155
+     - 155 planned
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
 The large build has no cycle to spare. A frame with 16 matches from its last two inner rows, an input-loss
@@ -467,34 +507,36 @@ build, whose finder is 8 cycles shorter, has 8 cycles to spare.
 Segment sharing
 ---------------
 
-Two units carry the halo. ``fsy_share_tx`` keeps the frame number and lane codes of every released frame by
-slot, takes the middle and outer bands from the pairers' per-cell results at the pairers' done, and sends
+Two units carry the halo. ``fsy_share_tx`` keeps the frame number of every released frame and the lane-OK
+bits of its hit window by slot, takes the middle and outer bands from the pairers' per-cell results at the pairers' done, and sends
 one packet on each send port a fixed time later. It also times every frame's deadline and hands it to the two
 receive ports. ``fsy_share_rx`` (two instances, parameter ``EDGE``) checks its port's beats and CRC, keeps
 the two packet buffers and their deadline ages, and at each deadline copies the frame's packet into its halo
 register. The linker, the formatter and the spy read the halo registers.
 
-Schedule, with C the cycle of the compactor's ``done_o`` for the frame (release + S + 16, so 32 cycles after
-the release in the large build and 24 in the small build):
+Schedule, with C the cycle of the compactor's ``done_o`` for the frame (release + S + 18, so 34 cycles after
+the release in the large build and 26 in the small build). The compactor's done comes ``COMPACT_STEPS`` = 4
+cycles after the pairers' done, and the halo ``HALO_STEP`` = 18 cycles after it, which is ``HALO_DELAY`` =
+14 cycles after C:
 
 .. list-table::
    :header-rows: 1
 
    * - Cycle
      - Event
-   * - C - 3
+   * - C - 4
      - Pairers' done, bands and header fields formed
-   * - C - 2, C - 1, C
-     - Header, band and last beat on both send ports (``SEND_LAST_DELAY`` = 0)
-   * - C + 12
+   * - C - 3, C - 2, C - 1
+     - Header, band and last beat on both send ports (``SEND_LAST_STEP`` = 3)
+   * - C + 11
      - Last receive cycle of a packet that the frame uses (K = ``SHARE_TOLERANCE`` = 12)
-   * - C + 13
+   * - C + 12
      - ``deadline_o`` of the send unit, registered in each receive port, where the packet judged in
-       C + 14 (last beat in C + 12) is the last to take part
-   * - C + 15
+       C + 13 (last beat in C + 11) is the last to take part
+   * - C + 14
      - ``halo_valid_o`` of both receive ports with the frame's halos (``HALO_DELAY``)
    * - C + 15 on
-     - The linker's window tests of the frame, one inner row a cycle
+     - The linker's window tests of the frame, one inner row a cycle, after its seen stage in C + 14
 
 .. list-table::
    :header-rows: 1
@@ -504,7 +546,10 @@ the release in the large build and 24 in the small build):
      - Description
    * - tx ``release_i``, ``release_ctl_i``, ``release_info_i``
      - 1, ``frame_ctl_t``, ``frame_info_t``
-     - The aligner's release
+     - The aligner's release, for the frame number
+   * - tx ``window_start_i``, ``window_ctl_i``, ``lane_ok_i``
+     - 1, ``frame_ctl_t``, 6
+     - The hit window's start and lane-OK bits, of which lanes 2 to 5 go into the header
    * - tx ``pair_done_i``, ``pair_ctl_i``, ``band_cells_i``
      - 1, ``frame_ctl_t``, ``band_cells_t``
      - The pairers' done, and valid and p of the middle and outer pairers' results in the 16 axial cells
@@ -523,7 +568,7 @@ the release in the large build and 24 in the small build):
      - From the send unit
    * - rx ``halo_valid_o``, ``halo_ctl_o``, ``halo_o``
      - 1, ``frame_ctl_t``, ``halo_t``
-     - The frame's halo of this edge at C + 15, held until the next ``halo_valid_o``
+     - The frame's halo of this edge at C + 14, held until the next ``halo_valid_o``
    * - rx ``events_o``
      - ``share_events_t``
      - Counter events

@@ -188,6 +188,70 @@ The proof leaves out the band contents, which no property reads, the upper port,
 edge it expects, and reset after the start. The simulation tests check the halo contents and the counter
 events against the model.
 
+Hit window proof
+~~~~~~~~~~~~~~~~
+
+The proof in ``formal/hit_window/`` checks the union rule of the two-frame hit window (``fsy_hit_window``).
+The harness ``fsy_hit_window_props`` gives the unit planes of 2 wires (``PLANE_WIRES`` = 2), which is
+enough because every wire of the union is formed alike. Releases, discards, resets, frame numbers over
+all 32 bits, lane codes, register snapshots and hits are free, and releases may come in any cycle. The only
+assumption is that a release and a discard never come in the same cycle, which the aligner guarantees and
+the unit asserts.
+
+The properties sit in ``fsy_hit_window_checks``, which a ``bind`` statement attaches to the unit. They watch
+the unit at its ports only. The checks keep their own copy of the previous release (its planes, number and
+lane codes, and whether a reset or a discard came since) and predict every output from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - What it states
+   * - ``StartOneAfterRelease``
+     - ``start_o`` is high exactly in the cycle after each release.
+   * - ``UnionRule``
+     - ``ctl_o`` is the release's control, with ``union_formed`` set exactly when ``TWO_FRAME_EN`` is set
+       in the frame's snapshot, a frame was released before with no reset or discard since, and the
+       frame's number minus that frame's number is 1 modulo 2^32.
+   * - ``NoUnionAtFirstRelease``
+     - The first release after a reset never forms a union.
+   * - ``UnionIsOr``
+     - ``raw_o`` is the OR of the two frames' planes with a union and the frame's own planes without one.
+   * - ``LaneOkOfBoth``
+     - Bit s of ``lane_ok_o`` is set when lane s is OK in the frame and, with a union, also in the
+       previous frame.
+   * - ``UnionEvents``
+     - ``union_o`` and ``miss_o`` pulse with ``start_o``, for a union and for two-frame mode without one.
+
+In the proof the predicted outputs hold from one release to the next, so each property states the outputs
+in every cycle and also covers holding them until the next ``start_o``. In simulation the properties are
+checked at ``start_o``, and ``HeldUntilNextStart`` checks that the outputs do not change between starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+   * - ``prove``
+     - PDR (``abc pdr``)
+     - Unbounded
+     - Every property holds for all reachable states
+   * - ``cover``
+     - ``smtbmc yices``
+     - 12 cycles
+     - A union, a union across the wrap of the frame number, a union with a lane not OK, a miss at the
+       first release and a miss after a reset are reached, so the properties are not vacuous
+
+Both tasks pass. ``prove`` took 24 seconds and ``cover`` 6 seconds on one core. Three planted faults, a
+discard that leaves the kept frame valid, lane-OK bits that ignore the kept frame and a kept number of F + 2,
+each made ``prove`` fail.
+
+The proof leaves out the other wires of each layer, which are formed alike, and the unit's effect on the
+rest of the pipeline, which the simulation tests cover.
+
 Coverage
 --------
 
