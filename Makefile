@@ -111,7 +111,7 @@ MUTANT_TIMEOUT ?= 1800
 MUTANT_UNITS = \
 	lane_rx:test_lanes:rtl/fsy_lane_rx.sv \
 	aligner:test_lanes:rtl/fsy_aligner.sv,rtl/fsy_align_decide.sv,rtl/fsy_lane_buffers.sv \
-	hit_window:test_frames:rtl/fsy_hit_window.sv \
+	hit_window:hit_window:rtl/fsy_hit_window.sv \
 	mask_filter:test_frames:rtl/fsy_wire_mask.sv,rtl/fsy_noise_filter.sv \
 	finder:seg:rtl/fsy_seg_finder.sv,rtl/fsy_shift_table.sv \
 	suppressor:seg:rtl/fsy_suppressor.sv \
