@@ -98,7 +98,7 @@
 #define FSY_SHARE_CTRL_RECV_UPPER_EN (1u << 2)
 #define FSY_SHARE_CTRL_RESET 0u
 
-/* WINDOW_CTRL: taken by each frame at its release */
+/* WINDOW_CTRL: taken by each frame at its release, tolerances 0 to 3 */
 #define FSY_WINDOW_CTRL_TWO_FRAME_EN (1u << 0)
 #define FSY_WINDOW_CTRL_POS_TOL_SHIFT 4u
 #define FSY_WINDOW_CTRL_POS_TOL_MASK 0x00000030u
