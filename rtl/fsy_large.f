@@ -19,6 +19,7 @@ rtl/fsy_table_store.sv
 rtl/fsy_road_store.sv
 rtl/fsy_coef_store.sv
 rtl/fsy_drift_refine.sv
+rtl/fsy_link_marks.sv
 rtl/fsy_road_linker.sv
 rtl/fsy_track_fitter.sv
 rtl/fsy_lane_rx.sv

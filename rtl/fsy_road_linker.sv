@@ -21,6 +21,7 @@ module fsy_road_linker
     output logic                                done_o,
     output frame_ctl_t                          ctl_o,
     output link_flags_t                         flags_o,
+    output logic        [                  3:0] repeat_count_o,
     input  cfg_req_t                            cfg_req_i,
     output cfg_rsp_t                            cfg_rsp_o,
     input  scrub_req_t                          scrub_req_i,
@@ -35,10 +36,11 @@ module fsy_road_linker
   // token reaches the slot stage a fixed time later, so the frame's end is known without counting
   // reads. The tokens leave ISSUE_DELAY cycles after start_i, so that the first window test falls
   // in the cycle of the frame's halo_valid_i and the compactor's lists are still held in the last
-  // select cycle. Matches go into one of two 16-slot buffers (by frame parity), because a frame's
-  // last matches may still leave when the next frame's first rows arrive. A frame's matches leave
-  // only after its refinement done, since the fitter reads the frame's corrections with its first
-  // track.
+  // select cycle. The frame's seen bits are formed in that same cycle, beside the first window test,
+  // and the selects use them from the next cycle on. Matches go into one of two 16-slot buffers (by
+  // frame parity), because a frame's last matches may still leave when the next frame's first rows
+  // arrive. A frame's matches leave only after its refinement done, since the fitter reads the
+  // frame's corrections with its first track.
 
   localparam int unsigned INDEX_W = $clog2(SEG_CAP);
   localparam int unsigned TRACK_W = $clog2(TRACK_CAP);
@@ -61,6 +63,8 @@ module fsy_road_linker
   localparam int unsigned CANDIDATES = BAND + SEG_CAP + BAND;
   localparam int unsigned KEPT_FIRST = BAND;
   localparam int unsigned UPPER_FIRST = BAND + SEG_CAP;
+  localparam int unsigned NUMBER_W = $clog2(CANDIDATES);
+  localparam int unsigned REPEAT_W = $clog2(ROAD_ENTRIES) + 1;
 
   typedef logic signed [EXT_POS_W-1:0] ext_pos_t;
   typedef logic signed [EXT_WIRE_W-1:0] ext_wire_t;
@@ -89,6 +93,8 @@ module fsy_road_linker
     logic                outer_halo;
     logic [INDEX_W-1:0]  middle_index;
     logic [INDEX_W-1:0]  outer_index;
+    logic [NUMBER_W-1:0] middle_number;
+    logic [NUMBER_W-1:0] outer_number;
     logic [CLASS_W-1:0]  class_id;
   } entry_fit_t;
 
@@ -306,7 +312,49 @@ module fsy_road_linker
     end
   end
 
-  // Select stage: lowest candidate of each window, offsets and rank
+  // Seen stage and used marks
+  logic [     SEG_CAP-1:0][     POS_W-1:0]            inner_pos;
+  logic [     SEG_CAP-1:0][     PHI_W-1:0]            inner_phi;
+  logic [BAND_REGIONS-1:0][   SEG_CAP-1:0][POS_W-1:0] kept_pos;
+  logic [BAND_REGIONS-1:0][CANDIDATES-1:0][PHI_W-1:0] marks_phi;
+  logic                                               mark_row;
+  logic [     SEG_CAP-1:0]                            inner_marks;
+  logic [BAND_REGIONS-1:0][CANDIDATES-1:0]            marks;
+  logic [     SEG_CAP-1:0]                            inner_seen_q;
+  logic [BAND_REGIONS-1:0][CANDIDATES-1:0]            seen_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SEG_CAP; i++) begin
+      inner_pos[i] = list_i[INNER][i].axial_wire[WIRE_W-1:1];
+      inner_phi[i] = list_i[INNER][i].phi;
+    end
+    for (int unsigned r = MIDDLE; r <= OUTER; r++) begin
+      for (int unsigned j = 0; j < SEG_CAP; j++) begin
+        kept_pos[r-1][j] = list_i[r][j].axial_wire[WIRE_W-1:1];
+      end
+      marks_phi[r-1] = candidate_phi[r];
+    end
+  end
+
+  fsy_link_marks u_marks (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .seen_i       (halo_valid_i),
+      .union_i      (issue_ctl_q.union_formed),
+      .pos_tol_i    (issue_ctl_q.cfg.window.pos_tol),
+      .phi_tol_i    (issue_ctl_q.cfg.window.phi_tol),
+      .inner_pos_i  (inner_pos),
+      .inner_phi_i  (inner_phi),
+      .kept_pos_i   (kept_pos),
+      .phi_i        (marks_phi),
+      .mark_i       (mark_row),
+      .inner_marks_i(inner_marks),
+      .marks_i      (marks),
+      .inner_seen_o (inner_seen_q),
+      .seen_o       (seen_q)
+  );
+
+  // Select stage: pick of each window, offsets, repeats and rank
   function automatic logic [CANDIDATES-1:0] lowest_one(input logic [CANDIDATES-1:0] bits);
     return bits & (~bits + 1'b1);
   endfunction
@@ -316,37 +364,64 @@ module fsy_road_linker
   endfunction
 
   logic       [ROAD_ENTRIES-1:0]                 entry_match;
+  logic       [ROAD_ENTRIES-1:0]                 entry_repeat;
+  logic       [ROAD_ENTRIES-1:0]                 entry_report;
   entry_fit_t [ROAD_ENTRIES-1:0]                 entry_fit;
   logic       [ROAD_ENTRIES-1:0][    RANK_W-1:0] entry_rank;
+  logic       [    REPEAT_W-1:0]                 row_repeats;
   logic       [ROAD_ENTRIES-1:0][CANDIDATES-1:0] middle_pick;
   logic       [ROAD_ENTRIES-1:0][CANDIDATES-1:0] outer_pick;
+  logic                                          row_seen;
+  logic       [  CANDIDATES-1:0]                 middle_side;
+  logic       [  CANDIDATES-1:0]                 outer_side;
+
+  // Prefer the candidates on the inner segment's side, seen or not
+  assign row_seen = inner_seen_q[select_token_q.index];
+  assign middle_side = row_seen ? seen_q[MIDDLE-1] : ~seen_q[MIDDLE-1];
+  assign outer_side = row_seen ? seen_q[OUTER-1] : ~seen_q[OUTER-1];
 
   always_comb begin
     for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
-      ext_wire_t               inner_wire;
-      ext_wire_t               middle_wire;
-      logic      [  PHI_W-1:0] middle_phi;
-      ext_wire_t               outer_wire;
-      logic      [  PHI_W-1:0] outer_phi;
-      logic      [INDEX_W-1:0] middle_index;
-      logic      [INDEX_W-1:0] outer_index;
+      logic      [CANDIDATES-1:0] middle_prefer;
+      logic      [CANDIDATES-1:0] outer_prefer;
+      logic      [  NUMBER_W-1:0] middle_number;
+      logic      [  NUMBER_W-1:0] outer_number;
+      ext_wire_t                  inner_wire;
+      ext_wire_t                  middle_wire;
+      logic      [     PHI_W-1:0] middle_phi;
+      ext_wire_t                  outer_wire;
+      logic      [     PHI_W-1:0] outer_phi;
+      logic      [   INDEX_W-1:0] middle_index;
+      logic      [   INDEX_W-1:0] outer_index;
 
       entry_match[e] = usable_q[e] && |middle_hit_q[e] && |outer_hit_q[e];
 
       // Pick the matched segments
-      middle_pick[e] = lowest_one(middle_hit_q[e]);
-      outer_pick[e] = lowest_one(outer_hit_q[e]);
+      middle_prefer = middle_hit_q[e] & middle_side;
+      outer_prefer = outer_hit_q[e] & outer_side;
+      middle_pick[e] = |middle_prefer ? lowest_one(middle_prefer) : lowest_one(middle_hit_q[e]);
+      outer_pick[e] = |outer_prefer ? lowest_one(outer_prefer) : lowest_one(outer_hit_q[e]);
+
+      // Find the repeats, whose picks are all seen
+      entry_repeat[e] = entry_match[e] && row_seen && |(middle_hit_q[e] & seen_q[MIDDLE-1]) &&
+          |(outer_hit_q[e] & seen_q[OUTER-1]);
+      entry_report[e] = entry_match[e] && !entry_repeat[e];
+
       middle_wire = '0;
       middle_phi = '0;
       outer_wire = '0;
       outer_phi = '0;
       middle_index = '0;
       outer_index = '0;
+      middle_number = '0;
+      outer_number = '0;
       for (int unsigned c = 0; c < CANDIDATES; c++) begin
         middle_wire |= candidate_wire[MIDDLE][c] & {EXT_WIRE_W{middle_pick[e][c]}};
         middle_phi |= candidate_phi[MIDDLE][c] & {PHI_W{middle_pick[e][c]}};
         outer_wire |= candidate_wire[OUTER][c] & {EXT_WIRE_W{outer_pick[e][c]}};
         outer_phi |= candidate_phi[OUTER][c] & {PHI_W{outer_pick[e][c]}};
+        middle_number |= NUMBER_W'(c) & {NUMBER_W{middle_pick[e][c]}};
+        outer_number |= NUMBER_W'(c) & {NUMBER_W{outer_pick[e][c]}};
       end
       for (int unsigned j = 0; j < SEG_CAP; j++) begin
         middle_index |= INDEX_W'(j) & {INDEX_W{middle_pick[e][KEPT_FIRST+j]}};
@@ -365,22 +440,28 @@ module fsy_road_linker
           |outer_pick[e][CANDIDATES-1:UPPER_FIRST];
       entry_fit[e].middle_index = middle_index;
       entry_fit[e].outer_index = outer_index;
+      entry_fit[e].middle_number = middle_number;
+      entry_fit[e].outer_number = outer_number;
       entry_fit[e].class_id = class_q[e];
     end
   end
 
-  // Rank each entry among the row's matches
+  // Rank each entry among the row's reported matches, and count the repeats
   always_comb begin
     logic [RANK_W-1:0] rank;
     rank = '0;
+    row_repeats = '0;
     for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
       entry_rank[e] = rank;
-      rank += RANK_W'(entry_match[e]);
+      rank += RANK_W'(entry_report[e]);
+      row_repeats += REPEAT_W'(entry_repeat[e]);
     end
   end
 
   token_t                                    slot_token_q;
   logic       [ROAD_ENTRIES-1:0]             slot_match_q;
+  logic       [ROAD_ENTRIES-1:0]             slot_repeat_q;
+  logic       [    REPEAT_W-1:0]             slot_repeats_q;
   entry_fit_t [ROAD_ENTRIES-1:0]             slot_fit_q;
   logic       [ROAD_ENTRIES-1:0][RANK_W-1:0] slot_rank_q;
   logic                                      slot_sec_q;
@@ -390,15 +471,19 @@ module fsy_road_linker
     if (!rst_ni) begin
       slot_token_q <= '0;
       slot_match_q <= '0;
-      slot_rank_q  <= '0;
-      slot_sec_q   <= 1'b0;
-      slot_ded_q   <= 1'b0;
+      slot_repeat_q <= '0;
+      slot_repeats_q <= '0;
+      slot_rank_q <= '0;
+      slot_sec_q <= 1'b0;
+      slot_ded_q <= 1'b0;
     end else begin
       slot_token_q <= select_token_q;
-      slot_match_q <= entry_match;
-      slot_rank_q  <= entry_rank;
-      slot_sec_q   <= select_sec_q;
-      slot_ded_q   <= select_ded_q;
+      slot_match_q <= entry_report;
+      slot_repeat_q <= entry_repeat;
+      slot_repeats_q <= row_repeats;
+      slot_rank_q <= entry_rank;
+      slot_sec_q <= select_sec_q;
+      slot_ded_q <= select_ded_q;
     end
   end
 
@@ -428,6 +513,24 @@ module fsy_road_linker
     row_total = TOTAL_W'(slot_rank_q[ROAD_ENTRIES-1]) + TOTAL_W'(slot_match_q[ROAD_ENTRIES-1]);
     new_total = row_overflow ? TOTAL_W'(TRACK_CAP) : total_q + row_total;
   end
+
+  // Mark the segments of the row's tracks and repeats
+  always_comb begin
+    logic [ROAD_ENTRIES-1:0] entry_marks;
+    entry_marks = keep | slot_repeat_q;
+    mark_row = slot_token_q.valid;
+    inner_marks = '0;
+    inner_marks[slot_token_q.index] = |entry_marks;
+    marks = '0;
+    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+      for (int unsigned c = 0; c < CANDIDATES; c++) begin
+        marks[MIDDLE-1][c] |= entry_marks[e] && slot_fit_q[e].middle_number == NUMBER_W'(c);
+        marks[OUTER-1][c] |= entry_marks[e] && slot_fit_q[e].outer_number == NUMBER_W'(c);
+      end
+    end
+  end
+
+  assign repeat_count_o = slot_repeats_q;
 
   // Assemble the match of each entry
   always_comb begin
@@ -599,8 +702,9 @@ module fsy_road_linker
 
   always_comb begin
     unused_fields = ^{issue_segment, slot_token_q.read, slot_token_q.relative, slot_token_q.row,
-                     refine_ctl_i.mask_bank, refine_ctl_i.table_bank, refine_ctl_i.cfg,
-                     halo_ctl_i.mask_bank, halo_ctl_i.table_bank, halo_ctl_i.cfg};
+                     refine_ctl_i.union_formed, refine_ctl_i.mask_bank, refine_ctl_i.table_bank,
+                     refine_ctl_i.cfg, halo_ctl_i.union_formed, halo_ctl_i.mask_bank,
+                     halo_ctl_i.table_bank, halo_ctl_i.cfg};
     for (int unsigned e = 0; e < EDGES; e++) begin
       unused_fields ^= ^{halo_i[e].complete, halo_i[e].cause};
     end
@@ -660,6 +764,12 @@ module fsy_road_linker
            !halo_i[EDGE_UPPER].present);
     end
   end
+
+  // The previous frame's last mark write comes before this frame's seen stage
+  `FSY_ASSERT_NEVER(MarksBeforeSeen, halo_valid_i && (select_token_q.valid || slot_token_q.valid),
+                    clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(RepeatReported, |(slot_repeat_q & slot_match_q), clk_i, rst_ni)
+  `FSY_ASSERT(NoRepeatWithoutUnion, !issue_ctl_q.union_formed |-> entry_repeat == '0, clk_i, rst_ni)
 
   // Frame and order checks
   `FSY_ASSERT_NEVER(StartWhileListsRead, start_i && lists_in_use, clk_i, rst_ni)
