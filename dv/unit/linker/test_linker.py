@@ -37,12 +37,18 @@ MATCH_INDEX_LSB = 23
 MATCH_HALO_LSB = 32
 MATCH_OFFSET_LSB = 35
 OFFSET_W = 10
-CFG_W = 47
+CFG_W = 52
 CTL_TABLE_BANK_LSB = CFG_W
-CTL_SLOT_LSB = CFG_W + 2
+CTL_UNION_BIT = CFG_W + 2
+CTL_SLOT_LSB = CFG_W + 3
 TRACK_ON_BIT = 4
+WINDOW_LSB = CFG_W - 5
 # The receive ports give a frame's halo this many cycles after the compactor's done
-HALO_DELAY = 15
+HALO_DELAY = 14
+# Two-frame mode, union formed, position and phi tolerance of a frame
+NO_WINDOW = (False, False, 0, 0)
+# A frame's repeat counts leave in these cycles after its start
+REPEAT_CYCLES = range(8, 32)
 HALO_W = 100
 HALO_PRESENT_BIT = 99
 # Refinement done at most this many cycles after start keeps a full frame's last match on time
@@ -187,8 +193,11 @@ def pack_halos(halos):
     return value
 
 
-def pack_ctl(slot, bank, track_on):
-    return (slot << CTL_SLOT_LSB) | (bank << CTL_TABLE_BANK_LSB) | (int(track_on) << TRACK_ON_BIT)
+def pack_ctl(slot, bank, track_on, window=NO_WINDOW):
+    two_frame, union, pos_tol, phi_tol = window
+    window_bits = int(two_frame) | pos_tol << 1 | phi_tol << 3
+    return ((slot << CTL_SLOT_LSB) | (int(union) << CTL_UNION_BIT) | (bank << CTL_TABLE_BANK_LSB)
+            | (window_bits << WINDOW_LSB) | (int(track_on) << TRACK_ON_BIT))
 
 
 def ctl_slot(ctl):
@@ -248,6 +257,69 @@ def list_indexes(lists, match):
     return inner_index, middle_index, outer_index
 
 
+def near(mark, region, segment, pos_tol, phi_tol):
+    return (mark[0] == region and abs(mark[1] - segment.position) <= pos_tol
+            and abs(mark[2] - segment.phi) <= phi_tol)
+
+
+def link_marked(lists, roads, road_ded, halo, mode, window, previous):
+    """Link one frame with used marks, seen bits, the pick rule and repeats.
+
+    previous holds the marks of the frame released before, as (region, extended position, phi).
+    Return the matches, the overflow and double-bit flags, the repeat count and the frame's marks.
+    """
+    _, union, pos_tol, phi_tol = window
+
+    def seen(region, segment):
+        return union and any(near(mark, region, segment, pos_tol, phi_tol) for mark in previous)
+
+    inner, middle, outer = lists
+    halo = halo or [None] * P.REGIONS
+    rows = (None, model.candidates(middle, halo[1]), model.candidates(outer, halo[2]))
+    matches, marks = [], set()
+    overflow = ded_seen = False
+    repeats = 0
+    for inner_index, segment in enumerate(inner):
+        position, slope_bin = segment.position, segment.lo_axial >> 1
+        inner_seen = seen(0, segment)
+        for entry_index in range(P.ROAD_ENTRIES):
+            if road_ded[position, slope_bin, entry_index]:
+                ded_seen = True
+                continue
+            entry = model.decode_road(roads[position, slope_bin, entry_index])
+            if not entry["valid"]:
+                continue
+
+            # Take the lowest candidate on the inner segment's side, else the lowest
+            picks = []
+            for region, name in ((1, "middle"), (2, "outer")):
+                low = model.window_start(entry[name + "_low"], position, mode)
+                inside = [row for row in rows[region]
+                          if low <= row[0].position < low + entry[name + "_len"]]
+                same_side = [row for row in inside if seen(region, row[0]) == inner_seen]
+                picks.append((same_side or inside or [None])[0])
+            if None in picks:
+                continue
+            (mid, mid_index, mid_halo), (out, out_index, out_halo) = picks
+
+            repeat = inner_seen and seen(1, mid) and seen(2, out)
+            if not repeat and len(matches) == P.TRACK_CAP:
+                overflow = True
+                continue
+            marks |= {(0, segment.position, segment.phi), (1, mid.position, mid.phi),
+                      (2, out.position, out.phi)}
+            if repeat:
+                repeats += 1
+                continue
+            offsets = (segment.wire - WIRES // 2, segment.phi - P.PHI_CENTER,
+                       mid.wire - segment.wire, mid.phi - P.PHI_CENTER,
+                       out.wire - segment.wire, out.phi - P.PHI_CENTER)
+            matches.append(model.Match(offsets, entry["class_id"], position, slope_bin, entry_index,
+                                       (inner_index, mid_index, out_index),
+                                       halo=(False, mid_halo, out_halo)))
+    return matches, overflow, ded_seen, repeats, marks
+
+
 def unpack_flags(value):
     value = int(value)
     return {"count": value & 0x1F, "overflow": bool(value >> 5 & 1),
@@ -268,6 +340,9 @@ class Bench:
         self.refine_seen = {}
         self.early = []
         self.modes = [model.ABSOLUTE, model.ABSOLUTE]
+        self.repeat_log = []
+        # Marks of the last frame sent, which outlive a clear as the linker's do
+        self.marks = set()
 
     def clear(self):
         """Forget the frames seen so far, before another run on the same bench."""
@@ -275,6 +350,12 @@ class Bench:
         self.starts = []
         self.latency = []
         self.early = []
+        self.repeat_log = []
+
+    def repeats(self, number):
+        """Repeats counted in the cycles of frame `number`'s rows."""
+        start = self.starts[number]
+        return sum(count for cycle, count in self.repeat_log if cycle - start in REPEAT_CYCLES)
 
     async def start(self):
         dut = self.dut
@@ -320,6 +401,9 @@ class Bench:
             self.cycle += 1
             self.sec_total += int(dut.sec_count_o.value)
             self.ded_total += int(dut.ded_count_o.value)
+            repeats = int(dut.repeat_count_o.value)
+            if repeats:
+                self.repeat_log.append((self.cycle, repeats))
             if int(dut.refine_done_i.value):
                 self.refine_seen[ctl_slot(int(dut.refine_ctl_i.value))] = self.cycle
             if int(dut.match_valid_o.value):
@@ -463,13 +547,18 @@ def check_frame(log, number, got, expected):
 
 
 async def run_frames(bench, tables, rng, frames, make_frame, gaps):
-    """Send frames, then compare every frame with the model."""
+    """Send frames, then compare every frame with the model and the repeat reference.
+
+    Return each frame's expected matches, overflow, repeat count and window.
+    """
     expected = []
+    repeats_expected = []
     sec_expected = 0
     ded_expected = 0
     for number in range(frames):
         lists, bank, track_on, upsets, *rest = make_frame(number)
         halos = rest[0] if rest else None
+        window = rest[1] if len(rest) > 1 else NO_WINDOW
         inner, middle, outer = lists
         for segment in inner:
             key = (bank, segment.position, segment.lo_axial >> 1)
@@ -480,10 +569,19 @@ async def run_frames(bench, tables, rng, frames, make_frame, gaps):
             tables.upset(rng, bank, segment.position, segment.lo_axial >> 1, entry, bits)
         roads, road_ded = tables.model_view(bank)
         road_sec = False
+        repeats, marks = 0, set()
         if track_on:
-            matches, overflow, ded_seen = model.link(
-                lists, roads, road_ded, WIRES, halo=SH.halo_segments(BUILD, halos),
-                mode=bench.modes[bank])
+            halo = SH.halo_segments(BUILD, halos)
+            matches, overflow, ded_seen, repeats, marks = link_marked(
+                lists, roads, road_ded, halo, bench.modes[bank], window, bench.marks)
+
+            # Without a union the reference is the model's linker
+            if not window[1]:
+                plain = model.link(lists, roads, road_ded, WIRES, halo=halo,
+                                   mode=bench.modes[bank])
+                assert ([(match_fields(m), m.halo) for m in matches], overflow, ded_seen) == \
+                    ([(match_fields(m), m.halo) for m in plain[0]], plain[1], plain[2]), \
+                    f"frame {number}: the repeat reference differs from the model without a union"
             for segment in inner:
                 states = tables.state[bank, segment.position, segment.lo_axial >> 1]
                 road_sec |= bool((states == 1).any())
@@ -491,17 +589,26 @@ async def run_frames(bench, tables, rng, frames, make_frame, gaps):
                 ded_expected += int((states >= 2).sum())
         else:
             matches, overflow, ded_seen = [], False, False
-        ctl = pack_ctl(number % 8, bank, track_on)
+        bench.marks = marks
+        ctl = pack_ctl(number % 8, bank, track_on, window)
         expected.append((matches, overflow, ded_seen, road_sec, ctl, lists))
+        repeats_expected.append(repeats)
         await bench.send_frame(pack_lists(rng, lists), ctl, gaps(number), pack_halos(halos))
         if number % 10 == 9:
             bench.dut._log.info("sent %d of %d frames", number + 1, frames)
     await bench.drain(frames)
+    await ClockCycles(bench.dut.clk_i, 2)
     for number, (got, want) in enumerate(zip(bench.frames, expected)):
         check_frame(bench.dut._log, number, got, want)
+        got_repeats = bench.repeats(number)
+        assert got_repeats == repeats_expected[number], \
+            f"frame {number}: {got_repeats} repeats, expected {repeats_expected[number]}"
+    logged = sum(count for _, count in bench.repeat_log)
+    assert logged == sum(repeats_expected), \
+        f"{logged} repeats counted in all, expected {sum(repeats_expected)}"
     total = sum(len(want[0]) for want in expected)
-    bench.dut._log.info("%d frames, %d matches, %d overflows agree with the model", frames, total,
-                        sum(want[1] for want in expected))
+    bench.dut._log.info("%d frames, %d matches, %d overflows and %d repeats agree with the model",
+                        frames, total, sum(want[1] for want in expected), sum(repeats_expected))
     first_match = max((f for f, _, _ in bench.latency if f is not None), default=None)
     last_match = max((m for _, m, _ in bench.latency if m is not None), default=None)
     bench.dut._log.info("latest first match %s, latest last match %s and latest done %d cycles "
@@ -509,6 +616,7 @@ async def run_frames(bench, tables, rng, frames, make_frame, gaps):
     assert not bench.early, f"matches before their frame's refinement done: {bench.early[:5]}"
     assert bench.sec_total == sec_expected, f"SEC count {bench.sec_total}, expected {sec_expected}"
     assert bench.ded_total == ded_expected, f"DED count {bench.ded_total}, expected {ded_expected}"
+    return [(want[0], want[1], repeats) for want, repeats in zip(expected, repeats_expected)]
 
 
 @cocotb.test()
@@ -838,3 +946,234 @@ async def window_mode_words(dut):
     for bank in range(2):
         await bench.set_mode(bank, model.RELATIVE)
     dut._log.info("window mode words read back and stray addresses refused")
+
+
+def segment(position, phi, lo_axial=0):
+    """A kept region segment at an even wire."""
+    return model.RegionSegment(wire=2 * position, phi=phi, sum=8, lo_axial=lo_axial, lo_stereo=0,
+                               hits_axial=0x3F, hits_stereo=0x3F)
+
+
+def scripted_frames(tables, script):
+    """Frame maker for a script of frames in bank 0, each with its lists, road rows and window.
+
+    An inner segment without a row in its frame gets an empty row.
+    """
+    def make_frame(number):
+        lists, rows, window = script[number]
+        for inner in lists[0]:
+            key = (inner.position, inner.lo_axial >> 1)
+            words = rows.get(key, [])
+            tables.write_row(0, *key, words + [0] * (P.ROAD_ENTRIES - len(words)))
+        return lists, 0, True, lambda inner: [], None, window
+    return make_frame
+
+
+def check_script(dut, results, tracks, repeats, overflows=None):
+    """Compare the reference's outcome of a script with the outcome it was written for."""
+    got = ([len(matches) for matches, _, _ in results], [count for _, _, count in results])
+    dut._log.info("tracks %s and repeats %s per frame", *got)
+    assert got == (tracks, repeats), f"the reference gives {got}, the script {(tracks, repeats)}"
+    if overflows is not None:
+        assert [overflow for _, overflow, _ in results] == overflows
+
+
+def road(middle_low, middle_len, outer_low, outer_len, class_id):
+    return model.encode_road(middle_low, middle_len, outer_low, outer_len, class_id)
+
+
+@cocotb.test()
+async def union_pick_rule(dut):
+    """A re-found track whose window also holds a new segment below its old one, and the mirror.
+
+    Track A (inner 20, middle 47, outer 60) is reported first. The next frame holds A again and a
+    new track B whose middle segment at 45 lies in A's middle window 44 to 48, so A must take its
+    old segment and be a repeat. Then a new track C takes its new middle segment at 48 over B's
+    old one at 45, and without the union the same frame reports both with the lowest picks.
+    """
+    rng = random.Random(707)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    window_on = (True, True, 1, 2)
+    rows = {(20, 0): [road(44, 5, 58, 5, 11)], (30, 0): [road(43, 4, 50, 4, 12)],
+            (36, 0): [road(44, 5, 58, 5, 13)]}
+    third = [[segment(30, 9), segment(36, 2)], [segment(45, 12), segment(48, 1)],
+             [segment(52, 3), segment(61, 0)]]
+    script = [
+        ([[segment(20, 5)], [segment(47, 6)], [segment(60, 7)]], rows, (True, False, 1, 2)),
+        ([[segment(20, 5), segment(30, 9)], [segment(45, 12), segment(47, 6)],
+          [segment(52, 3), segment(60, 7)]], rows, window_on),
+        (third, rows, window_on),
+        (third, rows, NO_WINDOW),
+    ]
+    results = await run_frames(bench, tables, rng, len(script), scripted_frames(tables, script),
+                               lambda number: 32)
+    check_script(dut, results, [1, 1, 1, 2], [0, 1, 1, 0])
+    middle_offsets = [[match.offsets[2] for match in matches] for matches, _, _ in results]
+    assert middle_offsets == [[54], [30], [24], [30, 18]], f"middle offsets {middle_offsets}"
+
+
+@cocotb.test()
+async def union_repeat_chain(dut):
+    """A track found in three frames in a row is reported in the first only.
+
+    Its segments move by one position or phi offset a frame, within tolerances of 1. In the
+    fourth frame the inner segment moves by two positions and the track is reported again.
+    """
+    rng = random.Random(808)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    window_on = (True, True, 1, 1)
+    rows = {(position, 1): [road(30, 8, 47, 8, 21)] for position in (10, 11, 12, 14)}
+    script = [
+        ([[segment(10, 4, 2)], [segment(33, 8)], [segment(50, 10)]], rows, window_on),
+        ([[segment(11, 5, 2)], [segment(34, 8)], [segment(50, 11)]], rows, window_on),
+        ([[segment(12, 5, 2)], [segment(35, 9)], [segment(51, 11)]], rows, window_on),
+        ([[segment(14, 5, 2)], [segment(35, 9)], [segment(51, 11)]], rows, window_on),
+    ]
+    results = await run_frames(bench, tables, rng, len(script), scripted_frames(tables, script),
+                               lambda number: rng.choice((24, 28)))
+    check_script(dut, results, [1, 0, 0, 1], [0, 1, 1, 0])
+
+
+@cocotb.test()
+async def union_repeats_at_cap(dut):
+    """Repeats take no track place, and a match dropped by the cap marks nothing.
+
+    The first frame reports 16 tracks from three inner rows. The next frame repeats those 16
+    matches, around 16 new tracks and 8 matches past the cap. The third frame holds only the
+    inner segment whose matches were dropped, and reports them as tracks.
+    """
+    rng = random.Random(909)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    window_on = (True, True, 0, 0)
+    wide = road(36, 8, 52, 8, 5)
+    rows = {(2, 0): [wide] * 8, (4, 0): [wide] * 7, (8, 0): [wide] * 8, (12, 0): [wide] * 8,
+            (16, 0): [wide] * 8, (20, 0): [wide]}
+    middle = [segment(40, 3), segment(42, 3)]
+    outer = [segment(56, 3), segment(57, 3)]
+    script = [
+        ([[segment(2, 1), segment(4, 2), segment(20, 3)], middle[:1], outer[:1]], rows, window_on),
+        ([[segment(2, 1), segment(4, 2), segment(8, 4), segment(12, 5), segment(16, 6),
+           segment(20, 3)], middle, outer], rows, window_on),
+        ([[segment(16, 6)], middle, outer], rows, window_on),
+    ]
+    results = await run_frames(bench, tables, rng, len(script), scripted_frames(tables, script),
+                               lambda number: 40)
+    check_script(dut, results, [16, 16, 8], [0, 16, 0], [False, True, False])
+
+
+@cocotb.test()
+async def union_eighth_row(dut):
+    """Frames 24 cycles apart whose track is re-found on the eighth inner segment.
+
+    The marks of a frame's last row must be written before the next frame's seen stage.
+    """
+    rng = random.Random(1010)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    inner = [segment(position, position % 16) for position in (3, 9, 15, 21, 27, 33, 39, 45)]
+    lists = [inner, [segment(50, 7)], [segment(58, 8)]]
+    rows = {(45, 0): [road(48, 4, 56, 4, 9)]}
+    script = [(lists, rows, (True, False, 1, 2))] + [(lists, rows, (True, True, 1, 2))] * 3
+    results = await run_frames(bench, tables, rng, len(script), scripted_frames(tables, script),
+                               lambda number: 24)
+    check_script(dut, results, [1, 0, 0, 0], [0, 1, 1, 1])
+
+
+@cocotb.test()
+async def union_tolerances(dut):
+    """Every position and phi tolerance, with each segment moved by up to one past it.
+
+    Each pair of frames reports a track and then finds it again with its three segments moved.
+    The second frame's match is a repeat exactly when every move is within the tolerances.
+    """
+    rng = random.Random(1111)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    script = []
+    wanted = []
+    for pos_tol in range(4):
+        for phi_tol in range(4):
+            for _ in range(3):
+                base = [rng.randrange(4, 16), rng.randrange(24, 36), rng.randrange(44, 56)]
+                phis = [rng.randrange(4, 12) for _ in range(3)]
+                moved, moved_phis, within = [], [], True
+                for region in range(P.REGIONS):
+                    step = rng.randrange(-pos_tol - 1, min(pos_tol + 1, 3) + 1)
+                    turn = rng.randrange(-phi_tol - 1, phi_tol + 2)
+                    moved.append(base[region] + step)
+                    moved_phis.append(phis[region] + turn)
+                    within &= abs(step) <= pos_tol and abs(turn) <= phi_tol
+                rows = {(base[0], 0): [road(base[1] - 4, 8, base[2] - 4, 8, 30)],
+                        (moved[0], 0): [road(base[1] - 4, 8, base[2] - 4, 8, 31)]}
+                first = [[segment(base[r], phis[r])] for r in range(P.REGIONS)]
+                second = [[segment(moved[r], moved_phis[r])] for r in range(P.REGIONS)]
+                window = (True, True, pos_tol, phi_tol)
+                script += [(first, rows, (False, False, pos_tol, phi_tol)),
+                           (second, rows, window)]
+                wanted.append(within)
+    results = await run_frames(bench, tables, rng, len(script), scripted_frames(tables, script),
+                               lambda number: rng.choice((24, 28, 32)))
+    got = [repeats == 1 for _, _, repeats in results[1::2]]
+    assert got == wanted, "the reference's repeats differ from the moves within the tolerances"
+    for number, (matches, _, repeats) in enumerate(results):
+        assert len(matches) + repeats == 1, f"frame {number}: {len(matches)} tracks, {repeats} repeats"
+    dut._log.info("%d of %d pairs repeated", sum(wanted), len(wanted))
+
+
+def union_frames(rng, tables, bench):
+    """Frame maker whose segments mostly come back moved a little, with halos and random windows."""
+    previous = [[], [], []]
+
+    def moved(segments):
+        kept = {}
+        for old in segments:
+            if rng.random() < 0.7:
+                position = min(max(old.position + rng.randrange(-2, 3), 0), POSITIONS - 1)
+                phi = min(max(old.phi + rng.randrange(-3, 4), 0), 15)
+                kept[position] = model.RegionSegment(
+                    2 * position + rng.randrange(2), phi, old.sum, old.lo_axial, old.lo_stereo,
+                    old.hits_axial, old.hits_stereo)
+        for new in edge_list(rng, rng.randrange(4)):
+            kept.setdefault(new.position, new)
+        return [kept[position] for position in sorted(kept)][:P.SEG_CAP]
+
+    def make_frame(number):
+        lists = [moved(segments) for segments in previous]
+        previous[:] = lists
+        inner, middle, outer = lists
+        halos = (random_halo(rng, SH.LOWER), random_halo(rng, SH.UPPER))
+        bank = rng.randrange(2)
+        middle_targets = halo_targets(middle, halos, 1)
+        outer_targets = halo_targets(outer, halos, 2)
+        for inner_segment in inner:
+            words = [halo_road(rng, inner_segment.position, bench.modes[bank], middle_targets,
+                               outer_targets) for _ in range(P.ROAD_ENTRIES)]
+            tables.write_row(bank, inner_segment.position, inner_segment.lo_axial >> 1, words)
+        two_frame = rng.random() < 0.9
+        window = (two_frame, two_frame and rng.random() < 0.9, rng.randrange(4), rng.randrange(4))
+        track_on = rng.random() > 0.05
+        return lists, bank, track_on, lambda inner: [], halos, window
+    return make_frame
+
+
+@cocotb.test()
+async def union_random(dut):
+    """Random frames whose segments come back moved, with halos, both window modes and unions."""
+    rng = random.Random(1212)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    await bench.set_mode(0, model.RELATIVE)
+    results = await run_frames(bench, tables, rng, 150, union_frames(rng, tables, bench),
+                               lambda number: rng.choice((24, 24, 28, 32)))
+    repeats = sum(count for _, _, count in results)
+    dut._log.info("%d repeats in %d frames", repeats, len(results))
+    assert repeats > 0, "no repeat in the run"
