@@ -308,8 +308,9 @@ Road linker (``fsy_road_linker``) and track fitter (``fsy_track_fitter``)
        frame's first match waits for it
    * - ``halo_valid_i``, ``halo_ctl_i``, ``halo_i`` (linker)
      - 1, ``frame_ctl_t``, ``halo_pair_t``
-     - The frame's lower and upper halo, exactly ``HALO_DELAY`` = 15 cycles after the compactor's
-       done, held until the next ``halo_valid_i``. The frame's first window test is in this cycle
+     - The frame's lower and upper halo, exactly ``HALO_DELAY`` = 14 cycles after the compactor's
+       done, held until the next ``halo_valid_i``. The frame's seen stage and first window test are
+       in this cycle
    * - ``match_valid_o``, ``match_o``, ``match_index_o`` (linker)
      - 1, ``match_t``, 4
      - Matches in order, at most one per cycle, each with the list indexes of its inner, middle and
@@ -318,6 +319,10 @@ Road linker (``fsy_road_linker``) and track fitter (``fsy_track_fitter``)
      - 1, ``frame_ctl_t``, ``link_flags_t``
      - With the last match of the frame, or after it when the last match left earlier, every frame
        (tracking off gives zero matches)
+   * - ``repeat_count_o`` (linker)
+     - 4
+     - Repeats found in one inner row (0 to 8), in the row's slot cycle, for the sector counter
+       ``REPEATS``
    * - ``match_*_i``, ``link_done_i``, ``link_ctl_i`` (fitter)
      -
      - From the linker
@@ -346,6 +351,32 @@ Road linker (``fsy_road_linker``) and track fitter (``fsy_track_fitter``)
    * - ``sec_count_o``, ``ded_count_o``
      - 4, 4
      - Pipeline-read error counts in this cycle
+
+The linker keeps the used marks of the last frame in ``fsy_link_marks``. A middle or outer window has 24
+candidates (lower band, kept list, upper band) and the inner region has the 8 kept segments, so a frame's
+marks are 56 used bits. Beside them the unit holds the positions and phi offsets of that frame's kept
+segments and the phi offsets of its band fields. A band field needs no stored position, because its band
+index gives it.
+
+The seen stage is the cycle of ``halo_valid_i``. It compares each of F's 56 candidates with every marked
+candidate of F-1 in the same region, using F's ``union_formed``, ``pos_tol`` and ``phi_tol``, and registers
+the 56 seen bits. In the same cycle it stores F's positions and phi offsets and clears the used bits. The
+slot stage then sets the used bits of every match that keeps a track place or is a repeat. F-1's last slot
+row comes 23 cycles after its start and F's seen stage 14 cycles after F's start, which is at least 24
+cycles after F-1's, so the marks are complete 15 cycles before they are read. The assertion
+``MarksBeforeSeen`` fails if a select or slot row of an older frame is still in flight at
+``halo_valid_i``.
+
+In the select stage, each window's hits are masked to the candidates on the inner segment's side (the seen
+ones for a seen inner segment, the others otherwise), and the lowest remaining hit is picked, or the lowest
+hit when the mask leaves none. A match is a repeat when its inner segment is seen and both of its windows
+hold a seen candidate, because the pick is then seen as well. Repeats are left out of the rank, so they take
+no track place and count toward neither the cap nor the overflow. With ``union_formed`` clear every seen bit
+is zero, the mask passes every hit, and the linker gives the same outputs in the same cycles as before.
+
+The seen stage runs beside the frame's first window test and adds no cycle, since the select stage with the
+pick rule meets 480 MHz in synthesis. Counted from the halo, the linker takes as many cycles as before. Counted
+from the compactor's done, which now comes one cycle later, it takes one cycle less.
 
 Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
 
