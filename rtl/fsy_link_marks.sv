@@ -5,23 +5,26 @@
 module fsy_link_marks
   import fsy_pkg::*;
 #(
-    localparam int unsigned CANDIDATES = BAND + SEG_CAP + BAND
+    localparam int unsigned CANDIDATES = BAND + SEG_CAP + BAND,
+    localparam int unsigned NUMBER_W   = $clog2(CANDIDATES),
+    localparam int unsigned INDEX_W    = $clog2(SEG_CAP)
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  logic                                               seen_i,
-    input  logic                                               union_i,
-    input  logic [       TOL_W-1:0]                            pos_tol_i,
-    input  logic [       TOL_W-1:0]                            phi_tol_i,
-    input  logic [     SEG_CAP-1:0][     POS_W-1:0]            inner_pos_i,
-    input  logic [     SEG_CAP-1:0][     PHI_W-1:0]            inner_phi_i,
-    input  logic [BAND_REGIONS-1:0][   SEG_CAP-1:0][POS_W-1:0] kept_pos_i,
-    input  logic [BAND_REGIONS-1:0][CANDIDATES-1:0][PHI_W-1:0] phi_i,
-    input  logic                                               mark_i,
-    input  logic [     SEG_CAP-1:0]                            inner_marks_i,
-    input  logic [BAND_REGIONS-1:0][CANDIDATES-1:0]            marks_i,
-    output logic [     SEG_CAP-1:0]                            inner_seen_o,
-    output logic [BAND_REGIONS-1:0][CANDIDATES-1:0]            seen_o
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  logic                                                    seen_i,
+    input  logic                                                    union_i,
+    input  logic [       TOL_W-1:0]                                 pos_tol_i,
+    input  logic [       TOL_W-1:0]                                 phi_tol_i,
+    input  logic [     SEG_CAP-1:0][       POS_W-1:0]               inner_pos_i,
+    input  logic [     SEG_CAP-1:0][       PHI_W-1:0]               inner_phi_i,
+    input  logic [BAND_REGIONS-1:0][     SEG_CAP-1:0][   POS_W-1:0] kept_pos_i,
+    input  logic [BAND_REGIONS-1:0][  CANDIDATES-1:0][   PHI_W-1:0] phi_i,
+    input  logic                                                    mark_i,
+    input  logic [     INDEX_W-1:0]                                 mark_index_i,
+    input  logic [ROAD_ENTRIES-1:0]                                 entries_i,
+    input  logic [ROAD_ENTRIES-1:0][BAND_REGIONS-1:0][NUMBER_W-1:0] numbers_i,
+    output logic [     SEG_CAP-1:0]                                 inner_seen_o,
+    output logic [BAND_REGIONS-1:0][  CANDIDATES-1:0]               seen_o
 );
 
   localparam int unsigned KEPT_FIRST = BAND;
@@ -128,6 +131,23 @@ module fsy_link_marks
     end
   end
 
+  // Mark the row's inner segment and the candidates that its marking entries picked
+  logic [     SEG_CAP-1:0]                 inner_marks;
+  logic [BAND_REGIONS-1:0][CANDIDATES-1:0] marks;
+
+  always_comb begin
+    inner_marks = '0;
+    inner_marks[mark_index_i] = |entries_i;
+    marks = '0;
+    for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
+      for (int unsigned r = 0; r < BAND_REGIONS; r++) begin
+        for (int unsigned c = 0; c < CANDIDATES; c++) begin
+          marks[r][c] |= entries_i[e] && numbers_i[e][r] == NUMBER_W'(c);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inner_marked_q <= '0;
@@ -136,8 +156,8 @@ module fsy_link_marks
       inner_marked_q <= '0;
       marked_q <= '0;
     end else if (mark_i) begin
-      inner_marked_q <= inner_marked_q | inner_marks_i;
-      marked_q <= marked_q | marks_i;
+      inner_marked_q <= inner_marked_q | inner_marks;
+      marked_q <= marked_q | marks;
     end
   end
 

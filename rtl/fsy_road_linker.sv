@@ -312,16 +312,15 @@ module fsy_road_linker
     end
   end
 
-  // Seen stage and used marks
-  logic [     SEG_CAP-1:0][     POS_W-1:0]            inner_pos;
-  logic [     SEG_CAP-1:0][     PHI_W-1:0]            inner_phi;
-  logic [BAND_REGIONS-1:0][   SEG_CAP-1:0][POS_W-1:0] kept_pos;
-  logic [BAND_REGIONS-1:0][CANDIDATES-1:0][PHI_W-1:0] marks_phi;
-  logic                                               mark_row;
-  logic [     SEG_CAP-1:0]                            inner_marks;
-  logic [BAND_REGIONS-1:0][CANDIDATES-1:0]            marks;
-  logic [     SEG_CAP-1:0]                            inner_seen_q;
-  logic [BAND_REGIONS-1:0][CANDIDATES-1:0]            seen_q;
+  // Candidates for the seen stage
+  logic [     SEG_CAP-1:0][       POS_W-1:0]               inner_pos;
+  logic [     SEG_CAP-1:0][       PHI_W-1:0]               inner_phi;
+  logic [BAND_REGIONS-1:0][     SEG_CAP-1:0][   POS_W-1:0] kept_pos;
+  logic [BAND_REGIONS-1:0][  CANDIDATES-1:0][   PHI_W-1:0] marks_phi;
+  logic [ROAD_ENTRIES-1:0]                                 entry_marks;
+  logic [ROAD_ENTRIES-1:0][BAND_REGIONS-1:0][NUMBER_W-1:0] entry_numbers;
+  logic [     SEG_CAP-1:0]                                 inner_seen_q;
+  logic [BAND_REGIONS-1:0][  CANDIDATES-1:0]               seen_q;
 
   always_comb begin
     for (int unsigned i = 0; i < SEG_CAP; i++) begin
@@ -335,24 +334,6 @@ module fsy_road_linker
       marks_phi[r-1] = candidate_phi[r];
     end
   end
-
-  fsy_link_marks u_marks (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .seen_i       (halo_valid_i),
-      .union_i      (issue_ctl_q.union_formed),
-      .pos_tol_i    (issue_ctl_q.cfg.window.pos_tol),
-      .phi_tol_i    (issue_ctl_q.cfg.window.phi_tol),
-      .inner_pos_i  (inner_pos),
-      .inner_phi_i  (inner_phi),
-      .kept_pos_i   (kept_pos),
-      .phi_i        (marks_phi),
-      .mark_i       (mark_row),
-      .inner_marks_i(inner_marks),
-      .marks_i      (marks),
-      .inner_seen_o (inner_seen_q),
-      .seen_o       (seen_q)
-  );
 
   // Select stage: pick of each window, offsets, repeats and rank
   function automatic logic [CANDIDATES-1:0] lowest_one(input logic [CANDIDATES-1:0] bits);
@@ -516,21 +497,33 @@ module fsy_road_linker
 
   // Mark the segments of the row's tracks and repeats
   always_comb begin
-    logic [ROAD_ENTRIES-1:0] entry_marks;
     entry_marks = keep | slot_repeat_q;
-    mark_row = slot_token_q.valid;
-    inner_marks = '0;
-    inner_marks[slot_token_q.index] = |entry_marks;
-    marks = '0;
     for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
-      for (int unsigned c = 0; c < CANDIDATES; c++) begin
-        marks[MIDDLE-1][c] |= entry_marks[e] && slot_fit_q[e].middle_number == NUMBER_W'(c);
-        marks[OUTER-1][c] |= entry_marks[e] && slot_fit_q[e].outer_number == NUMBER_W'(c);
-      end
+      entry_numbers[e] = {slot_fit_q[e].outer_number, slot_fit_q[e].middle_number};
     end
   end
 
   assign repeat_count_o = slot_repeats_q;
+
+  // Seen stage in the cycle of the halo, marks from the slot stage
+  fsy_link_marks u_marks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .seen_i      (halo_valid_i),
+      .union_i     (issue_ctl_q.union_formed),
+      .pos_tol_i   (issue_ctl_q.cfg.window.pos_tol),
+      .phi_tol_i   (issue_ctl_q.cfg.window.phi_tol),
+      .inner_pos_i (inner_pos),
+      .inner_phi_i (inner_phi),
+      .kept_pos_i  (kept_pos),
+      .phi_i       (marks_phi),
+      .mark_i      (slot_token_q.valid),
+      .mark_index_i(slot_token_q.index),
+      .entries_i   (entry_marks),
+      .numbers_i   (entry_numbers),
+      .inner_seen_o(inner_seen_q),
+      .seen_o      (seen_q)
+  );
 
   // Assemble the match of each entry
   always_comb begin
