@@ -975,9 +975,9 @@ Counters
    * - REPEATS (23)
      - Repeat matches, one for each
 
-UNION_FRAMES and UNION_MISSES count a frame's event in the cycle after its release. REPEATS counts a
-frame's repeats in the cycles of its road reads, so every event of a frame has been counted when its status
-record leaves. Nothing of this feature goes into the frame summary or the error log.
+UNION_FRAMES and UNION_MISSES count a frame's event in the cycle after its release. REPEATS counts the
+repeats of a road row a few cycles after the row is read, so every event of a frame has been counted when
+its status record leaves. Nothing of this feature goes into the frame summary or the error log.
 
 Output records
 --------------

@@ -427,34 +427,36 @@ module fsy_top
   match_t match;
   logic [$clog2(TRACK_CAP)-1:0] match_index;
   logic link_done;
+  logic [3:0] link_repeats;
   frame_ctl_t link_ctl;
   link_flags_t link_flags;
 
   fsy_road_linker u_road_linker (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .start_i      (list_done),
-      .ctl_i        (list_ctl),
-      .list_i       (region_lists),
-      .refine_done_i(refine_done),
-      .refine_ctl_i (refine_ctl),
-      .halo_valid_i (halo_valid[EDGE_LOWER]),
-      .halo_ctl_i   (halo_ctl[EDGE_LOWER]),
-      .halo_i       (halo),
-      .match_valid_o(match_valid),
-      .match_o      (match),
-      .match_index_o(match_index),
-      .done_o       (link_done),
-      .ctl_o        (link_ctl),
-      .flags_o      (link_flags),
-      .cfg_req_i    (road_req),
-      .cfg_rsp_o    (road_rsp),
-      .scrub_req_i  (road_scrub_req),
-      .scrub_ready_o(road_scrub_ready),
-      .scrub_rsp_o  (road_scrub_rsp),
-      .init_done_o  (road_init_done),
-      .sec_count_o  (road_sec),
-      .ded_count_o  (road_ded)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .start_i       (list_done),
+      .ctl_i         (list_ctl),
+      .list_i        (region_lists),
+      .refine_done_i (refine_done),
+      .refine_ctl_i  (refine_ctl),
+      .halo_valid_i  (halo_valid[EDGE_LOWER]),
+      .halo_ctl_i    (halo_ctl[EDGE_LOWER]),
+      .halo_i        (halo),
+      .match_valid_o (match_valid),
+      .match_o       (match),
+      .match_index_o (match_index),
+      .done_o        (link_done),
+      .ctl_o         (link_ctl),
+      .flags_o       (link_flags),
+      .cfg_req_i     (road_req),
+      .cfg_rsp_o     (road_rsp),
+      .scrub_req_i   (road_scrub_req),
+      .scrub_ready_o (road_scrub_ready),
+      .scrub_rsp_o   (road_scrub_rsp),
+      .init_done_o   (road_init_done),
+      .sec_count_o   (road_sec),
+      .ded_count_o   (road_ded),
+      .repeat_count_o(link_repeats)
   );
 
   // Track fitter
@@ -709,7 +711,7 @@ module fsy_top
     count_events.track_sent = track_sent;
     count_events.union_formed = union_formed;
     count_events.union_missed = union_missed;
-    count_events.repeats = '0;
+    count_events.repeats = link_repeats;
     count_events.share = share_events;
   end
 
