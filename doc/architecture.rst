@@ -223,6 +223,20 @@ tolerance resets to 7, because a stereo image lies a fraction of a wire off its 
 superlayers often pick patterns several indexes apart. In the small build this value accepts every pair of
 slopes, so only a lower ``SLOPE_TOL`` makes the comparison reject a pair there.
 
+The compactor gives ``done_o`` four cycles after ``start_i`` (``COMPACT_STEPS``). In the first cycle it
+marks each occupied position as new or old. With ``union_formed`` set, a segment is old when its region's
+entry in ``list_o`` holds a valid segment within ``pos_tol`` positions and ``phi_tol`` phi offsets of it.
+That register still holds the previous frame's kept list, because the frame's own done is what rewrites it.
+Each list entry is decoded into a position window and a phi window widened by the tolerances, so a position
+only looks up its phi in eight windows and needs no subtraction. The second cycle counts the new and the old
+marks below each position within groups of 16. The third adds the group bases, saturated at 8, to give each
+segment its rank among the segments of its kind. A new segment is kept when its rank is below 8. An old one
+is kept when its rank is below the room that the new segments leave, which is 8 minus their number, or 0
+when there are 8 or more. A kept segment's slot is its rank among the new segments plus its rank among the
+old ones, the latter clipped to the room, so the list stays in ascending position with no second pass. The
+fourth cycle routes every kept segment to its slot, reading ``rseg_i`` again, which the pairer holds for 24
+cycles. Without a union every segment is new and the list is the one of release 1.2.
+
 Drift-time refinement (``fsy_drift_refine``)
 
 .. list-table::
