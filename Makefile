@@ -155,10 +155,12 @@ COVERAGE_DIR = $(BUILD_DIR)/coverage
 # scrub pass, which only the large build of test_scrub reaches (about 650).
 # test_scrub runs on the small build, which reaches its table store races for
 # the cost of a second Verilator model. test_share_cases and test_share_latency
-# were added for the share units and the aligner's queued window, without a new
-# measurement of the selection.
+# were added for the share units and the aligner's queued window, and the
+# compactor's unit test for its old segments, without a new measurement of the
+# selection.
 COVERAGE_TESTS ?= test_regs test_spy test_lanes test_drift_cases test_drift_coverage \
-	test_drift_mutants test_drift_mutants_lanes seg fifo test_share_cases test_share_latency
+	test_drift_mutants test_drift_mutants_lanes seg fifo test_share_cases test_share_latency \
+	compactor
 COVERAGE_TESTS_SMALL ?= linker test_scrub
 COVERAGE_RUN = $(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
 	BUILD_DIR=$(COVERAGE_DIR)
