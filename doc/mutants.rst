@@ -244,7 +244,7 @@ Rows
    * - M13
      - compactor
      - ``rtl/fsy_compactor.sv``
-     - 214
+     - 306
      - ``list_gap[r] |= list_q[r][slot].valid && !list_q[r][slot-1].valid;``
      - ``list_gap[r] |= list_q[r][slot].valid || !list_q[r][slot-1].valid;``
      - ``test_segments::test_region_caps_full_rate``
@@ -252,7 +252,7 @@ Rows
    * - M14
      - compactor
      - ``rtl/fsy_compactor.sv``
-     - 183
+     - 273
      - ``flags_q.count[r] <= total_q[r] > TOTAL_W'(REGION_COUNT_MAX) ? REGION_COUNT_MAX :``
      - ``flags_q.count[r] <= total_q[r] >= TOTAL_W'(REGION_COUNT_MAX) ? REGION_COUNT_MAX :``
      - ``test_segments::test_region_caps_full_rate``
