@@ -853,6 +853,10 @@ class test_window_reset_mid_traffic(WindowTest):
         out = bench.plan_reset(reset_at, 5)
         self.logger.info(f"reset from cycle {reset_at} to {out - 2}, out of reset at {out}")
 
+        # Drop the beats of frame k from the reset on, so that the lanes are free for the next frames
+        for cycle in [cycle for cycle in bench.schedule if cycle >= reset_at]:
+            del bench.schedule[cycle]
+
         # Send a frame of CRC errors from the first cycle out of reset, then frames from k on
         before_lanes = [list(items) for items in self.run.lanes]
         before_schedule = self.schedule

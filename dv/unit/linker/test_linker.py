@@ -300,7 +300,7 @@ def link_marked(lists, roads, road_ded, halo, mode, window, previous):
                 picks.append((same_side or inside or [None])[0])
             if None in picks:
                 continue
-            (mid, mid_index, mid_halo), (out, out_index, out_halo) = picks
+            (mid, mid_index, mid_halo, *_), (out, out_index, out_halo, *_) = picks
 
             repeat = inner_seen and seen(1, mid) and seen(2, out)
             if not repeat and len(matches) == P.TRACK_CAP:
