@@ -758,22 +758,30 @@ by order, because the sector number may restart.
 
 Each released frame F has a *deadline* at each receive port, the cycle ``t_send + K`` with K = 12, where
 ``t_send`` is F's own send cycle. A packet *arrives* in the cycle its last beat is sampled. At F's deadline
-the packet numbered F, if a buffer holds one that arrived no later than the deadline, becomes F's halo of
-that edge and its buffer is freed. A packet that is not used at the deadline of F, and that had arrived
+the packet numbered F, if one arrived no later than the deadline, becomes F's halo of that edge and its
+buffer, if it was stored, is freed. A packet that is not used at the deadline of F, and that had arrived
 no later than the deadline of the frame released before F, is freed at F's deadline, so every packet is freed at
 the latest at the second deadline after its arrival. A packet up to one frame early is therefore still used,
 and one for a frame that this block never releases holds a buffer no longer than two deadlines. The buffers
 act in the same way whatever ``SHARE_CTRL`` holds.
 
-A good packet is handled in the cycle it arrives, before a deadline of the same cycle, in which it takes
-part:
+A good packet is handled in the cycle it arrives, together with a deadline of the same cycle:
 
 1. It is *late* when its number equals the number of one of the last two frames whose deadlines lie before
    its arrival. It is discarded and counted late.
-2. Otherwise it is counted good. When a buffer holds a packet with the same number, the new packet replaces
-   it. When both buffers hold packets, it replaces the one that arrived earlier. Either replacement is
-   counted as replaced.
-3. Otherwise it takes a free buffer.
+2. Otherwise it is counted good. When a deadline in its cycle is that of the frame it is numbered for, the
+   deadline uses it at once. It is stored nowhere and evicts nothing. A stored packet with the same
+   number is freed at that deadline, and the new packet's band is the one used.
+3. Otherwise, when a buffer holds a packet with the same number, the new packet replaces it.
+4. Otherwise, when a buffer is free, the new packet takes it.
+5. Otherwise both buffers are full. When a deadline in the same cycle uses one of the stored packets, the
+   new packet takes that packet's buffer, and the deadline still uses the packet that the buffer held.
+   When no deadline falls in the cycle, or its deadline uses no stored packet, the new packet replaces the
+   packet that arrived earlier.
+
+The REPLACED counter counts the replacements of rules 3 and 5, one for each packet overwritten while still
+held, including one that the same cycle's deadline would free at its second deadline. Taking the buffer of
+the packet that a deadline uses is not a replacement, and a packet used at once counts only as good.
 
 A packet of frame F is thus used when it arrives no later than ``t_send + K`` and is late when it arrives
 later, with no cycle left open. A packet sent by a neighbour with the same schedule and an anchor up to K
@@ -1424,7 +1432,7 @@ Each receive port has five share counters.
    * - 3
      - MISSING: frames with the edge enabled and no packet at the deadline
    * - 4
-     - REPLACED: stored packets replaced by a newer one
+     - REPLACED: stored packets overwritten by a newer one (see Receiving)
 
 A share counter counts its event in the same way as a sector counter, two register stages after it.
 
@@ -1719,7 +1727,10 @@ Error cases
    * - Good share packet for one of the last two frames whose deadline passed
      - Discarded, LATE counted.
    * - Good share packet with both buffers full, or with the number of a stored packet
-     - Replaces the earlier arrival (or the packet with that number), REPLACED counted.
+     - Replaces the earlier arrival (or the packet with that number), REPLACED counted. In the cycle of a
+       deadline that uses a stored packet it takes that packet's buffer instead, and nothing is counted.
+   * - Good share packet in the cycle of its own frame's deadline
+     - Used at once, not stored, nothing evicted.
    * - No packet for a frame at the deadline of an enabled edge
      - Halo not present, MISSING counted, cause bad or missing in the summary, interrupt cause 11.
    * - Packet whose lane-OK bits are not all set
