@@ -1351,6 +1351,49 @@ def test_replacement_by_number_and_by_age():
     print("a same number replaces, otherwise the earlier arrival goes")
 
 
+def test_arrival_at_a_deadline_takes_the_freed_buffer():
+    port = SH.ReceivePort(SH.LOWER)
+    play(port, 0, share_packet(5, band=5))
+    play(port, 10, share_packet(0x500))
+    arrival = play(port, 28, share_packet(6, band=6))
+    halo = port.deadline(arrival, 5, True)
+    assert halo.present and halo.band == 5
+    assert [b.number for b in port.buffers] == [6, 0x500]
+    assert port.counters["replaced"] == 0
+    assert port.deadline(62, 6, True).band == 6
+    assert port.buffers == [None, None]
+
+    # Without a stored packet for the deadline the earlier arrival goes
+    play(port, 70, share_packet(7))
+    play(port, 80, share_packet(8))
+    arrival = play(port, 90, share_packet(9))
+    assert port.deadline(arrival, 0x501, True).cause == SH.CAUSE_MISSING
+    assert [b.number for b in port.buffers] == [9, 8]
+    assert port.counters == {"good": 6, "bad": 0, "late": 0, "missing": 1,
+                             "replaced": 1}
+    print("an arrival in a deadline cycle takes the buffer the deadline frees")
+
+
+def test_arrival_used_at_once_evicts_nothing():
+    port = SH.ReceivePort(SH.LOWER)
+    play(port, 0, share_packet(0x700))
+    play(port, 10, share_packet(4, band=4))
+    arrival = play(port, 28, share_packet(3, band=3))
+    assert port.deadline(arrival, 3, True).band == 3
+    assert [b.number for b in port.buffers] == [0x700, 4]
+    assert port.deadline(62, 4, True).band == 4
+    assert port.buffers == [None, None]
+
+    # A stored copy of the arrival goes with the deadline, and the newer is used
+    play(port, 70, share_packet(5, band=1))
+    arrival = play(port, 90, share_packet(5, band=2))
+    assert port.deadline(arrival, 5, True).band == 2
+    assert port.buffers == [None, None]
+    assert port.counters == {"good": 5, "bad": 0, "late": 0, "missing": 0,
+                             "replaced": 0}
+    print("an arrival used at once is stored nowhere and evicts nothing")
+
+
 def test_bad_packets_against_missing():
     port = SH.ReceivePort(SH.LOWER)
     bad_crc = share_packet(1)

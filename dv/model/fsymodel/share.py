@@ -197,21 +197,41 @@ class ReceivePort:
     sample() for every cycle with a beat, in cycle order, and deadline() for
     each released frame after the samples of that cycle. Cycles without a
     call count as cycles without a beat.
+
+    A good packet is placed in the buffers only once it is known whether a
+    deadline falls in its arrival cycle, which the next call tells. Reading
+    buffers, counters or events places it as an arrival without a deadline.
     """
 
     def __init__(self, edge):
         self.edge = edge
         self.expected_edge = 1 - edge
-        self.buffers = [None, None]
+        self._buffers = [None, None]
         self.deadlines = []
         self.pending = None
+        self.arrival = None
         self.bad_cycles = []
-        self.counters = dict.fromkeys(COUNTERS, 0)
-        self.events = []
+        self._counters = dict.fromkeys(COUNTERS, 0)
+        self._events = []
+
+    @property
+    def buffers(self):
+        self.place_before(None)
+        return self._buffers
+
+    @property
+    def counters(self):
+        self.place_before(None)
+        return self._counters
+
+    @property
+    def events(self):
+        self.place_before(None)
+        return self._events
 
     def count(self, name, cycle):
-        self.counters[name] = min(self.counters[name] + 1, MASK32)
-        self.events.append((cycle, self.edge, name))
+        self._counters[name] = min(self._counters[name] + 1, MASK32)
+        self._events.append((cycle, self.edge, name))
 
     def bad(self, cycle):
         self.pending = None
@@ -224,6 +244,7 @@ class ReceivePort:
             self.bad(self.pending["next"])
 
     def sample(self, cycle, valid, data=0):
+        self.place_before(cycle)
         self.settle(cycle)
         pending = self.pending
         if not valid:
@@ -250,38 +271,76 @@ class ReceivePort:
         self.arrive(cycle, Stored(number, lane_ok, band_vector, cycle))
 
     def arrive(self, cycle, stored):
-        """Handle a good packet in its arrival cycle."""
+        """Judge a good packet in its arrival cycle; keep it for placing."""
         passed = [number for when, number in self.deadlines[-2:]
                   if when < cycle]
         if stored.number in passed:
             self.count("late", cycle)
             return
         self.count("good", cycle)
-        same = [i for i, b in enumerate(self.buffers)
+        self.arrival = stored
+
+    def place_before(self, cycle):
+        """Place an arrival of a cycle before `cycle` (None: any cycle)."""
+        if self.arrival is None:
+            return
+        if cycle is None or self.arrival.arrival < cycle:
+            stored, self.arrival = self.arrival, None
+            self.place(stored)
+
+    def place(self, stored, needed=None):
+        """Store a good arrival; return the buffer it took.
+
+        needed is the number of the frame whose deadline falls in the
+        arrival cycle. With both buffers full the arrival takes the buffer
+        of that frame's packet, which the deadline still reads, and only
+        otherwise replaces the earlier arrival.
+        """
+        buffers = self._buffers
+        same = [i for i, b in enumerate(buffers)
                 if b is not None and b.number == stored.number]
+        taken = [i for i, b in enumerate(buffers)
+                 if b is not None and b.number == needed]
         if same:
-            self.buffers[same[0]] = stored
-            self.count("replaced", cycle)
-        elif all(b is not None for b in self.buffers):
-            oldest = min((0, 1), key=lambda i: self.buffers[i].arrival)
-            self.buffers[oldest] = stored
-            self.count("replaced", cycle)
+            index = same[0]
+            self.count("replaced", stored.arrival)
+        elif None in buffers:
+            index = buffers.index(None)
+        elif taken:
+            index = taken[0]
         else:
-            self.buffers[self.buffers.index(None)] = stored
+            index = min((0, 1), key=lambda i: buffers[i].arrival)
+            self.count("replaced", stored.arrival)
+        buffers[index] = stored
+        return index
 
     def deadline(self, cycle, frame_number, enabled):
         """The deadline of a released frame; return its Halo of this edge."""
+        self.place_before(cycle)
         self.settle(cycle + 1)
         previous = self.deadlines[-1][0] if self.deadlines else None
+        arrival, self.arrival = self.arrival, None
         used = None
-        for index, stored in enumerate(self.buffers):
+        written = None
+        before = list(self._buffers)
+
+        # Use the arrival at once, or place it beside the deadline
+        if arrival is not None and arrival.number == frame_number:
+            used = arrival
+        elif arrival is not None:
+            written = self.place(arrival, frame_number)
+
+        # Free the frame's packet and those at their second deadline
+        for index, stored in enumerate(before):
             if stored is None:
                 continue
-            if stored.number == frame_number and used is None:
-                used = stored
-                self.buffers[index] = None
-            elif previous is not None and stored.arrival <= previous:
-                self.buffers[index] = None
+            if stored.number == frame_number:
+                if used is None:
+                    used = stored
+            elif previous is None or stored.arrival > previous:
+                continue
+            if index != written:
+                self._buffers[index] = None
         self.deadlines.append((cycle, frame_number))
         del self.deadlines[:-2]
         since = previous if previous is not None else -1 << 62
