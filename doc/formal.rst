@@ -155,6 +155,16 @@ They keep their own count of the deadlines each stored packet has been present a
    * - ``HeldPastTwoDeadlines``
      - No buffer holds a packet after the second deadline at which it was present. A packet placed in a
        deadline's own cycle counts as present at that deadline.
+   * - ``StoredPacketUsed``
+     - When a buffer holds the packet of a frame at that frame's deadline, the deadline uses a packet. It is
+       that one unless a packet with the same number arrives in the deadline's cycle, which is used instead.
+       An arrival into full buffers in that cycle cannot evict it.
+   * - ``KeptBesideUsedArrival``, ``NotOverwrittenBesideUsedArrival``
+     - When a deadline uses an arriving packet at once, a stored packet of another frame that has not yet
+       been present at a deadline is neither overwritten nor freed.
+   * - ``SeenMatchesAge``
+     - The port's own mark of a packet that was present at a deadline agrees with the proof's count. PDR
+       needs this invariant to prove the two properties above.
 
 .. list-table::
    :header-rows: 1
@@ -166,23 +176,29 @@ They keep their own count of the deadlines each stored packet has been present a
    * - ``prove``
      - PDR (``abc pdr``)
      - Unbounded
-     - Both properties hold for all reachable states
+     - Every property holds for all reachable states
    * - ``bmc``
      - ``smtbmc yices``
      - 32 cycles from reset
-     - Both properties hold in every trace of 32 cycles
+     - Every property holds in every trace of 32 cycles
    * - ``cover``
      - ``smtbmc yices``
      - 16 cycles
-     - A complete, a degraded, a bad and a missing halo, a late and a replaced packet, and a stored packet
-       at its second deadline in each buffer are reached, so the properties are not vacuous
+     - A complete, a degraded, a bad and a missing halo, a late and a replaced packet, a stored packet at
+       its second deadline in each buffer, an arrival into full buffers in the cycle of a deadline that uses
+       a stored packet, and an arrival used at once beside a stored packet in each buffer are reached, so
+       the properties are not vacuous
 
 The bounded task repeats the unbounded one with a second engine. A packet's three beats and its judgement
 take five cycles, so 32 cycles hold several packets and deadlines. All three tasks pass. On 8 cores,
 with the other proofs of ``make formal`` running beside them, ``prove`` took 38 seconds, ``cover`` 61 and
-``bmc`` 231. Alone, ``bmc`` took 66 seconds. Two planted faults, a buffer that never ages and a swapped
-buffer select at the deadline, made ``bmc`` fail ``HeldPastTwoDeadlines`` and ``HaloCarriesFrame``. As
-with the aligner, the same properties run as concurrent assertions in every simulation.
+``bmc`` 231. Alone, ``bmc`` took 66 seconds. With the properties of the deadline's cycle added, run
+one after another with simulations beside them, ``prove`` took 8 seconds, ``cover`` 28 and ``bmc`` 69. Two planted
+faults, a buffer that never ages and a swapped buffer select at the deadline, made ``bmc`` fail
+``HeldPastTwoDeadlines`` and ``HaloCarriesFrame``. A port that places an arrival before the deadline of its
+cycle made ``bmc`` fail ``NotOverwrittenBesideUsedArrival`` at step 12, and ``StoredPacketUsed`` at step 13
+when the properties beside a used arrival were left out. As with the aligner, the same properties run as
+concurrent assertions in every simulation.
 
 The proof leaves out the band contents, which no property reads, the upper port, which differs only in the
 edge it expects, and reset after the start. The simulation tests check the halo contents and the counter

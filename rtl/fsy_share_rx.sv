@@ -236,39 +236,48 @@ module fsy_share_rx
     end
   end
 
-  // Place a good packet unless it is late
+  // Find the deadline's packet among the buffers and the arrival
+  assign receive = deadline_ctl_q.cfg.share.receive[EDGE];
+
   always_comb begin
-    late = packet_valid_q && late_q;
+    late   = packet_valid_q && late_q;
     accept = packet_valid_q && !late_q;
+    for (int b = 0; b < BUFFERS; b++) begin
+      match[b] = buffer_valid_q[b] && buffer_q[b].frame == deadline_frame_q;
+    end
+    hit_new = deadline_q && accept && packet_q.frame == deadline_frame_q;
+    for (int b = 0; b < BUFFERS; b++) begin
+      hit_held[b] = deadline_q && match[b] && !hit_new;
+    end
+    used = hit_new || |hit_held;
+  end
+
+  // Place a good arrival that the deadline does not use at once
+  // With both buffers full, an arrival in a deadline cycle takes the buffer of the packet that
+  // the deadline uses. That packet is still read for the halo in this cycle, so nothing is lost.
+  always_comb begin
     replace = 1'b1;
     if (same_q[0]) begin
       target = 1'b0;
     end else if (same_q[1]) begin
       target = 1'b1;
-    end else if (buffer_valid_q == '1) begin
-      target = older_q;
-    end else begin
+    end else if (buffer_valid_q != '1) begin
       target  = buffer_valid_q[0];
       replace = 1'b0;
+    end else if (deadline_q && |match) begin
+      target  = match[1];
+      replace = 1'b0;
+    end else begin
+      target = older_q;
     end
     for (int b = 0; b < BUFFERS; b++) begin
-      write[b] = accept && target == b[0];
+      write[b] = accept && !hit_new && target == b[0];
       held[b]  = buffer_valid_q[b] && !write[b];
     end
   end
 
-  // Take the frame's packet at its deadline, the one placed in this cycle included
-  assign receive = deadline_ctl_q.cfg.share.receive[EDGE];
-
+  // Take the frame's packet at its deadline
   always_comb begin
-    for (int b = 0; b < BUFFERS; b++) begin
-      match[b] = buffer_valid_q[b] && buffer_q[b].frame == deadline_frame_q;
-      hit_held[b] = deadline_q && held[b] && match[b];
-    end
-    hit_new = deadline_q && accept && packet_q.frame == deadline_frame_q;
-    used = hit_new || |hit_held;
-
-    // Select the data without waiting for the placement, which only decides whether it is used
     chosen = hit_new ? packet_q : match[1] ? buffer_q[1] : buffer_q[0];
 
     halo_d = '0;
@@ -284,17 +293,17 @@ module fsy_share_rx
     end
   end
 
-  // Free the used packet and every packet at its second deadline, which for a packet placed in a
-  // deadline cycle is the next one
+  // Free the deadline's packet and every packet at its second deadline, which for a packet placed
+  // in a deadline cycle is the next one. A stored copy of an arrival used at once goes too.
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
       buffer_valid_d[b] = buffer_valid_q[b];
       buffer_seen_d[b]  = buffer_seen_q[b];
       if (write[b]) begin
-        buffer_valid_d[b] = !hit_new;
+        buffer_valid_d[b] = 1'b1;
         buffer_seen_d[b]  = deadline_q;
       end else if (held[b] && deadline_q) begin
-        buffer_valid_d[b] = !(hit_held[b] || buffer_seen_q[b]);
+        buffer_valid_d[b] = !(match[b] || buffer_seen_q[b]);
         buffer_seen_d[b]  = 1'b1;
       end
     end
@@ -310,7 +319,7 @@ module fsy_share_rx
     end else begin
       buffer_valid_q <= buffer_valid_d;
       buffer_seen_q  <= buffer_seen_d;
-      if (accept) begin
+      if (|write) begin
         older_q <= !target;
       end
       if (deadline_q) begin
@@ -340,7 +349,7 @@ module fsy_share_rx
     events_d.good     = accept;
     events_d.bad      = bad_q;
     events_d.late     = late;
-    events_d.replaced = accept && replace;
+    events_d.replaced = |write && replace;
     events_d.missing  = deadline_q && receive && !used;
   end
 
