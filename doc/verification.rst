@@ -493,7 +493,11 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
    * -
      - ``test_share_buffer_replacement``
      - Duplicate packets, a second copy with another band, both buffers full, and packets in a deadline's
-       own cycle
+       own cycle, one used at once and one that takes the buffer of the packet the deadline uses
+   * -
+     - ``test_share_next_packet_kept``
+     - A frame's packet in its deadline's cycle, with the next frame's early packet and a stale one stored:
+       used at once, nothing evicted, the next frame keeps its halo
    * -
      - ``test_share_disabled_edge``
      - Packets at a disabled edge are counted and freed and never used

@@ -118,8 +118,11 @@ class test_share_sector_restart(CaseTest):
 
     Frames 999,997 to 1,000,000 are followed by frames 0 to 7, and the lower neighbour also
     sends a stale packet for frame 1,000,001, which this block never releases, between frame
-    1,000,000's packet and its deadline. Packets are matched by equality, so no frame after the
-    restart may lose a halo, and the stale packet must be freed within two deadlines.
+    1,000,000's packet and its deadline. Each packet arrives in the cycle of the previous
+    frame's deadline, so frame 0's packet finds both buffers full and must take the buffer of
+    the packet that the deadline uses. Packets are matched by equality, so no frame may lose a
+    halo, nothing is counted as replaced, and the stale packet must be freed within two
+    deadlines.
     """
 
     SEED = 62
@@ -150,12 +153,15 @@ class test_share_sector_restart(CaseTest):
         await self.drain()
         expected, _ = await self.check(frames=count)
 
-        # Check that the model loses no halo after the restart
+        # Check that the model loses no halo and replaces no packet
         for edge in SP.EDGES:
             halos = halos_of(expected, numbers, edge)
-            self.logger.info(f"{SP.EDGE_NAMES[edge]} halos present {[h.present for h in halos]}")
-            lost = [number for number, halo in zip(numbers, halos) if not halo.present and number in after]
+            counters = expected.stats["share"][edge]
+            self.logger.info(f"{SP.EDGE_NAMES[edge]} halos present {[h.present for h in halos]}, "
+                             f"counters {counters}")
+            lost = [number for number, halo in zip(numbers, halos) if not halo.present]
             assert not lost, f"the model loses the {SP.EDGE_NAMES[edge]} halo of frames {lost}"
+            assert counters["replaced"] == 0, counters
         restart = SP.status_by_frame(expected)[0][1].restart
         assert restart, "the model does not mark frame 0 as a restart"
 
@@ -479,9 +485,10 @@ class test_share_buffer_replacement(CaseTest):
     frame with another band (the later one must be used), two stale packets ahead of a frame's
     own packet (which then replaces the earlier stale one), and a frame whose own early packet
     is replaced by a stale one arriving into full buffers (the frame then has no lower halo).
-    Two more cases fall in a deadline's own cycle, where the arrival is handled first: a
-    frame's own packet that replaces a stale one and is used at once, and a stale packet that
-    replaces the frame's own earlier packet, which leaves the frame without its halo.
+    Two more cases fall in a deadline's own cycle: a frame's own packet arriving beside two
+    stale ones, which is used at once and evicts nothing, and a stale packet arriving into
+    full buffers, which takes the buffer of the frame's own packet while the deadline still
+    uses that packet. Only frame 7 loses its lower halo, and seven packets are replaced.
     """
 
     SEED = 68
@@ -543,8 +550,59 @@ class test_share_buffer_replacement(CaseTest):
         second = SP.band_packet(self.build, event.lower[self.FRAMES - 1], numbers[2], SH.UPPER)
         assert halos[2].band == SH.parse_packet(second)[3], "the model does not use the later copy"
         assert present[4] and not present[7], "the model's full-buffer outcomes differ"
-        assert present[12] and not present[14], "the model's outcomes in a deadline's cycle differ"
-        assert counters["replaced"] >= 7, counters
+        assert present[12] and present[14], "the model's outcomes in a deadline's cycle differ"
+        assert present == [index != 7 for index in range(self.FRAMES)], present
+        assert counters["replaced"] == 7 and counters["missing"] == 1, counters
+
+
+@pyuvm.test()
+class test_share_next_packet_kept(CaseTest):
+    """A frame's packet in its deadline's cycle, beside the next frame's early packet and a stale one.
+
+    For frames 2 and 6 at the lower port and frame 4 at the upper port, the next frame's
+    packet arrives 40 cycles before its send cycle, after the previous deadline, and a stale
+    packet for a frame never released follows it. The frame's own packet then arrives in its
+    deadline's cycle with both buffers full. It is used at once and must evict nothing, so the
+    next frame keeps its halo and no packet is counted as replaced.
+    """
+
+    SEED = 72
+    FRAMES = 10
+    TARGETS = ((2, 6), (4,))
+    STALE = 0x3C3C0000
+
+    async def body(self):
+        self.start_share()
+        event = await self.crossing_setup(self.FRAMES)
+        await self.share_ctrl(SP.SHARE_ON)
+        numbers, last = self.send_frames(event.home)
+        offsets = ([-6] * self.FRAMES, [-6] * self.FRAMES)
+        for edge, targets in zip(SP.EDGES, self.TARGETS):
+            for index in targets:
+                offsets[edge][index] = SH.TOLERANCE
+                offsets[edge][index + 1] = -40
+        self.place_packets(event, numbers, offsets)
+
+        # Put a stale packet behind each early one
+        sends = self.send_cycles()
+        stale = iter(range(self.STALE, self.STALE + 4))
+        for edge, targets in zip(SP.EDGES, self.TARGETS):
+            for index in targets:
+                beats = self.packet_of(event, self.FRAMES - 1 - index, next(stale), edge)
+                self.ports.drive_packet(edge, beats, sends[numbers[index]] - 2)
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+        expected, _ = await self.check(frames=self.FRAMES)
+
+        # Check that the model keeps every halo
+        for edge in SP.EDGES:
+            halos = halos_of(expected, numbers, edge)
+            counters = expected.stats["share"][edge]
+            present = [halo.present for halo in halos]
+            self.logger.info(f"{SP.EDGE_NAMES[edge]} halos present {present}, counters {counters}")
+            assert all(present), f"the model loses {SP.EDGE_NAMES[edge]} halos: {present}"
+            assert counters["replaced"] == 0, counters
+            assert counters["good"] == self.FRAMES + len(self.TARGETS[edge]), counters
 
 
 @pyuvm.test()
