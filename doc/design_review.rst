@@ -222,8 +222,11 @@ showed, each with the fix now in the design and the test that covers it.
      - Medium
      - Packets are matched by equality only. A stored packet is freed at the second deadline after its
        arrival, a full pair of buffers replaces the earlier arrival, and a packet is late only when its
-       number equals one of the last two frames whose deadline passed.
-     - ``test_share_cases::test_share_sector_restart``
+       number equals one of the last two frames whose deadline passed. A packet arriving in a deadline's
+       cycle never evicts the packet that the deadline uses: it takes that packet's buffer, and when the
+       deadline uses the arrival itself, nothing is stored or evicted.
+     - ``test_share_cases::test_share_sector_restart``, ``test_share_cases::test_share_buffer_replacement``,
+       ``test_share_cases::test_share_next_packet_kept``
    * - G2
      - Halo roads written for relative windows (inner position 3, middle low 124, outer low 122, meaning
        positions -4 and -6) are read as absolute positions 124 and 122 when software clears the sharing

@@ -90,12 +90,6 @@ Weaknesses
        launches it, because the window tests wait for the halo deadline. ``test_share_latency_worst`` runs
        this frame on both builds and it is on time. Any cycle added between the compactor and the formatter
        makes it late. The small build has 8 cycles to spare.
-   * - A packet in a deadline's cycle can replace the packet that the deadline needs
-     - A good packet that arrives in a deadline's own cycle is handled before the deadline. When both buffers
-       are full it replaces the earlier arrival, which can be the packet of that deadline's frame, and the
-       frame then has no halo of that edge (cause missing). This needs a neighbour early by about a frame
-       plus a stale packet arriving in exactly that cycle. The model and the RTL agree, and
-       ``test_share_sector_restart`` and ``test_share_buffer_replacement`` show it.
    * - The crossing figure holds for sparse events
      - The ring test's 99.63% is measured on events whose tracks lie at least 12 wires apart. With denser
        events crossing tracks near an edge merge into one segment or take each other's road window, and the
