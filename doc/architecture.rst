@@ -474,6 +474,11 @@ receive ports. ``fsy_share_rx`` (two instances, parameter ``EDGE``) checks its p
 the two packet buffers and their deadline ages, and at each deadline copies the frame's packet into its halo
 register. The linker, the formatter and the spy read the halo registers.
 
+A packet judged in a deadline's cycle is placed with the deadline in one step. The buffer matches for the
+deadline steer the placement, so a packet that finds both buffers full is written into the buffer that the
+deadline frees, whose old content goes to the halo register at the same clock edge. A packet that the
+deadline uses at once is copied to the halo register and written into no buffer.
+
 Schedule, with C the cycle of the compactor's ``done_o`` for the frame (release + S + 16, so 32 cycles after
 the release in the large build and 24 in the small build):
 
