@@ -499,6 +499,10 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
      - A frame's packet in its deadline's cycle, with the next frame's early packet and a stale one stored:
        used at once, nothing evicted, the next frame keeps its halo
    * -
+     - ``test_share_full_before_first_deadline``
+     - Both buffers full before the first deadline after reset, with a packet numbered 0 stored while the
+       deadline strobe still shows the reset value 0
+   * -
      - ``test_share_disabled_edge``
      - Packets at a disabled edge are counted and freed and never used
    * -

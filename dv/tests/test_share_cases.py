@@ -606,6 +606,54 @@ class test_share_next_packet_kept(CaseTest):
 
 
 @pyuvm.test()
+class test_share_full_before_first_deadline(CaseTest):
+    """Both buffers full before the first deadline after reset, with a packet numbered 0 stored.
+
+    Frames 100 to 105 are sent. Before frame 100's deadline the lower port gets frame 100's
+    packet, then a packet numbered 0 and a stale packet, so the stale one replaces frame 100's
+    packet, the earlier arrival, and frame 100 has no lower halo. Frame 101's packet then
+    replaces the packet numbered 0, which is still held. The upper port gets the packet
+    numbered 0 first, which the stale packet replaces. The deadline strobe still shows frame
+    number 0 from reset, which must not steer a placement outside a deadline.
+    """
+
+    SEED = 73
+    FRAMES = 6
+    FIRST = 100
+    STALE = 0x77
+    ORDERS = ((FIRST, 0, STALE), (0, FIRST, STALE))
+    OFFSETS = (-30, -20, -10)
+
+    async def body(self):
+        self.start_share()
+        event = await self.crossing_setup(self.FRAMES)
+        await self.share_ctrl(SP.SHARE_ON)
+        self.run.number = self.FIRST
+        numbers, last = self.send_frames(event.home)
+        offsets = [None] + [-6] * (self.FRAMES - 1)
+        self.place_packets(event, numbers, (offsets, offsets))
+
+        # Fill both buffers ahead of the first deadline
+        first = self.send_cycles()[numbers[0]]
+        for edge, order in zip(SP.EDGES, self.ORDERS):
+            for index, (number, offset) in enumerate(zip(order, self.OFFSETS)):
+                beats = self.packet_of(event, index, number, edge)
+                self.ports.drive_packet(edge, beats, first + offset)
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+        expected, _ = await self.check(frames=self.FRAMES)
+
+        # Check the model's outcome at each port
+        for edge in SP.EDGES:
+            halos = halos_of(expected, numbers, edge)
+            counters = expected.stats["share"][edge]
+            present = [halo.present for halo in halos]
+            self.logger.info(f"{SP.EDGE_NAMES[edge]} halos present {present}, counters {counters}")
+            assert present == [edge == SH.UPPER or index > 0 for index in range(self.FRAMES)], present
+            assert counters["replaced"] == (2 if edge == SH.LOWER else 1), counters
+
+
+@pyuvm.test()
 class test_share_disabled_edge(CaseTest):
     """Packets at a disabled edge: counted, buffered and freed, but never used.
 
