@@ -86,6 +86,11 @@ row, and the fitter's changed lines hold none of either kind, so it drew none.
      - ``test_share_latency``
      - M58, M59
 
+Rows M60 to M63 were drawn for the receive rule of a deadline's cycle, under which a packet arriving in that
+cycle never evicts the packet that the deadline uses. The share unit drew two control and two datapath rows
+from ``fsy_share_rx.sv`` alone with ``MUTANT_COUNT=4``, on the lines changed since commit ``a28c8a6``, the
+last one before the rule changed in the RTL.
+
 Running the rows
 ----------------
 
@@ -593,6 +598,38 @@ Rows
      - ``assign open = window_q == WINDOW_IDLE && !queued_q && held == '0 &&``
      - ``test_share_latency``
      - killed
+   * - M60
+     - share
+     - ``rtl/fsy_share_rx.sv``
+     - 322
+     - ``if (|write) begin``
+     - ``if (!(|write)) begin``
+     - ``test_share_cases``
+     - killed
+   * - M61
+     - share
+     - ``rtl/fsy_share_rx.sv``
+     - 267
+     - ``end else if (deadline_q && |match) begin``
+     - ``end else if (deadline_q || |match) begin``
+     - ``test_share_cases::test_share_full_before_first_deadline``
+     - killed
+   * - M62
+     - share
+     - ``rtl/fsy_share_rx.sv``
+     - 352
+     - ``events_d.replaced = |write && replace;``
+     - ``events_d.replaced = |write || replace;``
+     - ``test_share_cases``
+     - killed
+   * - M63
+     - share
+     - ``rtl/fsy_share_rx.sv``
+     - 252
+     - ``used = hit_new || |hit_held;``
+     - ``used = hit_new && |hit_held;``
+     - ``test_share_cases``
+     - killed
 
 Rows that are not killed
 ------------------------
@@ -646,6 +683,15 @@ and the mutated marks of M53 fail ``HaloBeforeFit``. Rows M49 and M54 are waived
 * M54 sets a frame's halo complete bits at its release instead of clearing them. Every frame's halo strobe
   writes them before its fitter is done, which the formatter asserts (``HaloBeforeFit``), so the value set at
   the release never reaches a record.
+
+Of rows M60 to M63, M61 survived ``test_share_cases``. It lets a buffer whose number equals the deadline
+strobe's frame choose where a packet goes outside a deadline's cycle. Between deadlines no buffer holds that
+number, because such a packet is late, except after reset and before the first deadline, while the strobe's
+frame is still the reset value 0. ``test_share_cases::test_share_full_before_first_deadline`` fills both
+buffers there with a packet numbered 0 among them and kills the row. The share unit's eight rows were run
+again with ``make mutants UNITS=share`` and all are killed, in 137 seconds with four rows at a time. That run
+used the other units as they were before the latency of 155 cycles, since the top-level tests do not pass
+against that schedule until the units that implement it are in.
 
 Rows M33, M38, M41 and M44 change no record in the tests that they name. They are killed by an assertion of
 their unit (``ReadBeforeWrite``, ``OffsetsInRange``, ``EntriesWithHits`` and ``WriteInFrame``), which the
