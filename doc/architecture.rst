@@ -583,6 +583,11 @@ receive ports. ``fsy_share_rx`` (two instances, parameter ``EDGE``) checks its p
 the two packet buffers and their deadline ages, and at each deadline copies the frame's packet into its halo
 register. The linker, the formatter and the spy read the halo registers.
 
+A packet judged in a deadline's cycle is placed with the deadline in one step. The buffer matches for the
+deadline steer the placement, so a packet that finds both buffers full is written into the buffer that the
+deadline frees, whose old content goes to the halo register at the same clock edge. A packet that the
+deadline uses at once is copied to the halo register and written into no buffer.
+
 Schedule, with C the cycle of the compactor's ``done_o`` for the frame (release + S + 18, so 34 cycles after
 the release in the large build and 26 in the small build). The compactor's done comes ``COMPACT_STEPS`` = 4
 cycles after the pairers' done, and the halo ``HALO_STEP`` = 18 cycles after it, which is ``HALO_DELAY`` =
