@@ -266,8 +266,8 @@ def record_segments(build, tables, result, beat):
                     road[f"{name}_len"]) for name in ("middle", "outer")]
         picks = [[row for row in candidates if low <= row[0].position < low + length]
                  for candidates, (low, length) in zip(rows, windows)]
-        for middle, middle_index, middle_halo in picks[0]:
-            for outer, outer_index, outer_halo in picks[1]:
+        for middle, middle_index, middle_halo, *_ in picks[0]:
+            for outer, outer_index, outer_halo, *_ in picks[1]:
                 indexes = (inner_index, middle_index, outer_index)
                 marks = (False, middle_halo, outer_halo)
                 pairs = [result.corrections[region][index] if not marks[region]

@@ -25,18 +25,9 @@ from test_share_latency import WorstCase, upper_neighbour
 BUILDS = ["large", "small"]
 
 LATENCY = 155
-TWO_FRAME_EN = 1 << 0
-POS_TOL_SHIFT = 4
-PHI_TOL_SHIFT = 8
-D_POS = 1
-D_PHI = 2
 LEAD = 24
 PAUSE = 200
 BAND_SHIFT = 8
-
-
-def window_value(enable=True, pos_tol=D_POS, phi_tol=D_PHI):
-    return (TWO_FRAME_EN if enable else 0) | pos_tol << POS_TOL_SHIFT | phi_tol << PHI_TOL_SHIFT
 
 
 async def set_window(test, value):
@@ -48,13 +39,13 @@ async def set_window(test, value):
 
 
 def frame_statuses(packets):
-    """Received status records by frame number, with the union flag of status beat 1 bit 63."""
+    """Received status records and their union flags by frame number."""
     found = {}
     for packet in packets:
         if R.split_tuser(packet[0].user)[0] != R.KIND_STATUS:
             continue
         status = R.Status.unpack(packet[0].data, packet[1].data)
-        found[packet[0].data & SP.MASK32] = (status, bool(packet[1].data >> 63 & 1))
+        found[packet[0].data & SP.MASK32] = (status, status.union_formed)
     return found
 
 
@@ -140,11 +131,11 @@ class test_window_split_tracks(WindowTest):
         assert len(split) >= self.MINIMUM, f"only {len(split)} split tracks that roads cover"
 
         # Send the events with the mode on, then off
-        await self.setup_run(tables, RG.TIME_EN | RG.REFINE_EN, window_value())
+        await self.setup_run(tables, RG.TIME_EN | RG.REFINE_EN, RG.window_ctrl())
         numbers_on, last = self.run.send(planes, start=self.bench.cycle + LEAD,
                                          entries=events.entries)
         await self.bench.wait_until(last + PAUSE)
-        await set_window(self, window_value(enable=False))
+        await set_window(self, RG.window_ctrl(enable=False))
         numbers_off, last = self.run.send(planes, start=self.bench.cycle + LEAD,
                                           entries=events.entries)
         await self.bench.wait_until(last + 1)
@@ -223,11 +214,11 @@ class test_window_new_tracks(WindowTest):
 
         # Send the events with the mode on, then off
         planes = list(events.hits)
-        await self.setup_run(tables, RG.TIME_EN | RG.REFINE_EN, window_value())
+        await self.setup_run(tables, RG.TIME_EN | RG.REFINE_EN, RG.window_ctrl())
         numbers_on, last = self.run.send(planes, start=self.bench.cycle + LEAD,
                                          entries=events.entries)
         await self.bench.wait_until(last + PAUSE)
-        await set_window(self, window_value(enable=False))
+        await set_window(self, RG.window_ctrl(enable=False))
         numbers_off, last = self.run.send(planes, start=self.bench.cycle + LEAD,
                                           entries=events.entries)
         await self.bench.wait_until(last + 1)
@@ -253,8 +244,9 @@ class test_window_new_tracks(WindowTest):
 def alternating_layouts(build, rng):
     """Two frames of eight region segments per region, B's between A's.
 
-    Each region segment has its own pattern and a phi offset of 6 to 10. The segments of a
-    layout are far enough apart that each pairs and is kept alone.
+    Each region segment has its own pattern and a phi offset of 3 to 5. In a union of both the
+    stereo segment of the next region segment down then lies below the phi offsets, so every
+    axial segment pairs with its own stereo segment as it does in its layout alone.
     """
     step = max(6, (build.wires - 32) // 16 & ~1)
     layouts = [TS.empty_plane(build), TS.empty_plane(build)]
@@ -264,7 +256,7 @@ def alternating_layouts(build, rng):
                 cell = 16 + 2 * index * step + shape * step
                 TS.place_region_segment(hits, build, region, cell,
                                         int(rng.integers(0, build.slopes)),
-                                        int(rng.integers(6, 11)))
+                                        int(rng.integers(3, 6)))
     return layouts
 
 
@@ -304,7 +296,7 @@ class test_window_latency_caps(WindowTest):
             row[1:] = row[:-1].copy()
             row[0] = reach
         tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(rng, classes))
-        await self.setup_run(tables, window=window_value())
+        await self.setup_run(tables, window=RG.window_ctrl())
         await self.share_ctrl(SP.SHARE_ON)
 
         # Place each neighbour packet at the frame's own deadline
@@ -353,7 +345,7 @@ class test_window_latency_worst(WorstCase):
 
     async def prepare(self):
         shapes, tables = await super().prepare()
-        await set_window(self, window_value())
+        await set_window(self, RG.window_ctrl())
         return shapes, tables
 
     async def body(self):
@@ -448,7 +440,7 @@ class test_window_repeats_at_cap(WindowTest):
         roads = link_rows(build, lists, [[(i, i, i) for i in range(3)], y_links, [(0, 0, 0)]],
                           classes)
         tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(rng, classes))
-        await self.setup_run(tables, window=window_value())
+        await self.setup_run(tables, window=RG.window_ctrl())
 
         empty = TS.empty_plane(build)
         frames = [empty, x_plane, y_plane, z_plane, z_plane, z_plane] * self.ROUNDS
