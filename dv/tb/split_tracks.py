@@ -100,11 +100,11 @@ class SplitEvents:
         return [track for track in self.tracks if track.frame == index]
 
 
-def clear_of(images, placed, spacing):
-    """Whether every superlayer image lies `spacing` wires or more from those placed."""
+def clear_of(images, placed, spacing, superlayers=range(P.SUPERLAYERS)):
+    """Whether each chosen superlayer image lies `spacing` wires or more from those placed."""
     for other in placed:
-        for (x0, _), (x1, _) in zip(images, other):
-            if abs(x0 - x1) < spacing:
+        for superlayer in superlayers:
+            if abs(images[superlayer][0] - other[superlayer][0]) < spacing:
                 return False
     return True
 
@@ -202,32 +202,38 @@ def split_events(build, rng, pool, count, per_frame, distance, occupancy=0.0,
 
 
 def slot_events(build, rng, frames, per_frame, distance, occupancy=0.0, inefficiency=0.0,
-                spacing=SPACING, shifts=(-3, 3), tries=400):
+                spacing=SPACING, shifts=((-3, -2), (2, 3)), tries=400):
     """Frames of straight tracks in alternating slots, each wholly within its frame.
 
     The sector has 2 x per_frame slots. A frame takes the slots of its own parity, so its
-    images sit between those of the frames before and after it, and each track takes one of
-    them at the same place in all three regions, moved by one jitter. Each region has its own slope, and
-    its stereo image is the axial one moved by a whole number of wires drawn from `shifts`. A track's time is uniform over the part of its frame that leaves room
-    for its longest drift, so every hit lands in its own frame.
+    axial images sit `spacing` wires or more from those of the frames before and after it, and
+    each track takes one of them at the same place in all three regions, moved by one jitter.
+    Each region has its own slope, and its stereo image is the axial one moved by a whole
+    number of wires. Frames two apart draw that number from the two ranges of `shifts` in turn.
+    Their tracks can sit on the same wires, and the frame between them marks the older ones
+    again as repeats, so the phi offsets must tell them apart by more than D_phi. A track's time
+    is uniform over the part of its frame that leaves room for its longest drift, so every hit
+    lands in its own frame.
     """
     slots = 2 * per_frame
     width = (build.wires - MARGIN) / slots
     jitter = max(0.0, (width - spacing) / 2)
     centres = MARGIN / 2 + width * (np.arange(slots) + 0.5)
+    axial = range(0, P.SUPERLAYERS, 2)
     tracks = []
     recent = []
     for frame in range(frames):
+        low, high = shifts[frame // 2 % len(shifts)]
         placed = []
         for slot in 2 * rng.permutation(per_frame) + frame % 2:
             for _ in range(tries):
                 x0 = centres[slot] + rng.uniform(-jitter, jitter)
                 images = []
                 for region in range(P.REGIONS):
-                    shift = int(rng.integers(shifts[0], shifts[1] + 1))
+                    shift = int(rng.integers(low, high + 1))
                     slope = float(rng.uniform(build.slope_min, build.slope_max))
                     images += [(float(x0), slope), (float(x0 + shift), slope)]
-                if clear_of(images, recent + placed, spacing):
+                if clear_of(images, recent + placed, spacing, axial):
                     break
             else:
                 raise RuntimeError(f"no slot track {spacing} wires clear in frame {frame}")

@@ -203,9 +203,8 @@ class test_window_new_tracks(WindowTest):
         build = self.build
         cfg = SP.tracking_config()
         rng = np.random.default_rng(self.SEED)
-        shifts = (-3, 3) if build.name == "large" else (0, 0)
         events = ST.slot_events(build, rng, self.FRAMES, self.PER_FRAME,
-                                DR.default_tables(build)[1], self.OCCUPANCY, shifts=shifts)
+                                DR.default_tables(build)[1], self.OCCUPANCY)
         tables = slot_roads(build, events, cfg, rng)
         eligible = ST.eligible(build, tables, cfg, events.tracks)
         self.logger.info(f"{len(events.tracks)} tracks in {events.frames} frames, "
