@@ -39,13 +39,13 @@ async def set_window(test, value):
 
 
 def frame_statuses(packets):
-    """Received status records and their union flags by frame number."""
+    """Received status records by frame number."""
     found = {}
     for packet in packets:
         if R.split_tuser(packet[0].user)[0] != R.KIND_STATUS:
             continue
         status = R.Status.unpack(packet[0].data, packet[1].data)
-        found[packet[0].data & SP.MASK32] = (status, status.union_formed)
+        found[packet[0].data & SP.MASK32] = status
     return found
 
 
@@ -83,6 +83,19 @@ class WindowTest(SP.ShareTest):
         if window is not None:
             await set_window(self, window)
 
+    async def checked(self, frames=None):
+        """Check records, counters and registers with the model; return the failure apart.
+
+        A test prints its own figures before it raises the failure, so that a counter mismatch
+        does not hide them.
+        """
+        try:
+            expected, packets = await self.check(frames=frames)
+            return expected, packets, None
+        except AssertionError as failure:
+            packets, _ = split_packets(self.bench.beats)
+            return self.expect(), packets, failure
+
     def judge(self, tables, events, expected, numbers, packets, chosen):
         by_number = SP.status_by_frame(expected)
         frames = [by_number[number] for number in numbers]
@@ -90,7 +103,7 @@ class WindowTest(SP.ShareTest):
 
     def unions(self, packets, numbers):
         statuses = frame_statuses(packets)
-        return sum(statuses[number][1] for number in numbers if number in statuses)
+        return sum(statuses[number].union_formed for number in numbers if number in statuses)
 
 
 @pyuvm.test()
@@ -142,7 +155,7 @@ class test_window_split_tracks(WindowTest):
         await self.drain()
 
         # Check every record, then judge the tracks
-        expected, packets = await self.check(frames=2 * events.frames)
+        expected, packets, failure = await self.checked(frames=2 * events.frames)
         on = self.judge(tables, events, expected, numbers_on, packets, split)
         off = self.judge(tables, events, expected, numbers_off, packets, split)
         self.logger.info(on.line("two-frame mode on"))
@@ -155,6 +168,8 @@ class test_window_split_tracks(WindowTest):
             self.logger.info(f"missed with the mode on: frame {track.frame}, time "
                              f"{track.time:.3f}, {track.late_hits} late hits, layer-0 wires "
                              f"{track.layer0()}")
+        if failure is not None:
+            raise failure
         assert unions == (events.frames - 1, 0), f"unions {unions}"
         assert on.fraction >= 0.99, on.line("two-frame mode on")
         assert on.twice_fraction <= 0.01, on.line("two-frame mode on")
@@ -224,18 +239,20 @@ class test_window_new_tracks(WindowTest):
         await self.drain()
 
         # Check every record, then judge the tracks
-        expected, packets = await self.check(frames=2 * events.frames)
+        expected, packets, failure = await self.checked(frames=2 * events.frames)
         on = self.judge(tables, events, expected, numbers_on, packets, events.tracks)
         off = self.judge(tables, events, expected, numbers_off, packets, events.tracks)
         self.logger.info(on.line("two-frame mode on"))
         self.logger.info(off.line("two-frame mode off"))
         statuses = frame_statuses(packets)
-        overflowing = sum(any(statuses[n][0].region_overflow) for n in numbers_on if n in statuses)
+        overflowing = sum(any(statuses[n].region_overflow) for n in numbers_on if n in statuses)
         self.logger.info(f"frames with a region overflow with the mode on: {overflowing} of "
                          f"{events.frames}, unions {self.unions(packets, numbers_on)}")
         for track in on.missed[:10]:
             self.logger.info(f"missed with the mode on: frame {track.frame}, layer-0 wires "
                              f"{track.layer0()}")
+        if failure is not None:
+            raise failure
         assert on.fraction >= 0.99, on.line("two-frame mode on")
         assert on.twice_fraction <= 0.01, on.line("two-frame mode on")
 
@@ -318,8 +335,8 @@ class test_window_latency_caps(WindowTest):
         expected, packets = await self.check(frames=self.FRAMES)
         found = latencies(expected, packets)
         statuses = frame_statuses(packets)
-        counts = sorted({statuses[n][0].track_count for n in numbers if n in statuses})
-        kept = sorted({min(statuses[n][0].region_count) for n in numbers if n in statuses})
+        counts = sorted({statuses[n].track_count for n in numbers if n in statuses})
+        kept = sorted({min(statuses[n].region_count) for n in numbers if n in statuses})
         self.logger.info(f"latency over {len(found)} frames: {sorted(set(found.values()))} "
                          f"(L = {LATENCY}), tracks per frame {counts}, fewest region segments "
                          f"found {kept}, unions {self.unions(packets, numbers)}")
@@ -375,7 +392,7 @@ class test_window_latency_worst(WorstCase):
                              f"latencies {found.get(tight.frame)} and {found.get(held.frame)}")
             assert tight.release - tight.anchor == S.RELEASE_RESERVE, tight
             assert held.release - held.anchor == S.RELEASE_RESERVE - 2, held
-        unions = sum(statuses[n][1] for n in numbers if n in statuses)
+        unions = sum(statuses[n].union_formed for n in numbers if n in statuses)
         counters = await self.bus.sector_counters()
         self.logger.info(f"LATE_FRAMES {counters['LATE_FRAMES']}, latencies "
                          f"{sorted(set(found.values()))} (L = {LATENCY}), unions {unions} of "
@@ -448,11 +465,11 @@ class test_window_repeats_at_cap(WindowTest):
         await self.bench.wait_until(last + 1)
         await self.drain()
 
-        expected, packets = await self.check(frames=len(frames))
+        expected, packets, failure = await self.checked(frames=len(frames))
         after = await self.bus.sector_counters()
         statuses = frame_statuses(packets)
-        got = [statuses[n][0].track_count for n in numbers]
-        overflows = [(any(statuses[n][0].region_overflow), statuses[n][0].track_overflow)
+        got = [statuses[n].track_count for n in numbers]
+        overflows = [(any(statuses[n].region_overflow), statuses[n].track_overflow)
                      for n in numbers]
         repeats = after["REPEATS"] - before["REPEATS"]
         z_row = (lists[2][0][0].position, lists[2][0][0].lo_axial >> 1)
@@ -463,6 +480,9 @@ class test_window_repeats_at_cap(WindowTest):
         self.logger.info(f"tracks per frame {got}, want {self.WANT_TRACKS * self.ROUNDS}; region "
                          f"and track overflow {overflows}; REPEATS +{repeats}; Z reported in "
                          f"frames {z_frames}")
+
+        if failure is not None:
+            raise failure
 
         # Repeats: X in Y's frame, Y in Z's first, Z in the two after, and Z again in round 2's E
         want_repeats = self.ROUNDS * (3 + 16 + 1 + 1) + (self.ROUNDS - 1)
