@@ -1,5 +1,7 @@
 """Hit time windows spanning two frames at the ports."""
 
+import copy
+
 import numpy as np
 import pyuvm
 
@@ -89,12 +91,14 @@ class WindowTest(SP.ShareTest):
         A test prints its own figures before it raises the failure, so that a counter mismatch
         does not hide them.
         """
+        # Keep a fresh schedule, because a model run applies the recorded writes as it goes
+        schedule = copy.deepcopy(self.schedule)
         try:
             expected, packets = await self.check(frames=frames)
             return expected, packets, None
         except AssertionError as failure:
             packets, _ = split_packets(self.bench.beats)
-            return self.expect(), packets, failure
+            return self.expect(schedule=schedule), packets, failure
 
     def judge(self, tables, events, expected, numbers, packets, chosen):
         by_number = SP.status_by_frame(expected)
