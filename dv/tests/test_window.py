@@ -125,7 +125,7 @@ class test_window_split_tracks(WindowTest):
     SEED = 61
     SAMPLES = {"large": 8000, "small": 3000}
     PER_FRAME = {"large": 2, "small": 1}
-    TRACKS = {"large": 1150, "small": 1100}
+    TRACKS = {"large": 1150, "small": 1150}
     MINIMUM = 1000
 
     async def body(self):
