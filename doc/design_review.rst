@@ -263,3 +263,54 @@ showed, each with the fix now in the design and the test that covers it.
      - The packet header carries the sender's lane-OK bits of superlayers 2 to 5. A halo from a frame with
        one of them clear is used but not complete, with the cause degraded in the summary and the error log.
      - ``test_share_cases::test_share_degraded_neighbour``
+
+The plan for hit time windows spanning two frames was reviewed in the same way by one reader, who had the
+requirements and the specification as built. Rows H1 to H4 are the failing cases that the reader showed, each
+with the fix now in the design and the tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Track A (inner 20, middle 47 with p 6, outer 70) is reported in F-1. In F the union finds A again, and a
+       new track B puts a middle segment at 45 (p 12) inside A's middle window 44 to 48. The lowest-position
+       pick takes 45, which is not seen, so A's match is not a repeat and A is reported again with B's segment
+       and wrong codes. The mirror case gives B A's old segment.
+     - High
+     - Each window's pick follows its row's inner segment. A row with a seen inner takes the lowest seen
+       candidate, a row with an unseen inner the lowest unseen one, and otherwise the lowest candidate. Without
+       a union the rule is unchanged.
+     - ``test_window_cases::test_window_pick_follows_inner``, ``linker`` unit test ``union_pick_rule``
+   * - H2
+     - With five new tracks a frame, F's union holds F-1's five inner segments and its own five. The compactor
+       keeps the lowest 8, so F's tracks at the two highest positions are dropped every frame, with overflow
+       flagged.
+     - High
+     - With a union the compactor keeps the segments that are not within the tolerances of F-1's kept list
+       first, then fills with old ones, in ascending position. Overflow is flagged whenever a segment is
+       dropped.
+     - ``test_window::test_window_new_tracks``, ``compactor`` unit tests
+   * - H3
+     - Releases 24 cycles apart. F-1's row 7 is selected about 22 cycles after F-1's compactor done and its
+       marks are written after that, while F's seen bits were planned before F's selects and the halo
+       candidates arrive only in the first select cycle. A re-found track on F-1's eighth inner segment is not
+       seen and is reported twice.
+     - High
+     - Every seen bit of F is formed in one stage in the cycle of F's halo, and the selects start in the
+       cycle after. The linker asserts that F-1's last mark write comes before F's seen stage
+       (``MarksBeforeSeen``).
+     - ``test_window_cases::test_window_floor_last_inner``, ``linker`` unit test ``union_eighth_row``
+   * - H4
+     - A neighbour's lane 4 is zero-filled in F-1 and OK in F. Its packet for F says every lane is OK, but
+       its band comes from a union that lacks F-1's half of superlayer 4, so a crossing track's outer segment
+       is missing and the halo counts as complete with nothing logged.
+     - Low
+     - With a union the lane-OK bit sent for a superlayer is set only when its lane was OK in both frames.
+       The hit window keeps the kept frame's lane codes.
+     - ``test_window_cases::test_window_share_lane_ok``, ``hit_window`` unit tests
