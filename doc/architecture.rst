@@ -557,21 +557,22 @@ Planned budget from the anchor trailer at the port:
      - 6
    * - Compactor, old-segment test
      - 4
-   * - Linker, seen stage, halo wait, 8 reads, RAM, SECDED, window tests, first of 16 matches from the last two rows
-     - 26
+   * - Linker, halo wait, 8 reads, RAM, SECDED, seen stage beside the window tests, first of 16 matches
+       from the last two rows
+     - 25
    * - Fitter, 16 tracks, 8 cycles from a match to its track (each product in four pieces), done with the
        last track
      - 23
    * - Formatter and FIFO
      - 24
-   * - Total, L = 155
-     - 155 planned
+   * - Total
+     - 154 planned, L = 155
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
-The large build has no cycle to spare. A frame with 16 matches from its last two inner rows, an input-loss
-gap record and its release 40 cycles after the anchor has its fitter done in the cycle before the formatter
-launches it, so any cycle added between the compactor and the formatter makes such a frame late. The small
-build, whose finder is 8 cycles shorter, has 8 cycles to spare.
+The large build has one cycle to spare. A frame with 16 matches from its last two inner rows, an input-loss
+gap record and its release 40 cycles after the anchor has its fitter done two cycles before the formatter
+launches it, so a second cycle added between the compactor and the formatter would make such a frame late.
+The small build, whose finder is 8 cycles shorter, has 9 cycles to spare.
 
 Segment sharing
 ---------------
@@ -609,8 +610,9 @@ cycles after the pairers' done, and the halo ``HALO_STEP`` = 18 cycles after it,
        C + 13 (last beat in C + 11) is the last to take part
    * - C + 14
      - ``halo_valid_o`` of both receive ports with the frame's halos (``HALO_DELAY``)
-   * - C + 15 on
-     - The linker's window tests of the frame, one inner row a cycle, after its seen stage in C + 14
+   * - C + 14 on
+     - The linker's seen stage (C + 14 only) and its window tests of the frame, one inner row a cycle, with
+       the selects one cycle after each window test
 
 .. list-table::
    :header-rows: 1
