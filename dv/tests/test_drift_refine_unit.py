@@ -13,10 +13,14 @@ from fsymodel import frame as F
 from fsymodel import params as P
 from fsymodel import tracks as T
 
+import pkg_layout
+import unit_schedule
+
 TOPLEVEL = "fsy_drift_refine"
 BUILDS = ["large", "small"]
 
 BUILD = P.BUILDS[os.environ.get("FSY_BUILD", "large")]
+PACKAGE = pkg_layout.load(BUILD.name)
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 CLOCK_NS = 2
 BANKS = 2
@@ -25,7 +29,7 @@ RESET_CYCLES = 4
 
 # Frame schedule in cycles
 FRAME_CYCLES = 32
-LIST_DELAY = BUILD.slopes + 16
+LIST_DELAY = unit_schedule.compactor_done(BUILD)
 DONE_DELAY = 12
 FIRST_RELEASE = 4
 WATCHDOG_CYCLES = 2000
@@ -43,10 +47,6 @@ CORR_W = 6
 CORR_FIELD_W = CORR_W + 1
 RSEG_CORR_W = 2 * CORR_FIELD_W
 INDEX_W = 3
-CFG_W = 47
-CTL_TABLE_BANK_LSB = CFG_W
-CTL_MASK_BANK_LSB = CFG_W + 1
-CTL_SLOT_LSB = CFG_W + 2
 
 
 def read(signal):
@@ -63,20 +63,6 @@ def pack_fields(fields):
         word |= (int(value) & ((1 << width) - 1)) << low
         low += width
     return word
-
-
-def pack_cfg(cfg):
-    fields = [(cfg["share_ctrl"], 3), (cfg["refine_on"], 1), (cfg["track_on"], 1),
-              (cfg["slope_tol"], 4), (cfg["filter_min"], 3), (cfg["bleed"], 2),
-              (cfg["dead_credit"], 3)]
-    fields += [(value, 4) for value in cfg["region_min"]]
-    fields += [(value, 3) for value in cfg["sl_min"]]
-    return pack_fields(fields)
-
-
-def pack_ctl(cfg, slot, mask_bank, table_bank):
-    return (slot << CTL_SLOT_LSB | mask_bank << CTL_MASK_BANK_LSB
-            | table_bank << CTL_TABLE_BANK_LSB | pack_cfg(cfg))
 
 
 def pack_segment(segment, valid=True):
@@ -163,7 +149,8 @@ class Frame:
     number: int
     slot: int
     bank: int
-    ctl: int
+    release_ctl: int
+    list_ctl: int
     entries: int
     lists: int
     counts: list
@@ -175,13 +162,17 @@ class Frame:
 
 
 def plan_frames(rng, tables):
-    """Frames with timed tracks and noise, one with refinement off and one without entries."""
+    """Frames with timed tracks and noise, one with refinement off and one without entries.
+
+    Two frames run in two-frame mode, the second with its union formed, so that every field of
+    the frame control passes through the unit.
+    """
     shapes = [
         dict(tracks=4, refine=True, timed=True),
         dict(tracks=8, refine=True, timed=True),
         dict(tracks=8, refine=False, timed=True),
-        dict(tracks=8, refine=True, timed=True, inefficiency=0.15),
-        dict(tracks=6, refine=True, timed=False),
+        dict(tracks=8, refine=True, timed=True, inefficiency=0.15, two_frame=True),
+        dict(tracks=6, refine=True, timed=False, two_frame=True, union=True),
         dict(tracks=8, refine=True, timed=True),
         dict(tracks=0, refine=True, timed=True),
     ]
@@ -195,6 +186,8 @@ def plan_frames(rng, tables):
         entries = timed.entries if shape["timed"] else None
         cfg = P.default_config()
         cfg["refine_on"] = shape["refine"]
+        if shape.get("two_frame"):
+            cfg["window_ctrl"] = P.window_ctrl(pos_tol=number % 4, phi_tol=3)
         result = F.run_frame(timed.hits, table, cfg, tracking=False, entries=entries)
 
         # Pad every region to eight indexes
@@ -210,7 +203,9 @@ def plan_frames(rng, tables):
         slot = number % SLOTS
         frames.append(Frame(
             number=number, slot=slot, bank=bank,
-            ctl=pack_ctl(cfg, slot, bank, 1 - bank),
+            release_ctl=pkg_layout.frame_ctl(PACKAGE, cfg, slot, bank, 1 - bank),
+            list_ctl=pkg_layout.frame_ctl(PACKAGE, cfg, slot, bank, 1 - bank,
+                                          union_formed=shape.get("union", False)),
             entries=pack_entries(rng, entries),
             lists=pack_lists(rng, result.region_lists),
             counts=[len(kept) for kept in result.region_lists],
@@ -310,10 +305,11 @@ class Reader:
 async def test_corrections_at_done(dut):
     """Every index of every region reads the model's corrections from the cycle of done_o.
 
-    Seven frames are released 32 cycles apart, each with its compactor done one finder cycle
-    per pattern plus 16 cycles after its release, as at the top level. The frames alternate
-    between the two table banks, with the other bank as the road bank, and cover refinement
-    off, a frame without entries and an empty frame. In the cycle of each done_o all three
+    Seven frames are released 32 cycles apart, each with its compactor done in the cycle that
+    the top level gives it. The frames alternate between the two table banks, with the other
+    bank as the road bank, and cover refinement off, a frame without entries, an empty frame
+    and two-frame mode with and without a union. done_o must carry the control of the
+    compactor's done. In the cycle of each done_o all three
     regions read index 7, written last, and then the other seven indexes in the following
     cycles, one region index order per region. After the last frame every slot is read again.
     """
@@ -323,6 +319,7 @@ async def test_corrections_at_done(dut):
     for frame in frames:
         dut._log.info(f"frame {frame.number}: slot {frame.slot}, bank {frame.bank}, kept {frame.counts}, "
                       f"{frame.refined} superlayer segments refined by the model")
+    dut._log.info(f"{BUILD.name} build: compactor's done {LIST_DELAY} cycles after each release")
     await start(dut, tables)
 
     releases = {frame.release: frame for frame in frames}
@@ -342,7 +339,8 @@ async def test_corrections_at_done(dut):
             assert cycle == frame.list_done + DONE_DELAY, \
                 f"frame {frame.number}: done_o in cycle {cycle - frame.list_done} after the compactor's done"
             ctl = read(dut.ctl_o)
-            assert ctl == frame.ctl, f"frame {frame.number}: ctl_o {ctl:#x}, expected {frame.ctl:#x}"
+            assert ctl == frame.list_ctl, \
+                f"frame {frame.number}: ctl_o {ctl:#x}, expected {frame.list_ctl:#x}"
             reader.add(frame, "at done")
             dut._log.info(f"frame {frame.number}: done_o in cycle {DONE_DELAY} after the compactor's done, "
                           "reading from this cycle")
@@ -351,12 +349,12 @@ async def test_corrections_at_done(dut):
         dut.release_i.value = int(cycle in releases)
         if cycle in releases:
             frame = releases[cycle]
-            dut.release_ctl_i.value = frame.ctl
+            dut.release_ctl_i.value = frame.release_ctl
             dut.entries_i.value = frame.entries
         dut.list_done_i.value = int(cycle in list_dones)
         if cycle in list_dones:
             frame = list_dones[cycle]
-            dut.list_ctl_i.value = frame.ctl
+            dut.list_ctl_i.value = frame.list_ctl
             dut.list_i.value = frame.lists
         reader.drive()
 
