@@ -19,10 +19,14 @@ from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel.stream import LATENCY
 
+import pkg_layout
+import unit_schedule
+
 TOPLEVEL = "fsy_record_fmt"
 BUILDS = ["large", "small"]
 
 BUILD = P.BUILDS[os.environ.get("FSY_BUILD", "large")]
+PACKAGE = pkg_layout.load(BUILD.name)
 CLOCK_NS = 2
 TIME_MASK = 0xFFFF
 SLOTS = 8
@@ -30,10 +34,10 @@ SLOTS = 8
 # Start the cycle counter close to its wrap, so that some frames straddle it
 NOW_START = 0xFF00
 
-# Compactor done after the release, and the halo after the compactor
-COMPACT_DELAY = BUILD.slopes + 16
-HALO_DELAY = 15
-PAIR_AND_COMPACT = 9
+# Unit strobes after the release
+RELEASE_TO_SEG = unit_schedule.suppressors_done(BUILD)
+RELEASE_TO_COMPACT = unit_schedule.compactor_done(BUILD)
+RELEASE_TO_HALO = unit_schedule.halo(BUILD)
 LATE_FIT_DELAY = 30
 
 # Halo states of one edge: receive enable, present, complete, cause
@@ -46,13 +50,11 @@ HALO_STATES = {
 }
 
 # Field places of the packed ports
-CTL_TRACK_ON = 4
-CTL_RECEIVE = 1
-CTL_TABLE_BANK = 47
-CTL_MASK_BANK = 48
-CTL_SLOT = 49
-HALO_W = 100
-BAND_BITS = 96
+CTL_W = PACKAGE.width("frame_ctl_t")
+HALO_W = PACKAGE.width("halo_t")
+HALO_PAIR_W = PACKAGE.width("halo_pair_t")
+BAND_BITS = PACKAGE["BAND_BITS"]
+UNION_BIT = 63
 BEAT_LAST = 68
 BEAT_USER = 64
 
@@ -81,6 +83,8 @@ class Frame:
     tracks: int = 0
     wait: int = 0
     track_on: bool = True
+    union: bool = False
+    two_frame: bool = False
     restart: bool = False
     gap: tuple = None
     link_overflow: bool = False
@@ -106,11 +110,11 @@ class Frame:
 
     @property
     def compact(self):
-        return self.release + COMPACT_DELAY
+        return self.release + RELEASE_TO_COMPACT
 
     @property
     def halo_cycle(self):
-        return self.compact + HALO_DELAY
+        return self.release + RELEASE_TO_HALO
 
     @property
     def link_cycle(self):
@@ -157,8 +161,13 @@ def random_band(rng):
     return band
 
 
-def plan_frames(rng):
-    """The frames, in release order, with anchors and releases placed."""
+def plan_frames(rng, invert_union=False):
+    """The frames, in release order, with anchors and releases placed.
+
+    Frames from the restart on run in two-frame mode, and those that follow their previous
+    frame's number have the union formed. With invert_union every frame runs in two-frame mode
+    and the union flag of each frame is the opposite.
+    """
     frames = [
         Frame(0x0001_2340, ("complete", "complete"), "next", tracks=3,
               lane_code=[0, 0, 1, 0, 7, 0], lane_seq=[False, True] + [False] * 4),
@@ -178,6 +187,14 @@ def plan_frames(rng):
         Frame(0x0000_0010, ("complete", "complete"), "late", tracks=16, wait=3, mask_bank=1),
     ]
 
+    # Form the union where a frame follows the one before in two-frame mode
+    two_frame = False
+    for previous, frame in zip([None] + frames, frames):
+        two_frame = two_frame or frame.restart
+        follows = previous is not None and frame.number == previous.number + 1
+        frame.two_frame = two_frame or invert_union
+        frame.union = (two_frame and follows and not frame.restart) != invert_union
+
     # Give each frame its counts, tracks and bands
     for index, frame in enumerate(frames):
         frame.slot = index % SLOTS
@@ -195,7 +212,7 @@ def plan_frames(rng):
     previous = None
     for frame in frames:
         frame.anchor = anchor
-        frame.release = anchor + 8 + frame.wait
+        frame.release = anchor + unit_schedule.RELEASE_LAG + frame.wait
         while previous is not None and (frame.release < previous.release + 24
                                         or frame.anchor < previous.anchor + 32
                                         or frame.link_cycle <= previous.fit_cycle):
@@ -208,12 +225,16 @@ def plan_frames(rng):
     return frames
 
 
-def ctl_word(frame):
+def ctl_word(frame, union=None):
+    """Frame control of a unit strobe; the aligner's release carries the union flag clear."""
     receive = sum(int(HALO_STATES[state][0]) << edge for edge, state in enumerate(frame.halos))
-    cfg = pack([(0, 1), (receive, 2), (0, 1), (frame.track_on, 1), (7, 4), (2, 3), (2, 2), (2, 3)]
-               + [(8, 4)] * P.REGIONS + [(4, 3)] * P.SUPERLAYERS)
-    return (cfg | frame.table_bank << CTL_TABLE_BANK | frame.mask_bank << CTL_MASK_BANK
-            | frame.slot << CTL_SLOT)
+    cfg = P.default_config()
+    cfg["share_ctrl"] = receive << 1
+    cfg["track_on"] = frame.track_on
+    if frame.two_frame:
+        cfg["window_ctrl"] = P.window_ctrl()
+    return pkg_layout.frame_ctl(PACKAGE, cfg, frame.slot, frame.mask_bank, frame.table_bank,
+                                union_formed=frame.union if union is None else union)
 
 
 def info_word(frame):
@@ -249,7 +270,7 @@ def expected_status(frame):
         tracking_off=not tracking, restart=frame.restart, sl_count=frame.sl_count,
         region_count=frame.region_count, track_count=frame.tracks if tracking else 0,
         table_bank=frame.table_bank, mask_bank=frame.mask_bank,
-        halo_complete=[HALO_STATES[state][2] for state in frame.halos])
+        halo_complete=[HALO_STATES[state][2] for state in frame.halos], union_formed=frame.union)
 
 
 def expected_summary(frame):
@@ -291,8 +312,8 @@ def schedule(frames):
         link_flags = pack([(frame.tracks, 5), (frame.link_overflow, 1), (frame.road_sec, 1),
                            (frame.road_ded, 1)]) if frame.track_on else 0
         fit_flags = pack([(frame.coef_sec, 1), (frame.coef_ded, 1)]) if frame.track_on else 0
-        put(frame.release, "release", (ctl, info_word(frame)))
-        put(frame.compact - PAIR_AND_COMPACT, "seg",
+        put(frame.release, "release", (ctl_word(frame, union=False), info_word(frame)))
+        put(frame.release + RELEASE_TO_SEG, "seg",
             (ctl, pack([(count, 7) for count in frame.sl_count])))
         put(frame.compact, "region",
             (ctl, pack([(count, 4) for count in frame.region_count]
@@ -366,8 +387,8 @@ class Bench:
         if "halo" in given:
             dut.halo_ctl_i.value, dut.halo_i.value = given["halo"]
         elif self.scramble is not None:
-            dut.halo_ctl_i.value = int(self.scramble.integers(0, 1 << 52, dtype=np.uint64))
-            dut.halo_i.value = int.from_bytes(self.scramble.bytes(25), "little")
+            dut.halo_ctl_i.value = int(self.scramble.integers(0, 1 << CTL_W, dtype=np.uint64))
+            dut.halo_i.value = int.from_bytes(self.scramble.bytes(HALO_PAIR_W // 8), "little")
         if "link" in given:
             dut.link_ctl_i.value, dut.link_flags_i.value = given["link"]
         if "track" in given:
@@ -437,9 +458,24 @@ def compare_summaries(frames, summaries):
     return errors
 
 
-async def check_frames(dut, scramble=None):
+def compare_union(log, frames, seen, summaries):
+    """Return the frames whose status beat 1 bit 63 differs from their union flag."""
+    errors = []
+    for frame, summary in zip(frames, summaries):
+        beat = seen.get(frame.entry + 1, (0,))[0]
+        bits = (beat >> UNION_BIT & 1, summary[5] >> UNION_BIT & 1)
+        if bits != (int(frame.union),) * 2:
+            errors.append(f"frame {frame.number:#x} slot {frame.slot}: union flag {int(frame.union)}, "
+                          f"status beat 1 bit 63 is {bits[0]} on beat_o and {bits[1]} on status_o")
+    unions = sum(frame.union for frame in frames)
+    log.info(f"union flag set on {unions} frames and clear on {len(frames) - unions}, "
+             f"{len(frames) - len(errors)} with bit 63 as expected")
+    return errors
+
+
+async def check_frames(dut, scramble=None, invert_union=False):
     rng = np.random.default_rng(53)
-    frames = plan_frames(rng)
+    frames = plan_frames(rng, invert_union)
     events = schedule(frames)
     last_cycle = max(max(expected_beats(frame)) for frame in frames)
     dut._log.info(f"{BUILD.name} build, {len(frames)} frames, "
@@ -453,6 +489,7 @@ async def check_frames(dut, scramble=None):
 
     errors = compare_packets(dut._log, frames, bench.beats)
     errors += compare_summaries(frames, bench.summaries)
+    errors += compare_union(dut._log, frames, bench.beats, bench.summaries)
     if bench.late:
         errors.append(f"late_o in cycles {bench.late}")
     for text in errors[:20]:
@@ -465,8 +502,9 @@ async def test_halo_then_fit_next_cycle(dut):
     """Halo complete bits and causes reach the packet when the fitter is done right after the halo.
 
     Frames alternate between a fitter done in the cycle after the halo strobe and one many cycles
-    later, across every halo state, tracking off, input-loss gap records, track overflow and error
-    flags, with the cycle counter wrapping and two slots reused. Every beat on beat_o must be the one
+    later, across every halo state, tracking off, input-loss gap records, track overflow, error
+    flags and two-frame mode with and without the union, with the cycle counter wrapping and two
+    slots reused. Every beat on beat_o must be the one
     the record layouts give, in the cycle the latency gives, and no frame may be late.
     """
     await check_frames(dut)
@@ -480,3 +518,14 @@ async def test_halo_sampled_at_strobe(dut):
     strobe, must give the same packets and summaries.
     """
     await check_frames(dut, np.random.default_rng(530))
+
+
+@cocotb.test()
+async def test_union_flag_in_status(dut):
+    """Status beat 1 bit 63 follows the union flag of the suppressors' control.
+
+    The same frames as above, all in two-frame mode, with the union flag of every frame inverted,
+    so that each frame gives bit 63 both set and clear across the tests. The release control
+    carries the flag clear, as the aligner gives it.
+    """
+    await check_frames(dut, invert_union=True)
