@@ -16,6 +16,12 @@ two-state initial state, run with assertions on and fixed seeds, and stop throug
 design hangs. The finder and suppressor, the road linker, the output FIFO and the error log also have unit
 testbenches.
 
+A unit testbench that drives ``frame_ctl_t`` or another packed port by hand packs it with the layout read from
+the shared package of the build it runs (``dv/tb/pkg_layout.py``), so that a field added to the package moves
+the testbench with it. It places the unit strobes of a frame with ``dv/tb/unit_schedule.py``, which counts
+from the model's send cycle and takes ``SEND_LAST_STEP``, ``COMPACT_STEPS`` and ``HALO_DELAY`` from the
+package. Expected values still come from the model.
+
 Running the tests
 -----------------
 
@@ -538,12 +544,14 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
    * - ``test_drift_refine_unit`` (toplevel ``fsy_drift_refine``)
      - ``test_corrections_at_done``
      - The refinement unit alone: every correction read from the cycle of its done, as the architecture
-       guide allows, against the model (mutation row M33)
+       guide allows, against the model, and the frame control of the compactor's done on ``ctl_o`` with
+       two-frame fields and the union flag (mutation row M33)
    * - ``test_record_fmt_unit`` (toplevel ``fsy_record_fmt``)
-     - ``test_halo_then_fit_next_cycle``, ``test_halo_sampled_at_strobe``
+     - ``test_halo_then_fit_next_cycle``, ``test_halo_sampled_at_strobe``, ``test_union_flag_in_status``
      - The record formatter alone with every halo state, a fitter done in the cycle after the halo strobe
        and random halo ports between strobes, every beat against the model's record encoders (mutation row
-       M53)
+       M53). Status beat 1 bit 63 is set exactly for the frames whose suppressors' control carries the
+       union flag, and each frame is run both with and without it
 
 The ring's figure holds for events whose tracks lie at least 12 wires apart. Denser events lose tracks that
 the model loses too: crossing tracks near an edge merge into one segment or take each other's road window,
