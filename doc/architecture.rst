@@ -339,10 +339,11 @@ also with ``refine_on`` clear or an empty list, so an index past the end of a li
 refined.
 
 The frame's set is read for the last time in cycle 9. Release to ``list_done_i`` takes one finder cycle per
-pattern plus 16, which is 32 cycles in the large build and 24 in the small build, as measured at the top level.
-A set is therefore in use for R = 41 cycles after its release (33 in the small build), and the unit keeps
-ceil((R + 1) / 24) = 2 sets. A set is written again two releases later, at least 48 cycles after, so you can
-lengthen the path up to the compactor by 6 cycles before a third set is needed. The assertion
+pattern plus 18 (the hit window and the compactor's old-segment stage included), which is 34 cycles in the
+large build and 26 in the small build. A set is therefore in use for R = 43 cycles after its release (35 in
+the small build), and the unit keeps ceil((R + 1) / 24) = 2 sets. A set is written again two releases later,
+at least 48 cycles after, so you can lengthen the path up to the compactor by 4 more cycles before a third set
+is needed. The assertion
 ``SetOverwritten`` fails if it grows further.
 
 The correction table holds 8 slots x 3 regions x 8 indexes of ``rseg_corr_t`` in flops (2,688 bits). It is

@@ -31,8 +31,8 @@ module fsy_drift_refine
 );
 
   // Size the sets from the schedule. Release to the compactor's done takes one finder cycle per
-  // pattern plus 16, and a frame's set is last read two cycles after its last issue.
-  localparam int unsigned LIST_DELAY = SLOPES + 16;
+  // pattern plus 18, and a frame's set is last read two cycles after its last issue.
+  localparam int unsigned LIST_DELAY = SLOPES + 18;
   localparam int unsigned LOOKUP_DELAY = 2;
   localparam int unsigned SET_HOLD = LIST_DELAY + SEG_CAP - 1 + LOOKUP_DELAY;
   localparam int unsigned SETS = (SET_HOLD + RELEASE_FLOOR) / RELEASE_FLOOR;
