@@ -109,7 +109,12 @@ Weaknesses
        queued window's completions arrived at most 2 cycles before it opened. After a time-out close the next
        frame's completions can be held longer than that, so the two cases are not proved impossible there.
        The aligner asserts both in every simulation (``QueuedLaneCompletesOnce`` and
-       ``ThirdWindowWhileQueued``), and no test has made either fail. Found by reasoning.
+       ``ThirdWindowWhileQueued``). ``test_queued_third_window`` reaches the second case on the small build
+       with lanes 3 to 5 sending 14 cycles behind lanes 0 to 2 and LANE_TIMEOUT 8, so that each half of a frame
+       makes a window of its own. The queue then grows on the release floor, frame 403's first half meets the
+       open rule while frame 402's second half is queued, and the block releases frame 403 once with all six
+       lanes OK where the specification releases each half. No test within the input contract has made either
+       assertion fail. Found by reasoning.
    * - Spy reads between a freeze and the next judgement are checked against the specification
      - The model judges a frame at its release and the block at its summary, so ``test_spy`` compares the
        reads between a freeze and the judgement of the next frame that an arm or request reaches with the
