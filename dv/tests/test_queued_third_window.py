@@ -38,7 +38,7 @@ class test_queued_third_window(QueuedWindowTest):
     Each lane unlocks 8 cycles after its trailer, so each half of a frame opens and closes a
     window of its own and windows close 14 and 18 cycles apart. Releases keep to the 24-cycle
     floor, so from the fourth window on each window closes before the previous frame leaves.
-    The sixth window's completions then meet the open rule while the fifth is queued.
+    Frame 403's first half then meets the open rule while frame 402's second half is queued.
     Expected to fail: the aligner keeps one queued window and opens the next one late.
     """
 
