@@ -292,13 +292,15 @@ Sector frame assembly
 The completion cycle of a lane frame is the cycle its trailer is sampled. The aligner collects completions
 in *windows*, one per sector frame.
 
-1. Opening. No window is open and the previous one closed in an earlier cycle. Let H be the lanes that hold
+1. Opening. No window is open and the previous one was handed over (see Queued window) in an earlier cycle.
+   Let H be the lanes that hold
    a completion and N the number of lanes that are locked or in H. The window opens in the first cycle in
    which H is not empty and holds at least ceil(N / 2) lanes. Lane events of a cycle (beats, completions,
    time-outs) count in that cycle.
 2. Reference. Sort the oldest held completion of every lane in H by completion cycle, then by lane. The
    reference cycle ``t_ref`` is the completion cycle of entry number ceil(N / 2) of that list, with N taken in
-   the opening cycle. It equals the opening cycle unless the window opened because lanes timed out.
+   the opening cycle. It equals the opening cycle unless the window opened because lanes timed out or
+   opened after the hand-over of a queued window.
 3. Waiting. The lanes locked or in H at the opening are waited for.
 4. Closing. The window closes in the first cycle, not earlier than the opening, in which every waited lane
    holds a completion or is no longer locked, and at the latest 8 cycles after the opening.
@@ -358,10 +360,39 @@ positive, an input-loss gap record names the frames from the expected number to 
 through 0) and is sent ahead of the frame's status record. If d is negative the status record sets
 ``restart`` and no gap is sent. Neither happens when the expected number is unknown.
 
-The frame is released after its close, at least 24 cycles after the previous release, and normally within 6
-cycles of the close. A frame uses the register values in force at its release: a register write whose
-response is given 8 or more cycles before a window closes applies to that frame, and a write whose response
-is given after the close does not.
+The frame is released at its close, or 24 cycles after the previous release if that is later. Release
+cycles are counted on the time base of the completion cycles, so the block's internal release strobe, which
+follows a fixed number of cycles later, does not appear in the rules of this specification. A frame uses the
+register values in force at its release: a register write whose response is given 8 or more cycles before a
+window closes applies to that frame, and a write whose response is given after the close does not.
+
+Queued window
+^^^^^^^^^^^^^
+
+Every closed window is *handed over* to the frame decision, which takes its completions from the lanes and
+releases the frame. The block keeps at most one closed window waiting for its hand-over. Let r be the release
+cycle of the previous frame, the last one that an earlier window released. The hand-over comes in the later
+of the close and r + 5, or at the close when no frame has been released since reset. A window whose
+hand-over comes after its close is *queued*. That happens when the window closes before r + 5, that is
+while the previous frame waits for its release or within 4 cycles after it.
+
+A queued window is complete at its close. The completions it takes, its lane codes (LATE and pending codes
+included), its sector number and its anchor are decided at the close as for any other window. Its release
+follows 24 cycles after r, as the release rule gives. Until the hand-over the following holds:
+
+* No window opens. Completions that arrive meanwhile stay held in their lanes and count toward H, and
+  toward N, only from the cycle after the hand-over, when the opening rule is applied again.
+* The completions that the queued window takes still count as held for the lane receiver's overrun rule. A
+  header in the hand-over cycle counts them, and a header in the cycle after it no longer does.
+
+The window that opens after a hand-over follows rules 1 to 4 with N and H taken in its opening cycle. Its
+reference cycle comes from the completion cycles of the held completions, so it can lie before the opening
+cycle, and a completion held from earlier than ``t_ref`` - 8 is SKEWED. The close still comes at the latest
+8 cycles after the opening, not after ``t_ref``.
+
+Within the input contract, with every lane delivering, no window is queued. A window is queued after lane
+time-outs, or when lanes send a frame so far apart that each group of lanes closes a window of its own.
+Then the completions of two such groups can wait through a hand-over and be taken by one window.
 
 Frame processing
 ----------------
