@@ -14,6 +14,8 @@ from . import share as SH
 HUNT, RECEIVE, IDLE = "hunt", "receive", "idle"
 SKEW_WINDOW = 8
 RELEASE_FLOOR = 24
+# A queued window is handed over this many cycles after the previous release
+HANDOVER_DELAY = 5
 CADENCE_MIN = 26
 LATENCY = 155
 RELEASE_RESERVE = 40
@@ -49,6 +51,7 @@ class LaneReceiver:
         self.time_beats = 0
         self.last_beat = None
         self.held = deque()
+        self.queued_until = None
         self.pending = None
         self.late_discard = False
         self.previous_good = None
@@ -101,7 +104,7 @@ class LaneReceiver:
             return
         time_beats = self.good_header(beat, cycle)
         if time_beats is not None:
-            if len(self.held) == 2:
+            if self.waiting(cycle) == 2:
                 self.count("overrun", cycle)
                 self.hunt(R.LANE_OVERRUN)
             else:
@@ -111,6 +114,11 @@ class LaneReceiver:
         elif self.state == IDLE:
             self.count("crc", cycle)
             self.hunt(R.LANE_CRC)
+
+    def waiting(self, cycle):
+        """Completions not yet taken, a queued window's one included until its hand-over."""
+        queued = self.queued_until is not None and cycle <= self.queued_until
+        return len(self.held) + int(queued)
 
     def complete(self, cycle):
         header, trailer = self.beats[0], self.beats[-1]
@@ -183,6 +191,7 @@ class Released:
     kept: KeptFrame = None
     two_frame: bool = False
     union: bool = False
+    handover: int = None
 
 
 class Aligner:
@@ -192,7 +201,7 @@ class Aligner:
         self.receivers = receivers
         self.build = build
         self.window = None
-        self.last_close = None
+        self.handover = None
         self.last_release = None
         self.expected = None
         self.kept = None
@@ -209,8 +218,8 @@ class Aligner:
     def step(self, cycle):
         """Open and close windows; return a Released frame or None."""
         lanes = self.receivers
-        if self.window is None and (self.last_close is None
-                                    or self.last_close < cycle):
+        if self.window is None and (self.handover is None
+                                    or self.handover < cycle):
             holding = [r.lane for r in lanes if r.held]
             counted = {r.lane for r in lanes if r.locked} | set(holding)
             half = -(-len(counted) // 2)
@@ -228,8 +237,13 @@ class Aligner:
     def close(self, cycle):
         _, reference, waited = self.window
         self.window = None
-        self.last_close = cycle
+        self.handover = self.handover_cycle(cycle)
         taken = {r.lane: r.held.popleft() for r in self.receivers if r.held}
+
+        # Keep a queued window's completions counted in their lanes until the hand-over
+        if self.handover > cycle:
+            for lane in taken:
+                self.receivers[lane].queued_until = self.handover
         skewed = {l for l, c in taken.items()
                   if c.cycle < reference - SKEW_WINDOW}
         numbers = [(taken[l].frame, l) for l in sorted(taken)
@@ -301,11 +315,18 @@ class Aligner:
                             restart, gap, hits, late, entries=entries,
                             send_cycle=SH.send_cycle(self.build, release),
                             deadline=SH.deadline_cycle(self.build, release),
-                            raw_hits=hits, kept=self.kept)
+                            raw_hits=hits, kept=self.kept,
+                            handover=self.handover)
 
         # Keep this frame's raw hits for the next release
         self.kept = KeptFrame(number, hits, list(codes))
         return released
+
+    def handover_cycle(self, close):
+        """The close, or the queued window's hand-over after the previous release."""
+        if self.last_release is None:
+            return close
+        return max(close, self.last_release + HANDOVER_DELAY)
 
     def form_union(self, released, cfg):
         """Decide F's union from its WINDOW_CTRL snapshot and count it.
