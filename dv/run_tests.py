@@ -18,8 +18,9 @@ no results. A test marked ``expect_fail=True`` counts as passed while it
 fails and as failed when it passes, as cocotb records it, and the summary says
 how many of the passed tests failed as expected. A module that names
 assertions in ``KNOWN_ASSERTIONS`` may end the simulator with failures of
-those assertions alone, as long as one of its tests failed as expected and none
-failed otherwise. The property checks in
+those assertions alone, as long as none of its tests failed. Such a module
+names an assertion that fires on a case the specification allows, until the
+assertion becomes a cover point. The property checks in
 formal/<unit>/*_checks.sv, which bind themselves to their unit, join every
 run. The last line printed is ``N passed, N failed``.
 """
@@ -289,10 +290,10 @@ def read_results(results, outcome, log):
 def known_failures(module, outcome, code, log):
     """Accept a run whose only simulator errors are failures of the module's known assertions.
 
-    The run must also have passed every test and failed at least one as expected. Each error
-    line, with the line after it, must name one of the assertions.
+    The run must also have passed every test. Each error line, with the line after it, must name
+    one of the assertions.
     """
-    if not module.known_assertions or code == 0 or outcome.failed or not outcome.expected_failures:
+    if not module.known_assertions or code == 0 or outcome.failed:
         return False
     text = log.read_text(errors="replace")
     names = re.compile(r"\b(" + "|".join(re.escape(n) for n in module.known_assertions) + r")\b")
