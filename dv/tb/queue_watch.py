@@ -37,10 +37,10 @@ class AlignerWatch:
 
 
 def model_queued(expected):
-    """Released frames whose window closed before the previous frame's release."""
+    """(previous frame, queued frame) of every window that the model hands over after its close."""
     released = [r for r, _, _ in expected.frames]
     return [(before, after) for before, after in zip(released, released[1:])
-            if after.close <= before.release]
+            if after.handover > after.close]
 
 
 class QueuedWindowTest(FsyTest):
@@ -71,11 +71,17 @@ class QueuedWindowTest(FsyTest):
                              f"beat {self.relative(queued, start)}, pulses {offset} cycles behind the model")
         for before, after in model_queued(expected):
             self.logger.info(f"model: frame {after.frame:#x} closes in cycle {after.close - start}, "
-                             f"frame {before.frame:#x} leaves in cycle {before.release - start}")
+                             f"frame {before.frame:#x} leaves in cycle {before.release - start}, "
+                             f"hand-over in cycle {after.handover - start}")
         for released, status, _ in expected.frames:
             self.logger.info(f"frame {status.frame:#x}: close {released.close - start}, release "
                              f"{released.release - start}, anchor {released.anchor - start}, "
                              f"codes {status.lane_code}")
+
+        # Compare the queue with the model's hand-overs
+        planned = [(after.close, after.handover) for _, after in model_queued(expected)]
+        assert queued == planned, (f"aligner queue {self.relative(queued, start)}, model "
+                                   f"{self.relative(planned, start)}")
         return expected, queued, start
 
     @staticmethod

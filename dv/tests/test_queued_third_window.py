@@ -11,7 +11,8 @@ from queue_watch import FIRST, QueuedWindowTest, model_queued
 
 BUILDS = ["small"]
 
-# The aligner asserts the known issue's case, which this module reaches on purpose
+# The aligner still asserts that no window opens beside a queued one, which this module reaches on
+# purpose. The case is specified, so the assertion stays named here until it becomes a cover point.
 KNOWN_ASSERTIONS = ("ThirdWindowWhileQueued",)
 
 SKEWED_GROUP = (3, 4, 5)
@@ -31,15 +32,16 @@ def skewed_group_plan(test, count, skew, seed):
     return plan
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_queued_third_window(QueuedWindowTest):
     """Lanes 3 to 5 send every frame 14 cycles behind lanes 0 to 2, with LANE_TIMEOUT 8.
 
     Each lane unlocks 8 cycles after its trailer, so each half of a frame opens and closes a
     window of its own and windows close 14 and 18 cycles apart. Releases keep to the 24-cycle
-    floor, so from the fourth window on each window closes before the previous frame leaves.
-    Frame 403's first half then meets the open rule while frame 402's second half is queued.
-    Expected to fail: the aligner keeps one queued window and opens the next one late.
+    floor, so from the fourth window on each window closes before the previous frame leaves and
+    is queued. Frame 403's first half completes while frame 402's second half is queued, so it
+    waits in its lanes until the hand-over and shares one window with the second half. The
+    aligner's closes and hand-overs, the records and the counters must match the model.
     """
 
     LANE_TIMEOUT = 8

@@ -14,6 +14,7 @@ from fsymodel import stream as S
 import fsy_regs as RG
 import share_ports as SP
 import track_stimulus as TS
+from queue_watch import AlignerWatch
 from scoreboard import split_packets
 
 BUILDS = ["large", "small"]
@@ -422,10 +423,10 @@ class test_share_spy_request_after_queued_close(test_share_spy_halo_on_floor):
     """A spy request answered 5 cycles after the close of a window that the aligner queued.
 
     The run and checks are the halo test's. Frame T+2 of each group closes in the cycle in which
-    T+1 is released on the floor in the small build, so its window is queued and handed over only
-    after that release, and 3 cycles after that release in the large build. SPY_REQUEST is
-    answered 5 cycles after T+2's close, so it must freeze T+3, and each capture's halo rows and
-    SPY_FRAME must be those of T+3.
+    T+1 is released on the floor in the small build and 3 cycles after that release in the large
+    build, so in both builds its window is queued and handed over 5 cycles after that release.
+    SPY_REQUEST is answered 5 cycles after T+2's close, so it must freeze T+3, and each capture's
+    halo rows and SPY_FRAME must be those of T+3. The aligner's queue must be the model's.
     """
 
     def spy_targets(self, released):
@@ -433,11 +434,23 @@ class test_share_spy_request_after_queued_close(test_share_spy_halo_on_floor):
         targets = []
         for first in self.GROUPS:
             before, closed = released[first + 1], released[first + 2]
-            queued = closed.close <= before.release
             self.logger.info(f"frame {closed.frame:#x} closes {closed.close - before.release} "
-                             f"cycles after frame {before.frame:#x} is released, queued {queued}")
-
-            assert queued == (BUILD == "small"), \
-                f"frame {closed.frame:#x}: queued {queued} in the {BUILD} build"
+                             f"cycles after frame {before.frame:#x} is released and is handed over "
+                             f"{closed.handover - before.release} cycles after it")
+            assert closed.handover > closed.close, f"frame {closed.frame:#x} is not queued"
             targets.append(first + 3)
         return targets
+
+    async def body(self):
+        watch = AlignerWatch(self.bench)
+        self.bench.on_cycle.append(watch)
+        await super().body()
+        self.bench.on_cycle.remove(watch)
+
+        # Compare the aligner's queue with the model's, placed by the first close
+        released = self.timing()
+        offset = watch.closes[0] - released[0].close
+        seen = [(close - offset, handover - offset) for close, handover in watch.queued()]
+        planned = [(frame.close, frame.handover) for frame in released if frame.handover > frame.close]
+        self.logger.info(f"queued (close, hand-over): aligner {seen}, model {planned}")
+        assert seen == planned, f"aligner queue {seen}, model {planned}"
