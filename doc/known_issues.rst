@@ -95,26 +95,17 @@ Weaknesses
        taken as its hit beats. When it proves an overrun, a good header among those two beats is missed,
        where the specification would start a frame on it. Within the input contract those beats can only be
        hit data that happens to carry the header marker and the lane's id. Found by reasoning, not by a test.
-   * - One queued window in the aligner
-     - A window that closes while the previous frame is still in flight is queued. Its completions are handed
-       to the decision, and shown to the receiver as taken, once that frame has left, and no further window
-       opens until then. This departs from the specification only if a lane of the queued window completes
-       again before the hand-over, or if the completions outside it would open a window before then. Within
-       the input contract, with every lane delivering, no window is queued at all. A sector frame's window
-       closes at most 8 cycles after its first completion and the frame is released within 6 cycles of the
-       close or on the floor, so each release comes at most 14 cycles after its sector frame's first
-       completion, and the next window closes at least 26 cycles after that completion. A window can be
-       queued after lanes time out, as in ``test_share_latency``. The proof shows that a window is handed
-       over at most 23 cycles after it opens (``HandoverInTime``), which excludes both cases only when the
-       queued window's completions arrived at most 2 cycles before it opened. After a time-out close the next
-       frame's completions can be held longer than that, so the two cases are not proved impossible there.
-       The aligner asserts both in every simulation (``QueuedLaneCompletesOnce`` and
-       ``ThirdWindowWhileQueued``). ``test_queued_third_window`` reaches the second case on the small build
-       with lanes 3 to 5 sending 14 cycles behind lanes 0 to 2 and LANE_TIMEOUT 8, so that each half of a frame
-       makes a window of its own. The queue then grows on the release floor, frame 403's first half meets the
-       open rule while frame 402's second half is queued, and the block releases frame 403 once with all six
-       lanes OK where the specification releases each half. No test within the input contract has made either
-       assertion fail. Found by reasoning.
+   * - Two aligner assertions flag queued-window cases that the specification allows
+     - The specification keeps at most one queued window and opens no window until its hand-over (Sector
+       frame assembly, Queued window). The aligner still asserts that no window would open beside a queued
+       one (``ThirdWindowWhileQueued``) and that no lane of a queued window completes again before its
+       hand-over (``QueuedLaneCompletesOnce``). Both must become cover points in the aligner. Until then
+       ``test_queued_third_window`` names ``ThirdWindowWhileQueued`` in ``KNOWN_ASSERTIONS``, because it
+       reaches that case on purpose with lanes 3 to 5 sending 14 cycles behind lanes 0 to 2, and its
+       records, counters and queue match the model. No test reaches the case of
+       ``QueuedLaneCompletesOnce``, so the block's handling of a lane that completes again before the
+       hand-over, and of a header in the hand-over cycle, is not checked against the model. Found by
+       reasoning.
    * - Spy reads between a freeze and the next judgement are checked against the specification
      - The model judges a frame at its release and the block at its summary, so ``test_spy`` compares the
        reads between a freeze and the judgement of the next frame that an arm or request reaches with the

@@ -535,19 +535,19 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
        that frame and the next, so the next window closes one cycle after the time-out close and is queued.
        Lanes 0 and 1 send the frame after that as early as an overrun allows, and their trailer must come
        after the queued window is handed over (22 cycles after on the large build, 10 on the small build).
-       The queue is read at the aligner's close and hand-over pulses, and records and counters match the
-       model
+       The queue is read at the aligner's close and hand-over pulses and must equal the model's queued
+       windows, close and hand-over, and records and counters match the model
    * -
      - ``test_queued_after_timeout_crc``
      - The same with LANE_TIMEOUT 16 and a CRC error on lane 1's early frame
    * - ``test_queued_third_window``
      - ``test_queued_third_window``
      - Small build only, LANE_TIMEOUT 8, lanes 3 to 5 sending every frame 14 cycles behind lanes 0 to 2, which
-       is outside the input contract. Each half of a frame makes a window of its own, and the queue on the
-       24-cycle floor grows until the next frame's first half meets the open rule while a window is queued.
-       ``ThirdWindowWhileQueued`` fails and the block's records differ from the model's. The test is marked
-       as an expected failure and the module names that assertion in ``KNOWN_ASSERTIONS``, so the run passes
-       while the known issue stands
+       is outside the input contract. Each half of a frame makes a window of its own, so windows are queued
+       on the 24-cycle floor, and a frame's first half waits through a hand-over and shares one window with
+       its second half. The 15 queued windows' closes and hand-overs, the records and the counters match
+       the model. The aligner's ``ThirdWindowWhileQueued`` still fires on this specified case, so the
+       module names it in ``KNOWN_ASSERTIONS`` until it becomes a cover point
    * - ``ring`` (unit folder ``dv/unit/ring``)
      - ``test_ring_crossing``
      - Three blocks of the small build in a ring with 2-cycle links, fed from one generated event stream of
