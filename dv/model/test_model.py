@@ -1754,3 +1754,24 @@ def test_halo_segments_get_no_corrections():
     assert match.corrections == (3, -5, -3, 0, 2, -2)
     assert F.fit_offsets(match)[2] == 16 * (-5 - 4) - 3
     print("a halo segment adds no correction and clears the refined bit")
+
+
+def test_queued_window_holds_the_next_opening():
+    small = P.SMALL
+    empty = np.zeros((P.SUPERLAYERS, P.LAYERS, small.wires), dtype=bool)
+    lanes = L.sector_stream([(400 + k, empty) for k in range(6)], start=0,
+                            skew={lane: 14 for lane in (3, 4, 5)})
+    frames, stats = S.run_lanes(lanes, small, F.Tables(small), P.default_config(), timeout=8)
+    released = [r for r, _, _ in frames]
+
+    # Check each hand-over against the previous release
+    for before, after in zip(released, released[1:]):
+        assert after.handover == max(after.close, before.release + S.HANDOVER_DELAY)
+    queued = [(r.close, r.handover) for r in released if r.handover > r.close]
+    assert queued[:4] == [(59, 66), (77, 90), (91, 114), (123, 138)], queued
+
+    # Take both halves of frame 403 in the window after the hand-over
+    merged = next(r for r in released if r.frame == 403)
+    assert merged.lane_code == [R.LANE_OK] * P.LANES and merged.close == 123
+    assert stats["lanes"][0]["overrun"] == 0
+    print(f"queued windows (close, hand-over): {queued}")
