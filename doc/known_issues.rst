@@ -95,17 +95,14 @@ Weaknesses
        taken as its hit beats. When it proves an overrun, a good header among those two beats is missed,
        where the specification would start a frame on it. Within the input contract those beats can only be
        hit data that happens to carry the header marker and the lane's id. Found by reasoning, not by a test.
-   * - Two aligner assertions flag queued-window cases that the specification allows
+   * - A lane that completes again while its completion waits in a queued window
      - The specification keeps at most one queued window and opens no window until its hand-over (Sector
-       frame assembly, Queued window). The aligner still asserts that no window would open beside a queued
-       one (``ThirdWindowWhileQueued``) and that no lane of a queued window completes again before its
-       hand-over (``QueuedLaneCompletesOnce``). Both must become cover points in the aligner. Until then
-       ``test_queued_third_window`` names ``ThirdWindowWhileQueued`` in ``KNOWN_ASSERTIONS``, because it
-       reaches that case on purpose with lanes 3 to 5 sending 14 cycles behind lanes 0 to 2, and its
-       records, counters and queue match the model. No test reaches the case of
-       ``QueuedLaneCompletesOnce``, so the block's handling of a lane that completes again before the
-       hand-over, and of a header in the hand-over cycle, is not checked against the model. Found by
-       reasoning.
+       frame assembly, Queued window), and the aligner covers both queued-window cases
+       (``ThirdWindowWhileQueued`` and ``QueuedLaneCompletesAgain``). ``test_queued_third_window`` reaches
+       the first with lanes 3 to 5 sending 14 cycles behind lanes 0 to 2, and its records, counters and queue
+       match the model. No test reaches the second, so the block's handling of a lane that completes again
+       before the hand-over, and of a header in the hand-over cycle, is not checked against the model. Within
+       the input contract no test or search of the model reached it. Found by reasoning.
    * - Spy reads between a freeze and the next judgement are checked against the specification
      - The model judges a frame at its release and the block at its summary, so ``test_spy`` compares the
        reads between a freeze and the judgement of the next frame that an arm or request reaches with the

@@ -546,8 +546,7 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
        is outside the input contract. Each half of a frame makes a window of its own, so windows are queued
        on the 24-cycle floor, and a frame's first half waits through a hand-over and shares one window with
        its second half. The 15 queued windows' closes and hand-overs, the records and the counters match
-       the model. The aligner's ``ThirdWindowWhileQueued`` still fires on this specified case, so the
-       module names it in ``KNOWN_ASSERTIONS`` until it becomes a cover point
+       the model, and the case reaches the aligner's cover point ``ThirdWindowWhileQueued``
    * - ``ring`` (unit folder ``dv/unit/ring``)
      - ``test_ring_crossing``
      - Three blocks of the small build in a ring with 2-cycle links, fed from one generated event stream of

@@ -16,11 +16,7 @@ Each run reads the cocotb results file. A run fails when a test failed, when
 the simulator exited with an error or a failed assertion, and when it wrote
 no results. A test marked ``expect_fail=True`` counts as passed while it
 fails and as failed when it passes, as cocotb records it, and the summary says
-how many of the passed tests failed as expected. A module that names
-assertions in ``KNOWN_ASSERTIONS`` may end the simulator with failures of
-those assertions alone, as long as none of its tests failed. Such a module
-names an assertion that fires on a case the specification allows, until the
-assertion becomes a cover point. The property checks in
+how many of the passed tests failed as expected. The property checks in
 formal/<unit>/*_checks.sv, which bind themselves to their unit, join every
 run. The last line printed is ``N passed, N failed``.
 """
@@ -77,7 +73,6 @@ class Module:
     builds: list
     extra_sources: list = field(default_factory=list)
     gate_level: bool = False
-    known_assertions: tuple = ()
 
     @property
     def label(self):
@@ -98,14 +93,13 @@ class Outcome:
 
 
 def module_constants(path):
-    """Return the module-level constants TOPLEVEL, BUILDS, GATE_LEVEL and KNOWN_ASSERTIONS of a test file."""
+    """Return the module-level constants TOPLEVEL, BUILDS and GATE_LEVEL of a test file."""
     constants = {}
     tree = ast.parse(path.read_text(), filename=str(path))
     for node in tree.body:
         if isinstance(node, ast.Assign) and len(node.targets) == 1:
             target = node.targets[0]
-            if isinstance(target, ast.Name) and target.id in ("TOPLEVEL", "BUILDS", "GATE_LEVEL",
-                                                                  "KNOWN_ASSERTIONS"):
+            if isinstance(target, ast.Name) and target.id in ("TOPLEVEL", "BUILDS", "GATE_LEVEL"):
                 constants[target.id] = ast.literal_eval(node.value)
     return constants
 
@@ -122,7 +116,6 @@ def discover():
                 toplevel=constants.get("TOPLEVEL", "fsy_top"),
                 builds=list(constants.get("BUILDS", ["large"])),
                 gate_level=bool(constants.get("GATE_LEVEL", False)),
-                known_assertions=tuple(constants.get("KNOWN_ASSERTIONS", ())),
             )
         )
     for folder in sorted(p for p in UNIT_TESTS.glob("*") if p.is_dir()):
@@ -287,31 +280,6 @@ def read_results(results, outcome, log):
         outcome.notes.append("results file holds no test")
 
 
-def known_failures(module, outcome, code, log):
-    """Accept a run whose only simulator errors are failures of the module's known assertions.
-
-    The run must also have passed every test. Each error line, with the line after it, must name
-    one of the assertions.
-    """
-    if not module.known_assertions or code == 0 or outcome.failed:
-        return False
-    text = log.read_text(errors="replace")
-    names = re.compile(r"\b(" + "|".join(re.escape(n) for n in module.known_assertions) + r")\b")
-    errors = list(SIM_ERROR.finditer(text))
-    if not errors:
-        return False
-    seen = set()
-    for error in errors:
-        lines = text[error.start():].split("\n", 2)
-        found = names.search("\n".join(lines[:2]))
-        if found is None:
-            return False
-        seen.add(found.group(1))
-    outcome.notes.append(f"{len(errors)} failures of known assertions {', '.join(sorted(seen))}, "
-                         f"simulator exit code {code}")
-    return True
-
-
 def run_logged(command, log, env, timeout, cwd):
     """Run a command into a log file.
 
@@ -397,8 +365,6 @@ class Runner:
         if code is None:
             outcome.failed += 1
             outcome.notes.append(f"time-out after {self.args.timeout} s")
-        elif known_failures(module, outcome, code, log):
-            pass
         elif code != 0:
             outcome.failed += 1
             outcome.notes.append(f"simulator exit code {code}")

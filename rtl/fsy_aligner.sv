@@ -562,12 +562,9 @@ module fsy_aligner
   assign beyond_opens = beyond_held != '0 &&
       {beyond_held_count, 1'b0} >= {1'b0, beyond_present_count};
 
-  // Check that a queued window behaves as if handed over at its close
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_queued
-    `FSY_ASSERT(QueuedLaneCompletesOnce, queued_q && queued_taken_q[lane] |-> !tail_valid_q[lane],
-                clk_i, rst_ni)
-  end
-  `FSY_ASSERT_NEVER(ThirdWindowWhileQueued, queued_q && beyond_opens, clk_i, rst_ni)
+  // Cover the held completions that wait for a queued window's hand-over
+  `FSY_COVER(QueuedLaneCompletesAgain, queued_q && |(queued_taken_q & tail_valid_q), clk_i, rst_ni)
+  `FSY_COVER(ThirdWindowWhileQueued, queued_q && beyond_opens, clk_i, rst_ni)
 
   `FSY_ASSERT(OneWindowOpen, open |-> window_q == WINDOW_IDLE && !queued_q, clk_i, rst_ni)
   `FSY_ASSERT(CloseAtMostOnce, close |-> !queued_q, clk_i, rst_ni)

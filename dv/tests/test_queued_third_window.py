@@ -11,10 +11,6 @@ from queue_watch import FIRST, QueuedWindowTest, model_queued
 
 BUILDS = ["small"]
 
-# The aligner still asserts that no window opens beside a queued one, which this module reaches on
-# purpose. The case is specified, so the assertion stays named here until it becomes a cover point.
-KNOWN_ASSERTIONS = ("ThirdWindowWhileQueued",)
-
 SKEWED_GROUP = (3, 4, 5)
 # A lane frame of the small build is 14 beats, so a lane that hunts at an opening can complete
 # 14 cycles later

@@ -216,10 +216,7 @@ logs go to `build/`, which git ignores.
 reports an error or a failed assertion, and when it writes no results. A test
 marked `expect_fail=True` (a listed known issue) counts as passed while it
 fails and as failed once it passes, and a line above the last says how many
-such tests failed as expected. A module that names assertions in
-`KNOWN_ASSERTIONS` passes with failures of those assertions alone while none
-of its tests fails, and its line gives their count. Each module's line also
-gives its CPU time.
+such tests failed as expected. Each module's line also gives its CPU time.
 
 A top-level test module is `dv/tests/test_*.py` and runs on `fsy_top`. A unit
 test module is `dv/unit/<unit>/test_*.py`. The first word of the file
