@@ -7,15 +7,19 @@ times sent in the lane frames refine each segment's position to 1/16 of a cell b
 frame leaves as one status record and up to 16 track records on a 64-bit AXI4-Stream port, at one fixed
 latency. Sectors form a ring: each block sends the region segments of its two edge bands to its neighbours
 on share ports and links its own inner segments also against the neighbours' bands, so tracks that cross a
-sector edge are found by the sector that owns their inner segment. Registers and tables are reached over
-AXI4-Lite. The design is hand-written SystemVerilog for one 480 MHz clock in ASAP7.
+sector edge are found by the sector that owns their inner segment. In two-frame mode the segment search of
+each frame runs on the hits of that frame and the one before, so tracks whose drift times spread their hits
+over a frame boundary are found, and a track that the previous frame reported is not reported again.
+Registers and tables are reached over AXI4-Lite. The design is hand-written SystemVerilog for one 480 MHz
+clock in ASAP7.
 
 This is release 1.2, which adds segment sharing with the neighbouring sectors and which the BUILD register
 gives as major version 1, minor version 2. Its open items are listed in `doc/known_issues.rst`.
 
 ```
- lanes x6 --> lane_rx x6 --> aligner --> wire_mask --> noise_filter --> seg_finder x6 --> suppressor x6
-                                |                                                            |
+ lanes x6 --> lane_rx x6 --> aligner --> hit_window --> wire_mask --> noise_filter --> seg_finder x6
+                                |        (kept frame, union)                                 |
+                                |                                                      suppressor x6
                                 | entry lists                                                v
                                 |              send x2 <-- share_tx <-- bands -- region_pairer x3
                                 |                             | deadlines                    |
@@ -48,6 +52,9 @@ gives as major version 1, minor version 2. Its open items are listed in `doc/kno
 - Segment sharing with the two neighbouring sectors: a CRC-checked three-beat packet of each edge band per
   frame, two packet buffers per receive port matched by frame number, a halo per frame with its state in the
   status record, and road windows that reach 8 positions past each edge in the road bank's relative mode.
+- Hit time windows spanning two frames: the raw hits of the previous frame kept in flops and joined to the
+  frame's own when their numbers follow, new region segments kept first at the compactor, and every matched
+  segment marked, so that a match on segments that the previous frame used is a repeat and is not reported.
 - Hitless bank swaps, background scrubbing, error log, interrupt and a spy buffer for one frame.
 - A 64-frame output FIFO that drops whole frames and reports every dropped or lost frame in a gap record.
 - Two builds from one source: large (256 wires per layer) and small (128 wires per layer).
