@@ -116,8 +116,8 @@ MUTANT_UNITS = \
 	finder:seg:rtl/fsy_seg_finder.sv,rtl/fsy_shift_table.sv \
 	suppressor:seg:rtl/fsy_suppressor.sv \
 	pairer:test_segments:rtl/fsy_region_pairer.sv \
-	compactor:test_segments:rtl/fsy_compactor.sv \
-	linker:linker:rtl/fsy_road_linker.sv \
+	compactor:compactor:rtl/fsy_compactor.sv \
+	linker:linker:rtl/fsy_road_linker.sv,rtl/fsy_link_marks.sv \
 	table_store:linker:rtl/fsy_table_store.sv,rtl/fsy_road_store.sv \
 	fitter:test_tracks:rtl/fsy_track_fitter.sv,rtl/fsy_coef_store.sv \
 	record_fmt:test_frames:rtl/fsy_record_fmt.sv \

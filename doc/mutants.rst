@@ -107,6 +107,37 @@ cycle never evicts the packet that the deadline uses. The share unit drew two co
 from ``fsy_share_rx.sv`` alone with ``MUTANT_COUNT=4``, on the lines changed since commit ``a28c8a6``, the
 last one before the rule changed in the RTL.
 
+Rows M68 to M82 were drawn for hit time windows spanning two frames, on the lines new or changed since the
+release 1.2 commit ``b449539``. The four units below were drawn together with ``MUTANT_COUNT=16``, so each
+drew two control and two datapath rows, except the share unit. It drew from ``fsy_share_tx.sv`` alone, whose
+changed lines hold one control line and no datapath line. The spy was drawn on its own with
+``MUTANT_COUNT=4`` since commit ``4f8cacc``, which holds its queued commands but not the hit window, so
+that only the lines of the delayed hit copy count. They hold four control lines and no datapath line, so it
+drew two rows. The changed lines of ``fsy_record_fmt.sv``, ``fsy_regs.sv`` and ``fsy_counters.sv`` (the
+union flag, the fields of WINDOW_CTRL and the three new counters) hold no line that the draw takes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - First test
+     - Rows
+   * - hit_window
+     - ``hit_window``
+     - M68 to M71
+   * - compactor
+     - ``compactor``
+     - M72 to M75
+   * - linker (``fsy_road_linker``, ``fsy_link_marks``)
+     - ``linker``
+     - M76 to M79
+   * - share (``fsy_share_tx`` only)
+     - ``test_window_cases``
+     - M80
+   * - scrub_spy (spy only)
+     - ``test_window_cases``
+     - M81, M82
+
 Running the rows
 ----------------
 
@@ -678,6 +709,126 @@ Rows
      - ``used = hit_new && |hit_held;``
      - ``test_share_cases``
      - killed
+   * - M68
+     - hit_window
+     - ``rtl/fsy_hit_window.sv``
+     - 84
+     - ``if (discarded_i) begin``
+     - ``if (!(discarded_i)) begin``
+     - ``hit_window``
+     -
+   * - M69
+     - hit_window
+     - ``rtl/fsy_hit_window.sv``
+     - 79
+     - ``kept_valid_q <= 1'b0;``
+     - ``kept_valid_q <= 1'b1;``
+     - ``hit_window``
+     -
+   * - M70
+     - hit_window
+     - ``rtl/fsy_hit_window.sv``
+     - 110
+     - ``miss_q  <= release_i && two_frame && !union_formed;``
+     - ``miss_q  <= release_i || two_frame && !union_formed;``
+     - ``hit_window``
+     -
+   * - M71
+     - hit_window
+     - ``rtl/fsy_hit_window.sv``
+     - 89
+     - ``kept_next_q  <= info_i.frame + 1'b1;``
+     - ``kept_next_q  <= info_i.frame - 1'b1;``
+     - ``hit_window``
+     -
+   * - M72
+     - compactor
+     - ``rtl/fsy_compactor.sv``
+     - 157
+     - ``if (local_valid_q) begin``
+     - ``if (!(local_valid_q)) begin``
+     - ``compactor``
+     -
+   * - M73
+     - compactor
+     - ``rtl/fsy_compactor.sv``
+     - 96
+     - ``if (TOL_W'(distance) <= ctl_i.cfg.window.phi_tol) begin``
+     - ``if (!(TOL_W'(distance) <= ctl_i.cfg.window.phi_tol)) begin``
+     - ``compactor``
+     -
+   * - M74
+     - compactor
+     - ``rtl/fsy_compactor.sv``
+     - 147
+     - ``local_d[kind][r][g*GROUP+i] = i == 0 ? '0 : inclusive[i-1];``
+     - ``local_d[kind][r][g*GROUP+i] = i != 0 ? '0 : inclusive[i-1];``
+     - ``compactor``
+     -
+   * - M75
+     - compactor
+     - ``rtl/fsy_compactor.sv``
+     - 119
+     - ``marks_d[NEW][r][k] = present && !marks_d[OLD][r][k];``
+     - ``marks_d[NEW][r][k] = present || !marks_d[OLD][r][k];``
+     - ``compactor``
+     -
+   * - M76
+     - linker
+     - ``rtl/fsy_link_marks.sv``
+     - 116
+     - ``end else if (seen_i) begin``
+     - ``end else if (!(seen_i)) begin``
+     - ``linker``
+     -
+   * - M77
+     - linker
+     - ``rtl/fsy_link_marks.sv``
+     - 39
+     - ``if (c < KEPT_FIRST) begin``
+     - ``if (c <= KEPT_FIRST) begin``
+     - ``linker``
+     -
+   * - M78
+     - linker
+     - ``rtl/fsy_road_linker.sv``
+     - 387
+     - ``entry_repeat[e] = entry_match[e] && row_seen && |(middle_hit_q[e] & seen_q[MIDDLE-1]) &&``
+     - ``entry_repeat[e] = entry_match[e] || row_seen && |(middle_hit_q[e] & seen_q[MIDDLE-1]) &&``
+     - ``linker``
+     -
+   * - M79
+     - linker
+     - ``rtl/fsy_link_marks.sv``
+     - 159
+     - ``inner_marked_q <= inner_marked_q | inner_marks;``
+     - ``inner_marked_q <= inner_marked_q & inner_marks;``
+     - ``linker``
+     -
+   * - M80
+     - share
+     - ``rtl/fsy_share_tx.sv``
+     - 86
+     - ``if (window_start_i) begin``
+     - ``if (!(window_start_i)) begin``
+     - ``test_window_cases``
+     -
+   * - M81
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 388
+     - ``if (release_i) begin``
+     - ``if (!(release_i)) begin``
+     - ``test_window_cases``
+     -
+   * - M82
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 384
+     - ``copy_start_q <= 1'b0;``
+     - ``copy_start_q <= 1'b1;``
+     - ``test_window_cases``
+     -
 
 Rows that are not killed
 ------------------------
