@@ -211,3 +211,32 @@ async def test_random_releases(dut):
         dut._log.info("%d releases, %d unions, %d misses so far", bench.releases, bench.unions,
                       bench.misses)
     assert bench.unions > 100 and bench.misses > 20
+
+
+@cocotb.test()
+async def test_frame_zero_after_reset(dut):
+    """Frame 0 released first after a reset, in two-frame mode, forms no union.
+
+    The kept number is stored plus one and resets to 0, so only the kept valid bit keeps a frame
+    numbered 0 from pairing with the frame held before the reset (or with nothing at power-up).
+    """
+    bench = Bench(dut, 3)
+    await bench.start()
+    ok = [LANE_OK] * LANES
+    dut._log.info("frame 0 first after the power-up reset, then frame 1")
+    await bench.cycle(release=(True, 0, ok, bench.hits(0.01)))
+    await bench.cycle()
+    await bench.cycle(release=(True, 1, ok, bench.hits(0.01)))
+    await bench.cycle()
+    assert bench.unions == 1 and bench.misses == 1, f"{bench.unions} unions, {bench.misses} misses"
+
+    dut._log.info("frame 0xffffffff kept, a reset, then frame 0 and frame 1")
+    await bench.cycle(release=(True, FRAME_MASK, ok, bench.hits(0.01)))
+    await bench.cycle()
+    await bench.reset()
+    await bench.cycle(release=(True, 0, ok, bench.hits(0.01)))
+    await bench.cycle()
+    await bench.cycle(release=(True, 1, ok, bench.hits(0.01)))
+    await bench.cycle()
+    dut._log.info("%d releases, %d unions, %d misses", bench.releases, bench.unions, bench.misses)
+    assert bench.unions == 2 and bench.misses == 3, f"{bench.unions} unions, {bench.misses} misses"
