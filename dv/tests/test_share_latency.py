@@ -8,6 +8,7 @@ import pyuvm
 from fsymodel import banks as MB
 from fsymodel import frame as F
 from fsymodel import params as P
+from fsymodel import records as R
 from fsymodel import share as SH
 from fsymodel import stream as S
 
@@ -139,6 +140,8 @@ class WorstCase(SP.ShareTest):
     FRAMES = 21
     GROUPS = (3, 9, 15)
     RESUME = None
+    CRC_LANES = ()
+    CRC_RESUME_DELAY = 0
 
     async def prepare(self):
         """Draw frames whose rows do not clash, and load their mask, roads and registers."""
@@ -184,6 +187,12 @@ class WorstCase(SP.ShareTest):
                 for lane_frame in lane_frames:
                     lane_frame.renumber(numbers[index])
             late_timing(plan, self.GROUPS, self.RESUME)
+            for first in self.GROUPS:
+                for lane in self.CRC_LANES:
+                    plan.frames[first + 1][lane].bad_crc()
+                for lane_frames in plan.frames[first + 2:]:
+                    for lane_frame in lane_frames:
+                        lane_frame.shift(self.CRC_RESUME_DELAY)
 
         _, last = self.run.send(planes, start=self.bench.cycle + LEAD, edit=edit)
         self.run.number = (numbers[-1] + 1) & SP.MASK32
@@ -294,6 +303,58 @@ class test_share_latency_resume_after_timeout(WorstCase):
 
     SEED = 82
     RESUME = 2
+
+
+@pyuvm.test()
+class test_share_queued_window_crc(WorstCase):
+    """A queued window whose every lane ends its frame with a CRC error.
+
+    The run is the worst case's with one group, in which lanes 0 and 1 also end T+1 with a bad
+    CRC and hunt, and every frame from T+2 on starts 8 cycles later. Lanes 2 to 5 time out in T,
+    so T+1's window opens and closes in the cycle after T's close and waits while T is decided,
+    with no lane locked and none holding a further completion. That state must raise no aligner
+    assertion. Records, send ports, counters and log must match the model, T+1 must close one
+    cycle after T and carry CRC on lanes 0 and 1.
+    """
+
+    SEED = 84
+    FRAMES = 9
+    GROUPS = (3,)
+    CRC_LANES = (0, 1)
+    CRC_RESUME_DELAY = 8
+
+    async def body(self):
+        build = self.build
+        shapes, _ = await self.prepare()
+        planes, numbers, last = self.send_groups(shapes)
+
+        # Place both neighbours' packets at each frame's deadline
+        # T+1 has no lane OK, so the model releases it under T's number plus one, and the frames
+        # are matched by their order.
+        released = self.timing()
+        assert len(released) == len(numbers), f"the model releases {len(released)} frames"
+        for index, frame in enumerate(released):
+            deadline = frame.send_cycle + SH.TOLERANCE
+            upper = upper_neighbour(build, planes[index])
+            for edge, neighbour in ((SH.LOWER, planes[index]), (SH.UPPER, upper)):
+                beats = SP.band_packet(build, neighbour, frame.frame, 1 - edge)
+                self.ports.drive_packet(edge, beats, deadline)
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+
+        # Check records, send ports, counters and log against the model
+        expected, _ = await self.check()
+
+        # Check that each group's T+1 closed behind T with its lanes in error
+        for first in self.GROUPS:
+            tight = expected.frames[first][0]
+            held, status, _ = expected.frames[first + 1]
+            self.logger.info(f"frame {held.frame:#x}: close {held.close}, frame {tight.frame:#x} "
+                             f"close {tight.close}, lane codes {status.lane_code}")
+            assert held.close == tight.close + 1, \
+                f"frame {held.frame:#x} closes {held.close - tight.close} cycles after {tight.frame:#x}"
+            assert all(status.lane_code[lane] == R.LANE_CRC for lane in self.CRC_LANES), \
+                f"frame {held.frame:#x}: lane codes {status.lane_code}"
 
 
 def varied_neighbours(build, hits, index):
