@@ -43,10 +43,11 @@ CORR_W = 6
 CORR_FIELD_W = CORR_W + 1
 RSEG_CORR_W = 2 * CORR_FIELD_W
 INDEX_W = 3
-CFG_W = 47
+CFG_W = 52
 CTL_TABLE_BANK_LSB = CFG_W
 CTL_MASK_BANK_LSB = CFG_W + 1
-CTL_SLOT_LSB = CFG_W + 2
+# The union flag lies between the banks and the slot
+CTL_SLOT_LSB = CFG_W + 3
 
 
 def read(signal):

@@ -48,9 +48,9 @@ HALO_STATES = {
 # Field places of the packed ports
 CTL_TRACK_ON = 4
 CTL_RECEIVE = 1
-CTL_TABLE_BANK = 47
-CTL_MASK_BANK = 48
-CTL_SLOT = 49
+CTL_TABLE_BANK = 52
+CTL_MASK_BANK = 53
+CTL_SLOT = 55
 HALO_W = 100
 BAND_BITS = 96
 BEAT_LAST = 68
@@ -366,7 +366,7 @@ class Bench:
         if "halo" in given:
             dut.halo_ctl_i.value, dut.halo_i.value = given["halo"]
         elif self.scramble is not None:
-            dut.halo_ctl_i.value = int(self.scramble.integers(0, 1 << 52, dtype=np.uint64))
+            dut.halo_ctl_i.value = int(self.scramble.integers(0, 1 << len(dut.halo_ctl_i), dtype=np.uint64))
             dut.halo_i.value = int.from_bytes(self.scramble.bytes(25), "little")
         if "link" in given:
             dut.link_ctl_i.value, dut.link_flags_i.value = given["link"]
