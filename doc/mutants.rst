@@ -659,8 +659,8 @@ Rows
      - 562
      - ``assign beyond_opens = beyond_held != '0 &&``
      - ``assign beyond_opens = beyond_held == '0 &&``
-     - ``test_share_latency``
-     - survived
+     - ``test_share_latency::test_share_queued_window_crc``
+     - killed
    * - M62
      - scrub_spy
      - ``rtl/fsy_spy.sv``
@@ -716,7 +716,7 @@ Rows
      - ``if (discarded_i) begin``
      - ``if (!(discarded_i)) begin``
      - ``hit_window``
-     -
+     - killed
    * - M69
      - hit_window
      - ``rtl/fsy_hit_window.sv``
@@ -724,7 +724,7 @@ Rows
      - ``kept_valid_q <= 1'b0;``
      - ``kept_valid_q <= 1'b1;``
      - ``hit_window``
-     -
+     - killed
    * - M70
      - hit_window
      - ``rtl/fsy_hit_window.sv``
@@ -732,7 +732,7 @@ Rows
      - ``miss_q  <= release_i && two_frame && !union_formed;``
      - ``miss_q  <= release_i || two_frame && !union_formed;``
      - ``hit_window``
-     -
+     - killed
    * - M71
      - hit_window
      - ``rtl/fsy_hit_window.sv``
@@ -740,7 +740,7 @@ Rows
      - ``kept_next_q  <= info_i.frame + 1'b1;``
      - ``kept_next_q  <= info_i.frame - 1'b1;``
      - ``hit_window``
-     -
+     - killed
    * - M72
      - compactor
      - ``rtl/fsy_compactor.sv``
@@ -748,7 +748,7 @@ Rows
      - ``if (local_valid_q) begin``
      - ``if (!(local_valid_q)) begin``
      - ``compactor``
-     -
+     - killed
    * - M73
      - compactor
      - ``rtl/fsy_compactor.sv``
@@ -756,7 +756,7 @@ Rows
      - ``if (TOL_W'(distance) <= ctl_i.cfg.window.phi_tol) begin``
      - ``if (!(TOL_W'(distance) <= ctl_i.cfg.window.phi_tol)) begin``
      - ``compactor``
-     -
+     - killed
    * - M74
      - compactor
      - ``rtl/fsy_compactor.sv``
@@ -764,7 +764,7 @@ Rows
      - ``local_d[kind][r][g*GROUP+i] = i == 0 ? '0 : inclusive[i-1];``
      - ``local_d[kind][r][g*GROUP+i] = i != 0 ? '0 : inclusive[i-1];``
      - ``compactor``
-     -
+     - killed
    * - M75
      - compactor
      - ``rtl/fsy_compactor.sv``
@@ -772,7 +772,7 @@ Rows
      - ``marks_d[NEW][r][k] = present && !marks_d[OLD][r][k];``
      - ``marks_d[NEW][r][k] = present || !marks_d[OLD][r][k];``
      - ``compactor``
-     -
+     - killed
    * - M76
      - linker
      - ``rtl/fsy_link_marks.sv``
@@ -780,7 +780,7 @@ Rows
      - ``end else if (seen_i) begin``
      - ``end else if (!(seen_i)) begin``
      - ``linker``
-     -
+     - killed
    * - M77
      - linker
      - ``rtl/fsy_link_marks.sv``
@@ -788,7 +788,7 @@ Rows
      - ``if (c < KEPT_FIRST) begin``
      - ``if (c <= KEPT_FIRST) begin``
      - ``linker``
-     -
+     - killed
    * - M78
      - linker
      - ``rtl/fsy_road_linker.sv``
@@ -796,7 +796,7 @@ Rows
      - ``entry_repeat[e] = entry_match[e] && row_seen && |(middle_hit_q[e] & seen_q[MIDDLE-1]) &&``
      - ``entry_repeat[e] = entry_match[e] || row_seen && |(middle_hit_q[e] & seen_q[MIDDLE-1]) &&``
      - ``linker``
-     -
+     - killed
    * - M79
      - linker
      - ``rtl/fsy_link_marks.sv``
@@ -804,31 +804,31 @@ Rows
      - ``inner_marked_q <= inner_marked_q | inner_marks;``
      - ``inner_marked_q <= inner_marked_q & inner_marks;``
      - ``linker``
-     -
+     - killed
    * - M80
      - share
      - ``rtl/fsy_share_tx.sv``
      - 86
      - ``if (window_start_i) begin``
      - ``if (!(window_start_i)) begin``
-     - ``test_window_cases``
-     -
+     - ``test_window_cases::test_window_share_lane_ok``
+     - survived
    * - M81
      - scrub_spy
      - ``rtl/fsy_spy.sv``
      - 388
      - ``if (release_i) begin``
      - ``if (!(release_i)) begin``
-     - ``test_window_cases``
-     -
+     - ``test_window_cases::test_window_spy_union``
+     - killed
    * - M82
      - scrub_spy
      - ``rtl/fsy_spy.sv``
      - 384
      - ``copy_start_q <= 1'b0;``
      - ``copy_start_q <= 1'b1;``
-     - ``test_window_cases``
-     -
+     - ``test_window_cases::test_window_pick_follows_inner``
+     - killed
 
 Rows that are not killed
 ------------------------
@@ -898,12 +898,36 @@ simulator reports as a failure of the run.
 
 Of the rows drawn for the queued window, M60 and M61 change only signals that the aligner's
 ``ThirdWindowWhileQueued`` assertion reads. M60 makes the assertion fail at the first queued window of
-``test_share_latency`` and is killed. M61 survives. It lets the assertion fail only while a window is queued
-and no lane is locked or holds a completion, which needs every lane of the queued window to end its frame with
-a CRC error, and no test does that. The row is neither proved nor waived, because two rows are waived already.
-M62 sets a queued arm out of reset and is killed by the spy's ``QueuedCommandsEmpty``. M63 never lets an arm
-become due, which ``test_share_latency`` does not see because it only requests, and
+``test_share_latency`` and is killed. M61 lets the assertion fail only while a window is queued and no lane is
+locked or holds a further completion, and it survived ``test_share_latency``. In
+``test_share_latency::test_share_queued_window_crc`` lanes 2 to 5 time out in frame T and lanes 0 and 1 end
+frame T+1 with a CRC error, so T+1's window waits behind T with every lane hunting, and the mutated assertion
+fails there. M62 sets a queued arm out of reset and is killed by the spy's ``QueuedCommandsEmpty``. M63 never
+lets an arm become due, which ``test_share_latency`` does not see because it only requests, and
 ``test_spy::test_spy_rearm_after_close`` is named for it.
+
+Of rows M68 to M82, M69 and M80 survived their first run. M69 sets the hit window's kept valid bit at reset.
+The kept number resets to 0, so only a frame numbered 0 released first after a reset can pair with a stale
+kept frame, and no test released one. ``hit_window::test_frame_zero_after_reset`` releases frame 0 in
+two-frame mode first after the power-up reset, and again after a reset that follows frame 0xFFFFFFFF, and
+kills the row. M81 takes the slot of the spy's hit copy in every cycle but the release, so the rows can go to
+another frame's slot, and ``test_window_cases::test_window_spy_union`` finds the frozen rows wrong. M82 starts
+the spy's hit copy out of reset and is killed by the spy's ``CopyInTime`` assertion in the first window test.
+
+M80 survives. It writes the send unit's lane-OK bits of the hit window's slot in every cycle but the start,
+instead of at the start only. The hit window holds its slot and lane-OK outputs from one start to the next, so
+the frame's bits are written one cycle after the start with the same value. The header reads them at the
+pairers' done, 30 cycles after the release in the large build and 22 in the small build, and a reset clears
+the send unit together with the hit window. No output of the block can change while the units keep their
+schedule, so no test of the block can kill the row. The proof of ``scripts/mutants.py equiv`` takes the send
+unit with free inputs, under which a pairers' done in the cycle after a start would read the old bits, so it
+was not tried. The row is neither proved nor waived, because two rows are waived already.
+
+After that draw every row of the table was run once with ``make mutants MUTANT_JOBS=3`` on a busy machine.
+The 79 rows took 1,685 seconds (2,263 CPU seconds). Of them 74 are killed, M14 and M40 are proved equivalent,
+M49 and M54 are waived and M80 survives, so the run fails. The tests of M33 and M53 had first failed on the
+unchanged RTL, because the frame control now carries the window control and the union flag, and their field
+places were moved before the run.
 
 .. list-table::
    :header-rows: 1

@@ -523,6 +523,10 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
      - ``test_share_spy_halo_on_floor``
      - The spy's halo rows of frames released on the 24-cycle floor, whose halo arrives while the spy writes
        the next frame's rows (mutation row M57)
+   * -
+     - ``test_share_queued_window_crc``
+     - A window queued behind a time-out close while every lane hunts, lanes 0 and 1 after a CRC error in
+       that frame and lanes 2 to 5 after their time-out, checked against the model (mutation row M61)
    * - ``ring`` (unit folder ``dv/unit/ring``)
      - ``test_ring_crossing``
      - Three blocks of the small build in a ring with 2-cycle links, fed from one generated event stream of
@@ -531,6 +535,10 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
        own sectors (or lie in the band facing the owner) and whose road windows reach at most 8 positions
        past the edge, the test prints the fraction reported by the block that owns the inner segment and
        fails below 99%. It fails if two blocks report tracks with the same middle and outer segments
+   * - ``hit_window`` (unit)
+     - ``test_frame_zero_after_reset``
+     - A frame numbered 0 released in two-frame mode first after the power-up reset and after a later reset
+       forms no union, on the hit window alone against a reference of the union rule (mutation row M69)
    * - ``linker`` (unit)
      - ``halo_absolute``, ``halo_relative``, ``window_mode_words``
      - Random halos of both edges in absolute and relative window mode against the model's linker, and the
