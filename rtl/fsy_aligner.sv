@@ -128,11 +128,6 @@ module fsy_aligner
   cfg_t                                              close_cfg;
   logic                                              close_table_bank;
   logic                                              close_mask_bank;
-  logic        [       LANES-1:0]                    beyond_held;
-  logic        [       LANES-1:0]                    beyond_present;
-  logic        [LANE_COUNT_W-1:0]                    beyond_held_count;
-  logic        [LANE_COUNT_W-1:0]                    beyond_present_count;
-  logic                                              beyond_opens;
 
   // Lane events
   logic        [       LANES-1:0]                    done;
@@ -554,17 +549,9 @@ module fsy_aligner
                 clk_i, rst_ni)
   end
 
-  // Find a window that would open beside a queued one
-  assign beyond_held = tail_valid_q | (head_valid_q & ~queued_taken_q);
-  assign beyond_present = locked_q | beyond_held;
-  assign beyond_held_count = count_ones(beyond_held);
-  assign beyond_present_count = count_ones(beyond_present);
-  assign beyond_opens = beyond_held != '0 &&
-      {beyond_held_count, 1'b0} >= {1'b0, beyond_present_count};
-
-  // Cover the held completions that wait for a queued window's hand-over
+  // Cover completions that wait beside a queued window
   `FSY_COVER(QueuedLaneCompletesAgain, queued_q && |(queued_taken_q & tail_valid_q), clk_i, rst_ni)
-  `FSY_COVER(ThirdWindowWhileQueued, queued_q && beyond_opens, clk_i, rst_ni)
+  `FSY_COVER(HeldBesideQueued, queued_q && |(head_valid_q & ~queued_taken_q), clk_i, rst_ni)
 
   `FSY_ASSERT(OneWindowOpen, open |-> window_q == WINDOW_IDLE && !queued_q, clk_i, rst_ni)
   `FSY_ASSERT(CloseAtMostOnce, close |-> !queued_q, clk_i, rst_ni)

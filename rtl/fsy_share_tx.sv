@@ -225,6 +225,8 @@ module fsy_share_tx
   `FSY_ASSERT(DeadlineAfterDone, pair_done_i |-> ##(DEADLINE_STEP+1) deadline_o, clk_i, rst_ni)
   `FSY_ASSERT(WindowAfterRelease, release_i |=> window_start_i && window_ctl_i.slot == $past
                                   (release_ctl_i.slot), clk_i, rst_ni)
+  `FSY_ASSERT(LaneOkAtStart, window_start_i |=> lane_ok_q[$past(window_ctl_i.slot)] == $past
+                             (lane_ok_i[SOURCE_FIRST+:BAND_SOURCES]), clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(ControlKnown, {release_i, window_start_i, pair_done_i}, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {lower_valid_o, lower_data_o, upper_valid_o, upper_data_o,
                                    deadline_o, deadline_ctl_o, deadline_frame_o}, clk_i, rst_ni)
