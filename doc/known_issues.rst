@@ -8,17 +8,7 @@ when the test that shows it passes or the item is built.
 Failing tests and unmet targets
 -------------------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - Reason
-   * - ``make mutants`` fails on row M80
-     - The row writes the send unit's lane-OK bits of a slot one cycle after the hit window's start instead of
-       at it. Within the units' schedule no output of the block can change, so no test kills it, and the
-       equivalence proof of one unit takes free inputs, under which it is not equivalent. Two rows are waived
-       already, so the row is neither proved nor waived. Found by the mutation run and analysed by reasoning.
+None.
 
 Checks not run
 --------------

@@ -97,7 +97,7 @@ spy's queued commands, on the lines new or changed since the commit ``69c84ac``,
      - Rows
    * - aligner (``fsy_aligner`` only)
      - ``test_share_latency``
-     - M60, M61
+     - M60, M61 (left the table with their lines)
    * - scrub_spy (spy only)
      - ``test_share_latency``
      - M62, M63
@@ -645,22 +645,6 @@ Rows
      - ``assign open = window_q == WINDOW_IDLE && !queued_q && held == '0 &&``
      - ``test_share_latency``
      - killed
-   * - M60
-     - aligner
-     - ``rtl/fsy_aligner.sv``
-     - 558
-     - ``assign beyond_held = tail_valid_q | (head_valid_q & ~queued_taken_q);``
-     - ``assign beyond_held = tail_valid_q | (head_valid_q & queued_taken_q);``
-     - ``test_share_latency``
-     - killed
-   * - M61
-     - aligner
-     - ``rtl/fsy_aligner.sv``
-     - 562
-     - ``assign beyond_opens = beyond_held != '0 &&``
-     - ``assign beyond_opens = beyond_held == '0 &&``
-     - ``test_share_latency::test_share_queued_window_crc``
-     - killed
    * - M62
      - scrub_spy
      - ``rtl/fsy_spy.sv``
@@ -812,7 +796,7 @@ Rows
      - ``if (window_start_i) begin``
      - ``if (!(window_start_i)) begin``
      - ``test_window_cases::test_window_share_lane_ok``
-     - survived
+     - killed
    * - M81
      - scrub_spy
      - ``rtl/fsy_spy.sv``
@@ -896,13 +880,11 @@ Rows M33, M38, M41 and M44 change no record in the tests that they name. They ar
 their unit (``ReadBeforeWrite``, ``OffsetsInRange``, ``EntriesWithHits`` and ``WriteInFrame``), which the
 simulator reports as a failure of the run.
 
-Of the rows drawn for the queued window, M60 and M61 change only signals that the aligner's
-``ThirdWindowWhileQueued`` assertion reads. M60 makes the assertion fail at the first queued window of
-``test_share_latency`` and is killed. M61 lets the assertion fail only while a window is queued and no lane is
-locked or holds a further completion, and it survived ``test_share_latency``. In
-``test_share_latency::test_share_queued_window_crc`` lanes 2 to 5 time out in frame T and lanes 0 and 1 end
-frame T+1 with a CRC error, so T+1's window waits behind T with every lane hunting, and the mutated assertion
-fails there. M62 sets a queued arm out of reset and is killed by the spy's ``QueuedCommandsEmpty``. M63 never
+Of the rows drawn for the queued window, M60 and M61 changed only signals that the aligner's
+``ThirdWindowWhileQueued`` assertion read, and M61 was first killed by
+``test_share_latency::test_share_queued_window_crc``. That assertion flagged a window that would open beside a
+queued one, which the specification now allows (Sector frame assembly, Queued window), so the assertion and
+the signals that only it read were removed, and both rows left the table with their lines. M62 sets a queued arm out of reset and is killed by the spy's ``QueuedCommandsEmpty``. M63 never
 lets an arm become due, which ``test_share_latency`` does not see because it only requests, and
 ``test_spy::test_spy_rearm_after_close`` is named for it.
 
@@ -914,20 +896,21 @@ kills the row. M81 takes the slot of the spy's hit copy in every cycle but the r
 another frame's slot, and ``test_window_cases::test_window_spy_union`` finds the frozen rows wrong. M82 starts
 the spy's hit copy out of reset and is killed by the spy's ``CopyInTime`` assertion in the first window test.
 
-M80 survives. It writes the send unit's lane-OK bits of the hit window's slot in every cycle but the start,
-instead of at the start only. The hit window holds its slot and lane-OK outputs from one start to the next, so
-the frame's bits are written one cycle after the start with the same value. The header reads them at the
-pairers' done, 30 cycles after the release in the large build and 22 in the small build, and a reset clears
-the send unit together with the hit window. No output of the block can change while the units keep their
-schedule, so no test of the block can kill the row. The proof of ``scripts/mutants.py equiv`` takes the send
-unit with free inputs, under which a pairers' done in the cycle after a start would read the old bits, so it
-was not tried. The row is neither proved nor waived, because two rows are waived already.
+M80 survived its first run. It writes the send unit's lane-OK bits of the hit window's slot in every cycle
+but the start, instead of at the start only. The hit window holds its slot and lane-OK outputs from one start
+to the next, so the frame's bits are written one cycle after the start with the same value, which no output
+of the block shows. The send unit now asserts that it stores a frame's lane-OK bits in the cycle of the hit
+window's start (``LaneOkAtStart``), which the row breaks at the first start of
+``test_window_cases::test_window_share_lane_ok``, and ``make mutants UNITS="share aligner"`` then killed it
+with the rest of the share unit's rows.
 
 After that draw every row of the table was run once with ``make mutants MUTANT_JOBS=3`` on a busy machine.
 The 79 rows took 1,685 seconds (2,263 CPU seconds). Of them 74 are killed, M14 and M40 are proved equivalent,
-M49 and M54 are waived and M80 survives, so the run fails. The tests of M33 and M53 had first failed on the
+M49 and M54 are waived and M80 survived, so that run failed. The tests of M33 and M53 had first failed on the
 unchanged RTL, because the frame control now carries the window control and the union flag, and their field
-places were moved before the run.
+places were moved before the run. After M60 and M61 left the table and the send unit gained
+``LaneOkAtStart``, the share and aligner rows were run again, and the whole table's result is the one of the
+CI run that the README gives.
 
 .. list-table::
    :header-rows: 1
