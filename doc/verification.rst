@@ -13,8 +13,8 @@ invariants:
 
 The testbench uses cocotb with pyuvm, cocotb-coverage and cocotbext-axi. Top-level tests start from a random
 two-state initial state, run with assertions on and fixed seeds, and stop through a cycle watchdog if the
-design hangs. The finder and suppressor, the road linker, the output FIFO and the error log also have unit
-testbenches.
+design hangs. The finder and suppressor, the compactor, the road linker, the hit window, the output FIFO and
+the error log also have unit testbenches.
 
 Running the tests
 -----------------
@@ -549,6 +549,150 @@ The ring's figure holds for events whose tracks lie at least 12 wires apart. Den
 the model loses too: crossing tracks near an edge merge into one segment or take each other's road window,
 since the lowest position in a window wins. With the generator's defaults of 8 tracks an event, 75% of them
 crossing, the model reports about 73% of the crossing tracks.
+
+Two-frame hit window tests
+--------------------------
+
+Every module below runs on both builds. The top-level modules set two-frame mode through WINDOW_CTRL and
+check every record bit-exactly against the model, and ``test_window_cases`` also checks status beat 1 bit 63
+of every frame against the union rule worked out from the frame numbers and the mode alone, and the counters
+UNION_FRAMES, UNION_MISSES and REPEATS against the register model. The unit benches check their unit against
+a reference of its own rule. Review findings H1 to H4 are named where a test covers them. The proof
+``formal/hit_window`` of the hit window's union rule is described in the guide "Proofs and coverage".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - What it checks
+   * - ``test_window``
+     - ``test_window_split_tracks``
+     - 1,150 tracks with a time uniform within their frame and a drift time of one frame at half a cell on
+       every hit, so most tracks leave part of their hits to the next frame, with time entries and
+       refinement on. The events are sent with the mode on (D_pos 1, D_phi 2) and then off. With the mode on
+       at least 99% of the split tracks that the tables can report must be reported and at most 1% twice,
+       and every frame but the first must form a union. The figure with the mode off is printed
+   * -
+     - ``test_window_new_tracks``
+     - Five new tracks a frame in every other slot of ten across the sector, with noise, so a union holds
+       five old and five new region segments per region. With the mode on at least 99% of the tracks must
+       be reported and at most 1% twice. Fake tracks per frame are printed for both passes (H2)
+   * -
+     - ``test_window_latency_caps``
+     - One frame per 32 cycles with sharing on, frames alternating between two layouts of eight region
+       segments per region, so every union holds sixteen per region and the compactor keeps the eight new
+       ones. Every frame reports 16 tracks, both neighbours' packets arrive exactly K = 12 cycles after the
+       send cycle, and every frame leaves at L = 155 (H2)
+   * -
+     - ``test_window_latency_worst``
+     - The tightest frames of ``test_share_latency_worst`` with the mode on: every frame but those behind an
+       input-loss gap forms a union, no frame is late, and every frame leaves at L = 155
+   * -
+     - ``test_window_repeats_at_cap``
+     - Rounds of an empty frame, three tracks, sixteen matches and one track sent three times. Repeats take
+       no track place and set no overflow, so the frames report 0, 3, 16, 1, 0 and 0 tracks, REPEATS counts
+       every repeat, and the track present in three frames running is reported in the first only
+   * - ``test_window_cases``
+     - ``test_window_pick_follows_inner``
+     - A re-found track whose middle window also holds a new track's lower middle segment takes its own old
+       segment and is a repeat, and in the mirror case the new track takes its own segments above the old
+       track's. The frame after each pair reports neither (H1)
+   * -
+     - ``test_window_floor_last_inner``
+     - A track re-found on the eighth inner segment in a frame released on the floor, 24 cycles after a
+       frame closed on a time-out. The track is reported once, in the first frame (H3)
+   * -
+     - ``test_window_share_lane_ok``
+     - With the mode on, lane 3 zero-filled in one frame clears that lane-OK bit in the next frame's
+       packets on both send ports, and with the mode off it does not. A lower neighbour's packet with a
+       lane-OK bit clear leaves that frame's lower halo not complete (H4)
+   * -
+     - ``test_window_new_track_suppressed``
+     - A new track one position from each segment of a track reported in the frame before is reported with
+       the mode off and is a repeat with the mode on
+   * -
+     - ``test_window_no_union``
+     - Unions across the wrap of the frame number, and none at the first frame, after an input-loss gap,
+       after a restart, for a frame number sent twice and with the mode off
+   * -
+     - ``test_window_ctrl_in_flight``
+     - WINDOW_CTRL written between closes of a stream in which a track moves one position a frame, turning
+       the mode off, to zero tolerances, to the widest tolerances and back. Each frame uses the value of its
+       release
+   * -
+     - ``test_window_mask_swap``
+     - A segment split over two frames is found on bank 0, and a mask swap between the two frames to a bank
+       whose hot mask removes a hit of the first frame loses it
+   * -
+     - ``test_window_zero_filled_lanes``
+     - A lane zero-filled in the first or the second frame of a pair adds nothing of that frame to the
+       union, and the second frame keeps its own lane codes
+   * -
+     - ``test_window_refine_old_hits``
+     - Refinement with the older frame's hits in a track's segments: a track with hits and time entries in
+       both frames is refined and sets the refined bit, and one whose superlayer 5 lies wholly in the older
+       frame clears it
+   * -
+     - ``test_window_spy_union``
+     - The spy's raw hit rows of a frame with a union equal the OR of both frames' hit beats on every lane,
+       and the captured status sets bit 63
+   * -
+     - ``test_window_reset_mid_traffic``
+     - A reset in the middle of a frame with the mode on and a WINDOW_CTRL write presented across it, which
+       is accepted in the first cycle after the reset. The first window after the reset is discarded with
+       CRC errors on every lane, and the next frame forms no union
+   * -
+     - ``test_window_repeats_counter``
+     - Events of three tracks a region sent in two or three consecutive frames, each track reported once.
+       REPEATS, UNION_FRAMES and UNION_MISSES equal the model's
+   * - ``hit_window`` (unit)
+     - ``test_union_sequence``
+     - Unions across the number wrap, a lane not OK in the kept frame clearing its lane-OK bit, and no union
+       after an input-loss gap, a discarded window or a reset, with every output checked in every cycle
+       against the bench's reference (H4)
+   * -
+     - ``test_random_releases``
+     - 500 random releases with random mode, frame numbers, lane codes, hits, discards and resets against
+       the reference
+   * - ``compactor`` (unit)
+     - ``test_union_random``
+     - 480 frames of random planes at the full frame rate, with and without a union and every pair of
+       tolerances, against a reference of the kept-list rule. Old segments are kept, partly kept and dropped,
+       new ones are dropped past the cap and overflows and saturated counts are reached (H2)
+   * -
+     - ``test_without_union``
+     - Without a union the kept lists equal the release 1.2 model's, whatever the tolerances
+   * -
+     - ``test_union_spacing``
+     - Frames at irregular spacing, and unions that repeat the previous frame's segments
+   * -
+     - ``test_reset_forgets_list``
+     - After a reset the previous kept list is empty, so a union frame finds nothing old
+   * - ``linker`` (unit)
+     - ``union_pick_rule``
+     - A re-found track takes its old middle segment and is a repeat beside a new track's lower segment in
+       its window, a new track takes its new segment over an old one, and without a union the same frame
+       reports both with the lowest picks (H1)
+   * -
+     - ``union_repeat_chain``
+     - A track found in three frames running, its segments moved within tolerances of 1, is reported in the
+       first only, and again once its inner segment moves by two positions
+   * -
+     - ``union_repeats_at_cap``
+     - Repeats take no track place, and a match dropped by the cap marks nothing, so the next frame reports
+       it
+   * -
+     - ``union_eighth_row``
+     - Frames 24 cycles apart whose track is re-found on the eighth inner segment are repeats (H3)
+   * -
+     - ``union_tolerances``
+     - Every position and phi tolerance with each segment moved by up to one past it. A match is a repeat
+       exactly when every move lies within the tolerances
+   * -
+     - ``union_random``
+     - 150 frames whose segments mostly come back moved, with halos, relative window mode and random
+       window settings, against the model's linker
 
 Netlist checks
 --------------
