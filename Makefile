@@ -158,10 +158,12 @@ COVERAGE_DIR = $(BUILD_DIR)/coverage
 # the cost of a second Verilator model. test_share_cases and test_share_latency
 # were added for the share units and the aligner's queued window, and the
 # compactor's unit test for its old segments, without a new measurement of the
-# selection.
+# selection. The hit window's unit test was added for the discard of the kept
+# frame, which no other run of the set reaches. test_window and test_window_cases
+# reach no point beyond the set with it.
 COVERAGE_TESTS ?= test_regs test_spy test_lanes test_drift_cases test_drift_coverage \
 	test_drift_mutants test_drift_mutants_lanes seg fifo test_share_cases test_share_latency \
-	compactor
+	compactor hit_window
 COVERAGE_TESTS_SMALL ?= linker test_scrub
 COVERAGE_RUN = $(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
 	BUILD_DIR=$(COVERAGE_DIR)

@@ -99,6 +99,31 @@ that the module skips on that build left out.
      - 1 passed
      - 1 passed
 
+The modules of two-frame mode were run under Verilator with line coverage to choose the coverage selection
+for two-frame mode. The linker bench, with its union tests, was run on the small build only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Large build
+     - Small build
+   * - ``test_window``
+     - 5 passed
+     - 5 passed
+   * - ``test_window_cases``
+     - 12 passed
+     - 12 passed
+   * - ``hit_window.test_hit_window``
+     - 2 passed
+     - 2 passed
+   * - ``compactor.test_compactor``
+     - 4 passed
+     - 4 passed
+   * - ``linker.test_linker``
+     - not run
+     - 13 passed
+
 Top-level tests
 ---------------
 
@@ -766,20 +791,35 @@ Line and branch coverage
 and branch arms of ``rtl/`` against a target of 90% each. The guide "Proofs and coverage" describes how the
 points are counted and excluded. The selection holds ``test_regs``, ``test_spy``, ``test_lanes``,
 ``test_drift_cases``, ``test_drift_coverage``, ``test_drift_mutants``, ``test_drift_mutants_lanes``,
-``test_share_cases``, ``test_share_latency`` and the finder and FIFO benches on the large build, and the linker
-bench and ``test_scrub`` on the small build. It was
-chosen from one run of every module on both builds under Verilator, as the cheapest set that reaches every
-point those runs reach together, save the three points that ``doc/known_issues.rst`` lists. For that choice,
-``test_drift``, ``test_drift_cases`` and ``test_stress`` were run on a copy of the RTL whose refinement range
-check was written as two comparisons, because the committed check stops them under Verilator. The two sharing
-modules were added later for the share units and the aligner's queued window, without choosing the selection
-again.
+``test_share_cases``, ``test_share_latency`` and the finder, FIFO, compactor and hit window benches on the
+large build, and the linker bench and ``test_scrub`` on the small build. It was chosen from one run of every
+module on both builds under Verilator, as the cheapest set that reaches every point those runs reach
+together, save the three points that ``doc/known_issues.rst`` lists. For that choice, ``test_drift``,
+``test_drift_cases`` and ``test_stress`` were run on a copy of the RTL whose refinement range check was
+written as two comparisons, because the committed check stops them under Verilator. The two sharing modules
+were added later for the share units and the aligner's queued window, and the compactor bench for its old
+segments, without choosing the selection again.
 
-The figures below come from the run of ``make coverage`` in one run of ``.ci/run`` on the release 1.2 RTL,
-held to 2 cores, which took 1,518 CPU seconds. Every module of the selection passed under Verilator. The lines
-missed are the two noise filter lines and the CRC line that the known issues list, the default arm of the
-aligner's two-state window case, and the relative-mode return of the linker's window start, which the
-relative-mode sharing cases need for their records but which the line count of this run does not show.
+For two-frame mode the selection was run together with ``test_window``, ``test_window_cases`` and the hit
+window bench on both builds, and the compactor bench on the small build. The selection alone already reaches
+every line of the compactor and every line of the linker and ``fsy_link_marks.sv`` that any of these runs
+reaches. It misses one line and three branch arms of ``fsy_hit_window.sv``, where a discarded window drops
+the kept frame. The hit window bench reaches them for 11 CPU seconds with its Verilator model, and its own
+model adds 31 branch arms of that file, all reached. ``test_window_cases`` reaches the same four points for
+79 CPU seconds, and ``test_window`` (289 CPU seconds) reaches nothing more. The hit window bench therefore
+joined the selection on the large build, and the two top-level modules did not.
+
+The figures below come from one run of ``make coverage`` with three jobs at a time on the RTL of two-frame
+mode, which took 1,730 CPU seconds, 1,256 on the large build and 474 on the small one. Every module of the
+selection passed under Verilator. The lines missed are the two noise filter lines and the CRC line that the
+known issues list, the default arm of the aligner's two-state window case, the relative-mode return of the
+linker's window start, and two returns of the candidate position function in ``fsy_link_marks.sv`` (the
+lower halo band and the kept segments). The last three are reached but not counted. They are the only
+``if`` arms in ``rtl/`` that hold just a ``return``, and Verilator counted no hit on any of them, while in
+the same data each function's block count exceeds the count of the arm's ``else`` by the calls that took
+the arm (5.9 and 13.1 million calls in the linker bench for the two returns of ``fsy_link_marks.sv``, and
+0.4 million for the linker's). The four branch arms missed in ``fsy_link_marks.sv`` are those two arms in the
+bench's model and in the top's.
 
 .. list-table::
    :header-rows: 1
@@ -790,12 +830,33 @@ relative-mode sharing cases need for their records but which the line count of t
      - Coverage
      - Measured by
    * - Lines
-     - 3,321
-     - 3,326
+     - 3,558
+     - 3,565
      - 99.8%
      - ``make coverage``
    * - Branch arms
-     - 2,212
-     - 2,218
-     - 99.7%
+     - 2,452
+     - 2,462
+     - 99.6%
      - ``make coverage``
+
+The units of two-frame mode are covered as follows in the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branch arms
+   * - ``fsy_hit_window.sv``
+     - 42 of 42 (100%)
+     - 53 of 53 (100%)
+   * - ``fsy_compactor.sv``
+     - 157 of 157 (100%)
+     - 186 of 186 (100%)
+   * - ``fsy_link_marks.sv``
+     - 59 of 61 (96.7%)
+     - 67 of 71 (94.4%)
+   * - ``fsy_road_linker.sv``
+     - 318 of 319 (99.7%)
+     - 354 of 356 (99.4%)
