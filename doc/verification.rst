@@ -13,8 +13,8 @@ invariants:
 
 The testbench uses cocotb with pyuvm, cocotb-coverage and cocotbext-axi. Top-level tests start from a random
 two-state initial state, run with assertions on and fixed seeds, and stop through a cycle watchdog if the
-design hangs. The finder and suppressor, the road linker, the output FIFO and the error log also have unit
-testbenches.
+design hangs. The finder and suppressor, the compactor, the road linker, the hit window, the output FIFO and
+the error log also have unit testbenches.
 
 A unit testbench that drives ``frame_ctl_t`` or another packed port by hand packs it with the layout read from
 the shared package of the build it runs (``dv/tb/pkg_layout.py``), so that a field added to the package moves
@@ -104,6 +104,31 @@ that the module skips on that build left out.
    * - ``test_drift_mutants_lanes``
      - 1 passed
      - 1 passed
+
+The modules of two-frame mode were run under Verilator with line coverage to choose the coverage selection
+for two-frame mode. The linker bench, with its union tests, was run on the small build only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Large build
+     - Small build
+   * - ``test_window``
+     - 5 passed
+     - 5 passed
+   * - ``test_window_cases``
+     - 12 passed
+     - 12 passed
+   * - ``hit_window.test_hit_window``
+     - 2 passed
+     - 2 passed
+   * - ``compactor.test_compactor``
+     - 4 passed
+     - 4 passed
+   * - ``linker.test_linker``
+     - not run
+     - 13 passed
 
 Top-level tests
 ---------------
@@ -584,6 +609,150 @@ the model loses too: crossing tracks near an edge merge into one segment or take
 since the lowest position in a window wins. With the generator's defaults of 8 tracks an event, 75% of them
 crossing, the model reports about 73% of the crossing tracks.
 
+Two-frame hit window tests
+--------------------------
+
+Every module below runs on both builds. The top-level modules set two-frame mode through WINDOW_CTRL and
+check every record bit-exactly against the model, and ``test_window_cases`` also checks status beat 1 bit 63
+of every frame against the union rule worked out from the frame numbers and the mode alone, and the counters
+UNION_FRAMES, UNION_MISSES and REPEATS against the register model. The unit benches check their unit against
+a reference of its own rule. Review findings H1 to H4 are named where a test covers them. The proof
+``formal/hit_window`` of the hit window's union rule is described in the guide "Proofs and coverage".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - What it checks
+   * - ``test_window``
+     - ``test_window_split_tracks``
+     - 1,150 tracks with a time uniform within their frame and a drift time of one frame at half a cell on
+       every hit, so most tracks leave part of their hits to the next frame, with time entries and
+       refinement on. The events are sent with the mode on (D_pos 1, D_phi 2) and then off. With the mode on
+       at least 99% of the split tracks that the tables can report must be reported and at most 1% twice,
+       and every frame but the first must form a union. The figure with the mode off is printed
+   * -
+     - ``test_window_new_tracks``
+     - Five new tracks a frame in every other slot of ten across the sector, with noise, so a union holds
+       five old and five new region segments per region. With the mode on at least 99% of the tracks must
+       be reported and at most 1% twice. Fake tracks per frame are printed for both passes (H2)
+   * -
+     - ``test_window_latency_caps``
+     - One frame per 32 cycles with sharing on, frames alternating between two layouts of eight region
+       segments per region, so every union holds sixteen per region and the compactor keeps the eight new
+       ones. Every frame reports 16 tracks, both neighbours' packets arrive exactly K = 12 cycles after the
+       send cycle, and every frame leaves at L = 155 (H2)
+   * -
+     - ``test_window_latency_worst``
+     - The tightest frames of ``test_share_latency_worst`` with the mode on: every frame but those behind an
+       input-loss gap forms a union, no frame is late, and every frame leaves at L = 155
+   * -
+     - ``test_window_repeats_at_cap``
+     - Rounds of an empty frame, three tracks, sixteen matches and one track sent three times. Repeats take
+       no track place and set no overflow, so the frames report 0, 3, 16, 1, 0 and 0 tracks, REPEATS counts
+       every repeat, and the track present in three frames running is reported in the first only
+   * - ``test_window_cases``
+     - ``test_window_pick_follows_inner``
+     - A re-found track whose middle window also holds a new track's lower middle segment takes its own old
+       segment and is a repeat, and in the mirror case the new track takes its own segments above the old
+       track's. The frame after each pair reports neither (H1)
+   * -
+     - ``test_window_floor_last_inner``
+     - A track re-found on the eighth inner segment in a frame released on the floor, 24 cycles after a
+       frame closed on a time-out. The track is reported once, in the first frame (H3)
+   * -
+     - ``test_window_share_lane_ok``
+     - With the mode on, lane 3 zero-filled in one frame clears that lane-OK bit in the next frame's
+       packets on both send ports, and with the mode off it does not. A lower neighbour's packet with a
+       lane-OK bit clear leaves that frame's lower halo not complete (H4)
+   * -
+     - ``test_window_new_track_suppressed``
+     - A new track one position from each segment of a track reported in the frame before is reported with
+       the mode off and is a repeat with the mode on
+   * -
+     - ``test_window_no_union``
+     - Unions across the wrap of the frame number, and none at the first frame, after an input-loss gap,
+       after a restart, for a frame number sent twice and with the mode off
+   * -
+     - ``test_window_ctrl_in_flight``
+     - WINDOW_CTRL written between closes of a stream in which a track moves one position a frame, turning
+       the mode off, to zero tolerances, to the widest tolerances and back. Each frame uses the value of its
+       release
+   * -
+     - ``test_window_mask_swap``
+     - A segment split over two frames is found on bank 0, and a mask swap between the two frames to a bank
+       whose hot mask removes a hit of the first frame loses it
+   * -
+     - ``test_window_zero_filled_lanes``
+     - A lane zero-filled in the first or the second frame of a pair adds nothing of that frame to the
+       union, and the second frame keeps its own lane codes
+   * -
+     - ``test_window_refine_old_hits``
+     - Refinement with the older frame's hits in a track's segments: a track with hits and time entries in
+       both frames is refined and sets the refined bit, and one whose superlayer 5 lies wholly in the older
+       frame clears it
+   * -
+     - ``test_window_spy_union``
+     - The spy's raw hit rows of a frame with a union equal the OR of both frames' hit beats on every lane,
+       and the captured status sets bit 63
+   * -
+     - ``test_window_reset_mid_traffic``
+     - A reset in the middle of a frame with the mode on and a WINDOW_CTRL write presented across it, which
+       is accepted in the first cycle after the reset. The first window after the reset is discarded with
+       CRC errors on every lane, and the next frame forms no union
+   * -
+     - ``test_window_repeats_counter``
+     - Events of three tracks a region sent in two or three consecutive frames, each track reported once.
+       REPEATS, UNION_FRAMES and UNION_MISSES equal the model's
+   * - ``hit_window`` (unit)
+     - ``test_union_sequence``
+     - Unions across the number wrap, a lane not OK in the kept frame clearing its lane-OK bit, and no union
+       after an input-loss gap, a discarded window or a reset, with every output checked in every cycle
+       against the bench's reference (H4)
+   * -
+     - ``test_random_releases``
+     - 500 random releases with random mode, frame numbers, lane codes, hits, discards and resets against
+       the reference
+   * - ``compactor`` (unit)
+     - ``test_union_random``
+     - 480 frames of random planes at the full frame rate, with and without a union and every pair of
+       tolerances, against a reference of the kept-list rule. Old segments are kept, partly kept and dropped,
+       new ones are dropped past the cap and overflows and saturated counts are reached (H2)
+   * -
+     - ``test_without_union``
+     - Without a union the kept lists equal the release 1.2 model's, whatever the tolerances
+   * -
+     - ``test_union_spacing``
+     - Frames at irregular spacing, and unions that repeat the previous frame's segments
+   * -
+     - ``test_reset_forgets_list``
+     - After a reset the previous kept list is empty, so a union frame finds nothing old
+   * - ``linker`` (unit)
+     - ``union_pick_rule``
+     - A re-found track takes its old middle segment and is a repeat beside a new track's lower segment in
+       its window, a new track takes its new segment over an old one, and without a union the same frame
+       reports both with the lowest picks (H1)
+   * -
+     - ``union_repeat_chain``
+     - A track found in three frames running, its segments moved within tolerances of 1, is reported in the
+       first only, and again once its inner segment moves by two positions
+   * -
+     - ``union_repeats_at_cap``
+     - Repeats take no track place, and a match dropped by the cap marks nothing, so the next frame reports
+       it
+   * -
+     - ``union_eighth_row``
+     - Frames 24 cycles apart whose track is re-found on the eighth inner segment are repeats (H3)
+   * -
+     - ``union_tolerances``
+     - Every position and phi tolerance with each segment moved by up to one past it. A match is a repeat
+       exactly when every move lies within the tolerances
+   * -
+     - ``union_random``
+     - 150 frames whose segments mostly come back moved, with halos, relative window mode and random
+       window settings, against the model's linker
+
 Netlist checks
 --------------
 
@@ -656,20 +825,35 @@ Line and branch coverage
 and branch arms of ``rtl/`` against a target of 90% each. The guide "Proofs and coverage" describes how the
 points are counted and excluded. The selection holds ``test_regs``, ``test_spy``, ``test_lanes``,
 ``test_drift_cases``, ``test_drift_coverage``, ``test_drift_mutants``, ``test_drift_mutants_lanes``,
-``test_share_cases``, ``test_share_latency`` and the finder and FIFO benches on the large build, and the linker
-bench and ``test_scrub`` on the small build. It was
-chosen from one run of every module on both builds under Verilator, as the cheapest set that reaches every
-point those runs reach together, save the three points that ``doc/known_issues.rst`` lists. For that choice,
-``test_drift``, ``test_drift_cases`` and ``test_stress`` were run on a copy of the RTL whose refinement range
-check was written as two comparisons, because the committed check stops them under Verilator. The two sharing
-modules were added later for the share units and the aligner's queued window, without choosing the selection
-again.
+``test_share_cases``, ``test_share_latency`` and the finder, FIFO, compactor and hit window benches on the
+large build, and the linker bench and ``test_scrub`` on the small build. It was chosen from one run of every
+module on both builds under Verilator, as the cheapest set that reaches every point those runs reach
+together, save the three points that ``doc/known_issues.rst`` lists. For that choice, ``test_drift``,
+``test_drift_cases`` and ``test_stress`` were run on a copy of the RTL whose refinement range check was
+written as two comparisons, because the committed check stops them under Verilator. The two sharing modules
+were added later for the share units and the aligner's queued window, and the compactor bench for its old
+segments, without choosing the selection again.
 
-The figures below come from the run of ``make coverage`` in one run of ``.ci/run`` on the release 1.2 RTL,
-held to 2 cores, which took 1,518 CPU seconds. Every module of the selection passed under Verilator. The lines
-missed are the two noise filter lines and the CRC line that the known issues list, the default arm of the
-aligner's two-state window case, and the relative-mode return of the linker's window start, which the
-relative-mode sharing cases need for their records but which the line count of this run does not show.
+For two-frame mode the selection was run together with ``test_window``, ``test_window_cases`` and the hit
+window bench on both builds, and the compactor bench on the small build. The selection alone already reaches
+every line of the compactor and every line of the linker and ``fsy_link_marks.sv`` that any of these runs
+reaches. It misses one line and three branch arms of ``fsy_hit_window.sv``, where a discarded window drops
+the kept frame. The hit window bench reaches them for 11 CPU seconds with its Verilator model, and its own
+model adds 31 branch arms of that file, all reached. ``test_window_cases`` reaches the same four points for
+79 CPU seconds, and ``test_window`` (289 CPU seconds) reaches nothing more. The hit window bench therefore
+joined the selection on the large build, and the two top-level modules did not.
+
+The figures below come from one run of ``make coverage`` with three jobs at a time on the RTL of two-frame
+mode, which took 1,730 CPU seconds, 1,256 on the large build and 474 on the small one. Every module of the
+selection passed under Verilator. The lines missed are the two noise filter lines and the CRC line that the
+known issues list, the default arm of the aligner's two-state window case, the relative-mode return of the
+linker's window start, and two returns of the candidate position function in ``fsy_link_marks.sv`` (the
+lower halo band and the kept segments). The last three are reached but not counted. They are the only
+``if`` arms in ``rtl/`` that hold just a ``return``, and Verilator counted no hit on any of them, while in
+the same data each function's block count exceeds the count of the arm's ``else`` by the calls that took
+the arm (5.9 and 13.1 million calls in the linker bench for the two returns of ``fsy_link_marks.sv``, and
+0.4 million for the linker's). The four branch arms missed in ``fsy_link_marks.sv`` are those two arms in the
+bench's model and in the top's.
 
 .. list-table::
    :header-rows: 1
@@ -680,12 +864,33 @@ relative-mode sharing cases need for their records but which the line count of t
      - Coverage
      - Measured by
    * - Lines
-     - 3,321
-     - 3,326
+     - 3,558
+     - 3,565
      - 99.8%
      - ``make coverage``
    * - Branch arms
-     - 2,212
-     - 2,218
-     - 99.7%
+     - 2,452
+     - 2,462
+     - 99.6%
      - ``make coverage``
+
+The units of two-frame mode are covered as follows in the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branch arms
+   * - ``fsy_hit_window.sv``
+     - 42 of 42 (100%)
+     - 53 of 53 (100%)
+   * - ``fsy_compactor.sv``
+     - 157 of 157 (100%)
+     - 186 of 186 (100%)
+   * - ``fsy_link_marks.sv``
+     - 59 of 61 (96.7%)
+     - 67 of 71 (94.4%)
+   * - ``fsy_road_linker.sv``
+     - 318 of 319 (99.7%)
+     - 354 of 356 (99.4%)
