@@ -75,12 +75,13 @@ Weaknesses
        tables fitted to the same generator. The momentum of the fastest tracks needs more gain than a 16-bit
        coefficient gives at the tables' unit of 2 MeV, so part of its error stays with refinement. The
        specification gives no code units; they are the table generator's choice.
-   * - The large build's tightest frame is on time with no cycle to spare
+   * - The large build's tightest frame is on time with one cycle to spare
      - A frame released 40 cycles after its anchor (after a time-out close), with an input-loss gap record
-       and 16 matches from the last two inner segments, has its fitter done one cycle before the formatter
-       launches it, because the window tests wait for the halo deadline. ``test_share_latency_worst`` runs
-       this frame on both builds and it is on time. Any cycle added between the compactor and the formatter
-       makes it late. The small build has 8 cycles to spare.
+       and 16 matches from the last two inner segments, has its fitter done two cycles before the formatter
+       launches it by the schedule budget of L = 155. ``test_share_latency_worst`` and
+       ``test_window_latency_worst`` run this frame on both builds, without and with two-frame mode, and it
+       is on time. A second cycle added between the compactor and the formatter would make it late. The small
+       build has 9 cycles to spare.
    * - The crossing figure holds for sparse events
      - The ring test's 99.63% is measured on events whose tracks lie at least 12 wires apart. With denser
        events crossing tracks near an edge merge into one segment or take each other's road window, and the
@@ -103,6 +104,37 @@ Weaknesses
        match the model. No test reaches the second, so the block's handling of a lane that completes again
        before the hand-over, and of a header in the hand-over cycle, is not checked against the model. Within
        the input contract no test or search of the model reached it. Found by reasoning.
+   * - Two-frame mode raises the fake track rate
+     - A union doubles the hits that the search sees. ``test_window_split_tracks`` reports 0.095 tracks a frame
+       that no generated track owns with the mode on, against 0.011 with it off, in the large build (0.002
+       against 0.000 in the small build). The records match the model, and the specification sets no limit.
+   * - The two-frame efficiency figures have a small margin and rest on the generator
+     - ``test_window_split_tracks`` reports 99.42% of 1,028 split tracks in the large build and 99.43% of 1,048
+       in the small build, 6 tracks each from the 99% limit. Tracks are at least 12 wires apart, every hit's
+       drift time is its distance over half a cell times one frame with no smearing, and the figures are
+       counted over the tracks that the model reports when all their hits are in one frame. At D_pos = 1 and
+       D_phi = 2 no track was reported in two frames.
+   * - The new-track runs carry little noise
+     - ``test_window_new_tracks`` adds noise at 0.002 a wire, which gives no fake track in either mode, so its
+       fake rate says little. Its slot layouts are directed: tracks two frames apart get stereo shifts of
+       opposite sign, because a new track on the wires of a track that the previous frame marked again is
+       suppressed as the specification states (``test_window_cases::test_window_new_track_suppressed``).
+   * - The seen stage's tight case is tested with dead-wire segments
+     - ``test_window_floor_last_inner`` reaches releases 24 cycles apart only after lanes 2 to 5 time out, so
+       its middle and outer segments come from dead wires credited as hits, and its H3 case covers the inner
+       region's own data.
+   * - The compactor and the hit window are large
+     - The old-segment test nearly doubles the compactor (182,248 cells and 5,931 flip-flops in the large
+       build's own synthesis, against 105,175 and 2,786), about 15% of it in the 3,072 phi-window look-ups.
+       The hit window adds 18,538 flip-flops in the large build (9,322 in the small build) for the kept frame
+       and the union register. Neither was made smaller.
+   * - The road linker passes the split guide
+     - ``fsy_road_linker.sv`` holds about 657 lines of logic after the marks moved into ``fsy_link_marks.sv``,
+       past the guide of about 600 lines a file.
+   * - Two strobe offsets are typed in the unit testbenches
+     - ``dv/tb/unit_schedule.py`` places unit strobes from the package's schedule constants, except the
+       release 8 cycles after the anchor and the pairers' done 7 cycles after the suppressors' done, which
+       are typed in. A change of either unit's timing must be carried there.
    * - Spy reads between a freeze and the next judgement are checked against the specification
      - The model judges a frame at its release and the block at its summary, so ``test_spy`` compares the
        reads between a freeze and the judgement of the next frame that an arm or request reaches with the
