@@ -44,8 +44,11 @@ module fsy_compactor
   // Prefix counts of each kind
   logic          [  KINDS-1:0][  REGIONS-1:0][  POSITIONS-1:0][      LOCAL_W-1:0] local_d;
   logic          [  KINDS-1:0][  REGIONS-1:0][  POSITIONS-1:0][      LOCAL_W-1:0] local_q;
-  logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_d;
-  logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_q;
+  logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
+  logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][       RANK_W-1:0] base_d;
+  logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][       RANK_W-1:0] base_q;
+  logic          [REGIONS-1:0][   RANK_W-1:0]                                     room_d;
+  logic          [REGIONS-1:0][   RANK_W-1:0]                                     room_q;
 
   // Kept segments and their slots
   logic          [REGIONS-1:0][POSITIONS-1:0]                                     keep_d;
@@ -146,34 +149,22 @@ module fsy_compactor
           for (int i = 0; i < GROUP; i++) begin
             local_d[kind][r][g*GROUP+i] = i == 0 ? '0 : inclusive[i-1];
           end
-          group_count_d[kind][r][g] = GROUP_COUNT_W'(inclusive[GROUP-2]) +
+          group_count[kind][r][g] = GROUP_COUNT_W'(inclusive[GROUP-2]) +
               GROUP_COUNT_W'(marks_q[kind][r][g*GROUP+GROUP-1]);
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (local_valid_q) begin
-      local_q       <= local_d;
-      group_count_q <= group_count_d;
-    end
-  end
-
-  // Rank every segment within its kind and give the kept ones their slots
+  // Count the marks below each group, saturating at the cap, and the room left for old ones
   always_comb begin
     logic [GROUPS-1:0][TOTAL_W-1:0] inclusive;
     logic [GROUPS-1:0][TOTAL_W-1:0] previous;
-    logic [KINDS-1:0][GROUPS-1:0][RANK_W-1:0] base;
-    logic [KINDS-1:0][TOTAL_W-1:0] total;
-    logic [KINDS-1:0][RANK_W:0] sum;
-    logic [KINDS-1:0][RANK_W-1:0] rank;
-    logic [RANK_W-1:0] room;
-    logic [RANK_W-1:0] old_before;
+    logic [ KINDS-1:0][TOTAL_W-1:0] total;
     for (int r = 0; r < REGIONS; r++) begin
       for (int kind = 0; kind < KINDS; kind++) begin
         for (int g = 0; g < GROUPS; g++) begin
-          inclusive[g] = TOTAL_W'(group_count_q[kind][r][g]);
+          inclusive[g] = TOTAL_W'(group_count[kind][r][g]);
         end
         for (int step = 1; step < GROUPS; step = step * 2) begin
           previous = inclusive;
@@ -182,24 +173,41 @@ module fsy_compactor
           end
         end
         for (int g = 0; g < GROUPS; g++) begin
-          base[kind][g] = '0;
+          base_d[kind][r][g] = '0;
           if (g > 0) begin
-            base[kind][g] = inclusive[g-1] > TOTAL_W'(SEG_CAP) ? CAP : RANK_W'(inclusive[g-1]);
+            base_d[kind][r][g] = inclusive[g-1] > TOTAL_W'(SEG_CAP) ? CAP : RANK_W'(inclusive[g-1]);
           end
         end
         total[kind] = inclusive[GROUPS-1];
       end
       total_d[r] = total[NEW] + total[OLD];
-      room = total[NEW] > TOTAL_W'(SEG_CAP) ? '0 : CAP - RANK_W'(total[NEW]);
+      room_d[r]  = total[NEW] > TOTAL_W'(SEG_CAP) ? '0 : CAP - RANK_W'(total[NEW]);
+    end
+  end
 
+  always_ff @(posedge clk_i) begin
+    if (local_valid_q) begin
+      local_q <= local_d;
+      base_q  <= base_d;
+      room_q  <= room_d;
+      total_q <= total_d;
+    end
+  end
+
+  // Rank every segment within its kind and give the kept ones their slots
+  always_comb begin
+    logic [KINDS-1:0][RANK_W:0] sum;
+    logic [KINDS-1:0][RANK_W-1:0] rank;
+    logic [RANK_W-1:0] old_before;
+    for (int r = 0; r < REGIONS; r++) begin
       for (int k = 0; k < POSITIONS; k++) begin
         for (int kind = 0; kind < KINDS; kind++) begin
-          sum[kind]  = (RANK_W + 1)'(base[kind][k/GROUP]) + (RANK_W + 1)'(local_q[kind][r][k]);
+          sum[kind]  = (RANK_W + 1)'(base_q[kind][r][k/GROUP]) + (RANK_W + 1)'(local_q[kind][r][k]);
           rank[kind] = sum[kind] > (RANK_W + 1)'(SEG_CAP) ? CAP : RANK_W'(sum[kind]);
         end
-        old_before = rank[OLD] < room ? rank[OLD] : room;
+        old_before = rank[OLD] < room_q[r] ? rank[OLD] : room_q[r];
         keep_d[r][k] = (marks_q[NEW][r][k] && rank[NEW] < CAP) ||
-            (marks_q[OLD][r][k] && rank[OLD] < room);
+            (marks_q[OLD][r][k] && rank[OLD] < room_q[r]);
         slot_d[r][k] = SEG_INDEX_W'(rank[NEW] + old_before);
       end
     end
@@ -207,9 +215,8 @@ module fsy_compactor
 
   always_ff @(posedge clk_i) begin
     if (rank_valid_q) begin
-      keep_q  <= keep_d;
-      slot_q  <= slot_d;
-      total_q <= total_d;
+      keep_q <= keep_d;
+      slot_q <= slot_d;
     end
   end
 
