@@ -25,6 +25,7 @@ CONTROL_OUTPUTS = ("m_axis_tvalid_o", "m_axis_tlast_o", "m_axis_tuser_o", "s_axi
 SETTLE_CYCLES = 64
 RESET_LEAD_NS = 10
 DRAIN_IDLE = 200
+WINDOW_SETTLE = 16
 
 
 def unknown_outputs(dut):
@@ -96,13 +97,15 @@ class test_reset_from_unknown(FsyTest):
 class test_tracks_gate_level(RunTest):
     """Frames of generated tracks, every record bit-exact with the model at the latency.
 
-    Roads and coefficients come from the model's own generator. The rows that the frames read
-    are written into bank 1 and swapped in with tracking on, then the frames follow at one per
-    32 cycles.
+    Roads and coefficients come from the model's own generator. The rows that the frames and
+    their unions read are written into bank 1 and swapped in with tracking on. Four frames
+    follow at one per 32 cycles with two-frame mode off, then WINDOW_CTRL turns the mode on
+    and a pair of frames follows, each of which must form a union with the frame before it.
     """
 
     SEED = 31
     FRAMES = 4
+    PAIR = 2
     TRACKS_PER_FRAME = 2
     ROAD_SAMPLES = 600
 
@@ -111,7 +114,7 @@ class test_tracks_gate_level(RunTest):
         rng = np.random.default_rng(self.SEED)
         noise = np.random.default_rng(self.SEED + 1)
         frames_hits = []
-        for _ in range(self.FRAMES):
+        for _ in range(self.FRAMES + self.PAIR):
             hits = TS.empty_plane(self.build)
             for _ in range(self.TRACKS_PER_FRAME):
                 T.region_track_hits(self.build, T.draw_region_track(rng, self.build), noise, 0.05,
@@ -122,8 +125,12 @@ class test_tracks_gate_level(RunTest):
     async def body(self):
         self.start_run()
         cfg = dict(P.default_config(), track_on=True)
+        window_cfg = dict(cfg, window_ctrl=RG.window_ctrl())
         full, frames = self.frames()
-        tables = subset_tables(self.build, full.roads, full.coefs, rows_read(frames, full, cfg))
+        single, pair = frames[:self.FRAMES], frames[self.FRAMES:]
+        unions = [pair[0] | single[-1], pair[1] | pair[0]]
+        tables = subset_tables(self.build, full.roads, full.coefs,
+                               rows_read(frames + unions, full, cfg))
 
         # Load bank 1 and swap it in
         loader = TableLoader(self)
@@ -133,11 +140,29 @@ class test_tracks_gate_level(RunTest):
         self.logger.info(f"initializer done after {waited} cycles, {loader.writes} table words "
                          f"written, swap at cycle {self.bench.cycle}")
 
-        # Send the frames and check every record
-        self.run.send(frames)
+        # Send the frames with two-frame mode off
+        _, last = self.run.send(single)
+        await self.bench.wait_until(last + WINDOW_SETTLE)
+        self.logger.info(f"{self.FRAMES} frames sent, last beat in cycle {last}")
+
+        # Turn two-frame mode on and send the pair
+        # The write waits for the last frame to close rather than for the stream to drain, which
+        # would cost the netlist run about 500 cycles.
+        await self.bus.write_ok(RG.WINDOW_CTRL, window_cfg["window_ctrl"])
+        written = self.bench.cycle
+        self.logger.info(f"WINDOW_CTRL {window_cfg['window_ctrl']:#x} answered in cycle {written}")
+        await self.bench.wait_cycles(WINDOW_SETTLE)
+        self.run.send(pair)
         await self.drain(idle=DRAIN_IDLE)
-        expected, _ = self.check_stream(lambda close: (cfg, tables, 1, 0), tables,
-                                        frames=self.FRAMES)
+
+        # Check every record, the pair's under the window snapshot
+        expected, _ = self.check_stream(
+            lambda close: (window_cfg if close > written else cfg, tables, 1, 0), tables,
+            frames=self.FRAMES + self.PAIR)
         counts = [status.track_count for _, status, _ in expected.frames]
-        self.logger.info(f"{len(expected.frames)} frames, tracks per frame {counts}")
-        assert sum(counts) >= self.FRAMES, f"only {sum(counts)} tracks in {self.FRAMES} frames"
+        formed = [int(status.union_formed) for _, status, _ in expected.frames]
+        self.logger.info(f"{len(expected.frames)} frames, tracks per frame {counts}, "
+                         f"unions {formed}")
+        assert sum(counts) >= self.FRAMES, f"only {sum(counts)} tracks in {len(counts)} frames"
+        assert formed == [0] * self.FRAMES + [1] * self.PAIR, \
+            f"union bits {formed}, only the pair must form unions"
