@@ -47,8 +47,8 @@ module fsy_compactor
   logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
   logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][       RANK_W-1:0] base_d;
   logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][       RANK_W-1:0] base_q;
-  logic          [REGIONS-1:0][   RANK_W-1:0]                                     room_d;
-  logic          [REGIONS-1:0][   RANK_W-1:0]                                     room_q;
+  logic          [  KINDS-1:0][  REGIONS-1:0][    TOTAL_W-1:0]                    kind_total_d;
+  logic          [  KINDS-1:0][  REGIONS-1:0][    TOTAL_W-1:0]                    kind_total_q;
 
   // Kept segments and their slots
   logic          [REGIONS-1:0][POSITIONS-1:0]                                     keep_d;
@@ -156,11 +156,10 @@ module fsy_compactor
     end
   end
 
-  // Count the marks below each group, saturating at the cap, and the room left for old ones
+  // Count the marks below each group, saturating at the cap, and the marks of each kind
   always_comb begin
     logic [GROUPS-1:0][TOTAL_W-1:0] inclusive;
     logic [GROUPS-1:0][TOTAL_W-1:0] previous;
-    logic [ KINDS-1:0][TOTAL_W-1:0] total;
     for (int r = 0; r < REGIONS; r++) begin
       for (int kind = 0; kind < KINDS; kind++) begin
         for (int g = 0; g < GROUPS; g++) begin
@@ -178,19 +177,16 @@ module fsy_compactor
             base_d[kind][r][g] = inclusive[g-1] > TOTAL_W'(SEG_CAP) ? CAP : RANK_W'(inclusive[g-1]);
           end
         end
-        total[kind] = inclusive[GROUPS-1];
+        kind_total_d[kind][r] = inclusive[GROUPS-1];
       end
-      total_d[r] = total[NEW] + total[OLD];
-      room_d[r]  = total[NEW] > TOTAL_W'(SEG_CAP) ? '0 : CAP - RANK_W'(total[NEW]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (local_valid_q) begin
-      local_q <= local_d;
-      base_q  <= base_d;
-      room_q  <= room_d;
-      total_q <= total_d;
+      local_q      <= local_d;
+      base_q       <= base_d;
+      kind_total_q <= kind_total_d;
     end
   end
 
@@ -198,16 +194,19 @@ module fsy_compactor
   always_comb begin
     logic [KINDS-1:0][RANK_W:0] sum;
     logic [KINDS-1:0][RANK_W-1:0] rank;
+    logic [RANK_W-1:0] room;
     logic [RANK_W-1:0] old_before;
     for (int r = 0; r < REGIONS; r++) begin
+      total_d[r] = kind_total_q[NEW][r] + kind_total_q[OLD][r];
+      room = kind_total_q[NEW][r] > TOTAL_W'(SEG_CAP) ? '0 : CAP - RANK_W'(kind_total_q[NEW][r]);
       for (int k = 0; k < POSITIONS; k++) begin
         for (int kind = 0; kind < KINDS; kind++) begin
           sum[kind]  = (RANK_W + 1)'(base_q[kind][r][k/GROUP]) + (RANK_W + 1)'(local_q[kind][r][k]);
           rank[kind] = sum[kind] > (RANK_W + 1)'(SEG_CAP) ? CAP : RANK_W'(sum[kind]);
         end
-        old_before = rank[OLD] < room_q[r] ? rank[OLD] : room_q[r];
+        old_before = rank[OLD] < room ? rank[OLD] : room;
         keep_d[r][k] = (marks_q[NEW][r][k] && rank[NEW] < CAP) ||
-            (marks_q[OLD][r][k] && rank[OLD] < room_q[r]);
+            (marks_q[OLD][r][k] && rank[OLD] < room);
         slot_d[r][k] = SEG_INDEX_W'(rank[NEW] + old_before);
       end
     end
@@ -215,8 +214,9 @@ module fsy_compactor
 
   always_ff @(posedge clk_i) begin
     if (rank_valid_q) begin
-      keep_q <= keep_d;
-      slot_q <= slot_d;
+      keep_q  <= keep_d;
+      slot_q  <= slot_d;
+      total_q <= total_d;
     end
   end
 
