@@ -410,7 +410,7 @@ records bit-exactly against the model through the scoreboard where it sends fram
    * -
      - ``test_drift_full_rate``
      - Six lanes of back-to-back frames with six time beats at one frame per 32 cycles, with 8 region
-       segments per region and 16 tracks, at latency 152 on every frame
+       segments per region and 16 tracks, at latency L on every frame
    * -
      - ``test_spy_entries``
      - The spy's entry window holds the captured frame's entry lists
@@ -488,7 +488,7 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
        relative mode, and the share counters and error log at the end
    * -
      - ``test_share_latency_caps``
-     - One frame per 32 cycles at both caps, packets exactly K = 12 cycles after the send cycle, latency 152
+     - One frame per 32 cycles at both caps, packets exactly K = 12 cycles after the send cycle, latency L
        on every frame
    * -
      - ``test_share_frames_26_apart``
@@ -545,7 +545,7 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
    * - ``test_share_latency``
      - ``test_share_latency_worst``
      - The tightest frames: released 40 and 38 cycles after their anchors, with an input-loss gap record, 16
-       matches from the last two inner segments, caps reached and packets at K: none late, latency 152
+       matches from the last two inner segments, caps reached and packets at K: none late, latency L
    * -
      - ``test_share_latency_resume_after_timeout``
      - The same with every lane resuming two cycles after the time-out close, so the next window opens with
@@ -554,6 +554,11 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
      - ``test_share_spy_halo_on_floor``
      - The spy's halo rows of frames released on the 24-cycle floor, whose halo arrives while the spy writes
        the next frame's rows (mutation row M57)
+   * -
+     - ``test_share_spy_request_after_queued_close``
+     - The same run with a spy request answered 5 cycles after the close of a window that the aligner
+       queued. The request freezes the frame after the queued one, whose halo rows and SPY_FRAME are
+       checked, and the aligner's queued closes and hand-overs match the model (S12)
    * -
      - ``test_share_queued_window_crc``
      - A window queued behind a time-out close while every lane hunts, lanes 0 and 1 after a CRC error in
@@ -642,11 +647,11 @@ a reference of its own rule. Review findings H1 to H4 are named where a test cov
      - One frame per 32 cycles with sharing on, frames alternating between two layouts of eight region
        segments per region, so every union holds sixteen per region and the compactor keeps the eight new
        ones. Every frame reports 16 tracks, both neighbours' packets arrive exactly K = 12 cycles after the
-       send cycle, and every frame leaves at L = 155 (H2)
+       send cycle, and every frame leaves at L (H2)
    * -
      - ``test_window_latency_worst``
      - The tightest frames of ``test_share_latency_worst`` with the mode on: every frame but those behind an
-       input-loss gap forms a union, no frame is late, and every frame leaves at L = 155
+       input-loss gap forms a union, no frame is late, and every frame leaves at L
    * -
      - ``test_window_repeats_at_cap``
      - Rounds of an empty frame, three tracks, sixteen matches and one track sent three times. Repeats take
