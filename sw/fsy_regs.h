@@ -61,6 +61,8 @@
 #define FSY_BUILD_MINOR_MASK 0x0F000000u
 #define FSY_BUILD_MAJOR_SHIFT 28u
 #define FSY_BUILD_MAJOR_MASK 0xF0000000u
+#define FSY_VERSION_MAJOR 1u
+#define FSY_VERSION_MINOR 3u
 #define FSY_SIZES_ROADS_SHIFT 0u
 #define FSY_SIZES_ROADS_MASK 0x0000FFFFu
 #define FSY_SIZES_CLASSES_SHIFT 16u
@@ -198,7 +200,7 @@
 #define FSY_LOG_HEAD1_VALID (1u << 31)
 #define FSY_LOG_HEAD1_KIND_SHIFT 28u
 #define FSY_LOG_HEAD1_KIND_MASK 0x70000000u
-#define FSY_LOG_HEAD1_SUMMARY_MASK 0x0000FFFFu
+#define FSY_LOG_HEAD1_SUMMARY_MASK 0x00007FFFu
 #define FSY_LOG_KIND_FRAME 0u
 #define FSY_LOG_KIND_SCRUB_ROAD 1u
 #define FSY_LOG_KIND_SCRUB_COEF 2u
@@ -319,9 +321,10 @@
 #define FSY_SPY_HALO_CAUSE_SHIFT 2u
 #define FSY_SPY_HALO_CAUSE_MASK 0x0000000Cu
 
-/* Status beat 1 halo bits */
+/* Status beat 1 halo and union bits */
 #define FSY_STATUS1_HALO_LOWER_COMPLETE_BIT 61u
 #define FSY_STATUS1_HALO_UPPER_COMPLETE_BIT 62u
+#define FSY_STATUS1_UNION_FORMED_BIT 63u
 
 /* Time entry, as sent in a time beat and read from the spy entries window */
 #define FSY_ENTRY_VALID (1u << 15)
