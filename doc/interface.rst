@@ -924,7 +924,8 @@ The kept frame and the union
 The block keeps the *kept frame*: the raw hits of the last released frame, after zero-fill and before the
 masks, with its sector frame number and its lane codes. The kept frame is loaded with F's own raw hits at
 every release, whatever the mode, so the mode can be switched on for any frame. A reset and a window that
-releases nothing (FRAMES_DISCARDED) leave no kept frame.
+releases nothing (FRAMES_DISCARDED) leave no kept frame. A window releases nothing only while the expected
+number is unknown, so at the ports this happens only before the first release after a reset.
 
 At the release of frame F the *union* is formed when all of these hold:
 
@@ -998,6 +999,10 @@ inner slope bin, and so another road, than with all its hits in F. It has two co
 * a new track of F whose inner, middle and outer segments each lie within the tolerances of segments that F-1
   marked is suppressed as a repeat, or is matched with such segments, and
 * a track whose segments found in F-1 and F lie farther apart than the tolerances is reported in both frames.
+
+Marks are set in the linker, whatever becomes of the frame's records later. When the output FIFO drops frame
+F-1, a track that F finds again is still a repeat, so it is reported in neither frame, and the gap record names
+F-1.
 
 Counters
 ~~~~~~~~
