@@ -149,9 +149,10 @@ change and runs the named test on it. A copy on which the simulator starts no
 test does not build. A test written ``module::name`` runs only that test
 function of the module, and ``module::first,second`` runs those two. Every run
 stops at its first failing test, since one failure kills the row. Where a
-whole module killed a row, the row names the one test of that module that
+whole module killed a row, the row can name the one test of that module that
 killed it at least cost, so that the check on the unchanged copy runs that
-test alone. Four rows run at a time, and ``MUTANT_JOBS`` changes that.
+test alone. Most rows drawn for segment sharing and two-frame mode still name a whole
+test module or unit bench, which costs CI time but weakens no check. Four rows run at a time, and ``MUTANT_JOBS`` changes that.
 
 Before the rows, the script runs each named test on the unchanged copy. The
 result column then reads as follows.
