@@ -752,6 +752,14 @@ a reference of its own rule. Review findings H1 to H4 are named where a test cov
      - ``union_random``
      - 150 frames whose segments mostly come back moved, with halos, relative window mode and random
        window settings, against the model's linker
+   * -
+     - ``union_dense_at_floor``
+     - 120 frames 24 cycles apart with full lists, dense halos and eight valid entries a row, so that most
+       rows mix repeats with new matches and many frames pass the 16-track cap (H3)
+   * -
+     - ``union_marks_cleared_by_reset``
+     - A reset between two frames clears the marks, so a frame with its union flag set after it reports the
+       previous frame's track again
 
 Netlist checks
 --------------

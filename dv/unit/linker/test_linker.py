@@ -1177,3 +1177,111 @@ async def union_random(dut):
     repeats = sum(count for _, _, count in results)
     dut._log.info("%d repeats in %d frames", repeats, len(results))
     assert repeats > 0, "no repeat in the run"
+
+
+def dense_union_frames(rng, tables, bench):
+    """Frame maker with full lists that come back moved, dense halos and eight matching entries.
+
+    Every frame has a union and the widest tolerances that its random draw allows, so that most
+    rows hold repeats beside new matches and the 16-track cap is reached in most frames.
+    """
+    previous = [edge_list(rng, P.SEG_CAP) for _ in range(P.REGIONS)]
+
+    def moved(segments):
+        kept = {}
+        for old in segments:
+            if rng.random() < 0.85:
+                position = min(max(old.position + rng.randrange(-3, 4), 0), POSITIONS - 1)
+                phi = min(max(old.phi + rng.randrange(-3, 4), 0), 15)
+                kept[position] = model.RegionSegment(
+                    2 * position + rng.randrange(2), phi, old.sum, old.lo_axial, old.lo_stereo,
+                    old.hits_axial, old.hits_stereo)
+        for new in edge_list(rng, P.SEG_CAP):
+            kept.setdefault(new.position, new)
+        return [kept[position] for position in sorted(kept)][:P.SEG_CAP]
+
+    def dense_halo(edge):
+        halo = random_halo(rng, edge)
+        band = halo.band
+        for region in SH.BAND_REGIONS:
+            for j in range(SH.BAND):
+                if rng.random() < 0.5:
+                    value = 1 << 5 | rng.randrange(2) << 4 | rng.randrange(16)
+                    band |= value << (SH.FIELD_BITS * SH.field_index(region, j))
+        return SH.Halo(present=halo.present, complete=halo.complete, cause=halo.cause, band=band,
+                       edge=edge)
+
+    def make_frame(number):
+        lists = [moved(segments) for segments in previous]
+        previous[:] = lists
+        inner, middle, outer = lists
+        halos = (dense_halo(SH.LOWER), dense_halo(SH.UPPER))
+        bank = rng.randrange(2)
+        middle_targets = halo_targets(middle, halos, 1)
+        outer_targets = halo_targets(outer, halos, 2)
+        for inner_segment in inner:
+            words = [halo_road(rng, inner_segment.position, bench.modes[bank], middle_targets,
+                               outer_targets) | 1 for _ in range(P.ROAD_ENTRIES)]
+            tables.write_row(bank, inner_segment.position, inner_segment.lo_axial >> 1, words)
+        window = (True, number > 0, rng.choice((1, 2, 3, 3)), rng.choice((1, 2, 3, 3)))
+        return lists, bank, True, lambda inner: [], halos, window
+    return make_frame
+
+
+@cocotb.test()
+async def union_dense_at_floor(dut):
+    """Full lists, dense halos and eight matching entries a row, every frame 24 cycles apart.
+
+    Most rows mix repeats with new matches and most frames reach the 16-track cap, so repeats
+    that take a place, marks of dropped matches and marks that miss the next seen stage show.
+    """
+    rng = random.Random(1313)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    await bench.set_mode(0, model.RELATIVE)
+    results = await run_frames(bench, tables, rng, 120, dense_union_frames(rng, tables, bench),
+                               lambda number: 24)
+    repeats = sum(count for _, _, count in results)
+    capped = sum(1 for _, overflow, _ in results if overflow)
+    dut._log.info("%d repeats, %d frames past the cap in %d frames", repeats, capped, len(results))
+    assert repeats > 100 and capped > 10, "the stimulus reaches too few repeats or caps"
+
+
+@cocotb.test()
+async def union_marks_cleared_by_reset(dut):
+    """A reset between two frames clears the marks, so a union after it finds nothing seen.
+
+    Frame 0 reports one track. The linker is reset, and frame 1 holds the same three segments
+    with its union flag set. With the marks cleared the match is reported again and is no repeat.
+    """
+    rng = random.Random(1414)
+    bench = Bench(dut)
+    await bench.start()
+    tables = RoadTables(dut)
+    rows = {(20, 0): [road(44, 5, 58, 5, 11)]}
+    track = [[segment(20, 5)], [segment(47, 6)], [segment(60, 7)]]
+    script = [(track, rows, (True, False, 1, 2))]
+    results = await run_frames(bench, tables, rng, 1, scripted_frames(tables, script),
+                               lambda number: 32)
+    check_script(dut, results, [1], [0])
+
+    dut._log.info("reset between the frames")
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    for cycle in range(INIT_CYCLES):
+        await RisingEdge(dut.clk_i)
+        if int(dut.init_done_o.value):
+            break
+    assert int(dut.init_done_o.value), "initializer not done in time after the reset"
+    dut._log.info("store initialized again after %d cycles", cycle)
+
+    bench.clear()
+    bench.marks = set()
+    script = [(track, rows, (True, True, 1, 2))]
+    results = await run_frames(bench, tables, rng, 1, scripted_frames(tables, script),
+                               lambda number: 32)
+    check_script(dut, results, [1], [0])
