@@ -7,12 +7,14 @@ import pyuvm
 
 from fsymodel import params as P
 from fsymodel import records as R
+from fsymodel import regs as MR
 from fsymodel import stream as S
 
 import coverage_points as CV
 import fsy_regs as RG
 
-from flows import LEAD, check, check_lane_counters, check_sector_counters, drive, plan_frames, statuses
+from flows import (LEAD, check, check_lane_counters, check_sector_counters, drive, irq_causes, plan_frames,
+                   statuses)
 from fsy_env import FsyTest
 from lane_stim import PERIOD, Schedule, random_hits
 
@@ -556,3 +558,136 @@ class test_early_jump_cadence_error(JumpTest):
 
     STRETCH = False
     JUMPS = range(9, 19)
+
+
+# A locked lane times out after LANE_TIMEOUT cycles without a beat, so the longest legal gap is one less
+DEFAULT_TIMEOUT = next(register.reset for register in MR.REGISTERS if register.name == "LANE_TIMEOUT")
+LONGEST_GAP = DEFAULT_TIMEOUT - 1
+GAP_SKEW = (0, 2, 1, 3, 0, 1)
+GAPPED_LANES = ((0, 1, 4), (2, 3, 5))
+ALTERNATE_PAIRS = 8
+LONGEST_ROUNDS = 4
+EDGE_FRAMES = 2
+GAP_FIRST_NUMBER = 0x2400
+
+
+def gap_steps(beats):
+    """Per sector frame: trailer spacing, whether the gapped lanes send it gapped, and those lanes.
+
+    The alternating phase pairs a gapped frame that ends 2 x PERIOD - CADENCE_MIN cycles after the
+    previous one with an ungapped frame CADENCE_MIN cycles after it. Each round of the longest-gap
+    phase opens with a frame that holds LONGEST_GAP idle cycles, follows it with frames at
+    CADENCE_MIN, ungapped and gapped in turn, and ends with the spacing that brings the round back
+    to one frame per PERIOD. A gapped frame holds all the slack of its spacing between two of its
+    beats, and an ungapped frame idles that long ahead of its header.
+    """
+    edge = [(PERIOD, False, ())] * EDGE_FRAMES
+    alternate = [(2 * PERIOD - S.CADENCE_MIN, True, GAPPED_LANES[0]),
+                 (S.CADENCE_MIN, False, GAPPED_LANES[0])] * ALTERNATE_PAIRS
+
+    # Size a round so that its last spacing keeps the cadence
+    first = beats + LONGEST_GAP
+    count = 2
+    while PERIOD * count - first - S.CADENCE_MIN * (count - 2) < S.CADENCE_MIN:
+        count += 1
+    last = PERIOD * count - first - S.CADENCE_MIN * (count - 2)
+    spacings = [first] + [S.CADENCE_MIN] * (count - 2) + [last]
+    longest = [(spacing, index % 2 == 0, GAPPED_LANES[1]) for index, spacing in enumerate(spacings)]
+    return edge + alternate + longest * LONGEST_ROUNDS + edge
+
+
+def gap_plan(test, seed):
+    """Legal frames with the longest gaps; return the plan and the steps it was built from."""
+    build = test.build
+    beats = build.hit_beats + 2
+    rng = np.random.default_rng(seed)
+    steps = gap_steps(beats)
+    plan = Schedule(build)
+    trailer = test.bench.cycle + LEAD + beats
+    for index, (spacing, gapped, gapped_lanes) in enumerate(steps):
+        trailer += spacing if index else 0
+        slack = spacing - beats if index else 0
+        lane_frames = plan.add_frame(GAP_FIRST_NUMBER + index, random_hits(rng, build, tracks=(1, 3)), 0)
+
+        # Place the frame's beats and move its slack inside the frame on the gapped lanes
+        for lane, lane_frame in enumerate(lane_frames):
+            end = trailer + GAP_SKEW[lane]
+            lane_frame.cycles = [end - beats + 1 + i for i in range(beats)]
+            if gapped and lane in gapped_lanes and slack:
+                position = (1, beats // 2, beats - 1)[(index + lane) % 3]
+                lane_frame.shift(-slack)
+                lane_frame.gap_before(position, slack)
+    return plan, steps
+
+
+def check_gap_plan(test, plan):
+    """Assert that the plan keeps the input contract; return its longest gap and closest trailers."""
+    for lane, items in enumerate(plan.lanes()):
+        cycles = [cycle for cycle, _ in items]
+        idle = max(b - a - 1 for a, b in zip(cycles, cycles[1:]))
+        assert idle <= LONGEST_GAP, f"lane {lane} idles {idle} cycles"
+        trailers = [lane_frames[lane].trailer_cycle for lane_frames in plan.frames]
+        spacing = min(b - a for a, b in zip(trailers, trailers[1:]))
+        assert spacing >= S.CADENCE_MIN, f"lane {lane} trailers {spacing} cycles apart"
+    inside = max(b - a - 1 for lane_frames in plan.frames for lane_frame in lane_frames
+                 for a, b in zip(lane_frame.cycles, lane_frame.cycles[1:]))
+    ends = [max(lane_frame.trailer_cycle for lane_frame in lane_frames) for lane_frames in plan.frames]
+    for lane_frames in plan.frames:
+        spread = max(f.trailer_cycle for f in lane_frames) - min(f.trailer_cycle for f in lane_frames)
+        assert spread <= S.SKEW_WINDOW, f"frame {lane_frames[0].number:#x} completes over {spread} cycles"
+    assert ends[-1] - ends[0] == PERIOD * (len(ends) - 1), "the plan is not one frame per PERIOD"
+    closest = min(b - a for a, b in zip(ends, ends[1:]))
+    return inside, closest, ends
+
+
+@pyuvm.test()
+class test_longest_legal_gaps(FsyTest):
+    """Frames with the longest legal gaps, at the default LANE_TIMEOUT and without a register write.
+
+    Three lanes send their frames gapped and ungapped in turn while the other three send every frame
+    ungapped, first with gaps that keep a strict alternation at one frame per PERIOD, then with a gap
+    of LANE_TIMEOUT - 1 cycles. Trailers on a lane come as close as CADENCE_MIN cycles, so windows
+    close that close together too. No lane may time out or be zero-filled, every record and counter must
+    equal the model's, and every frame packet must end L cycles after the frame's last input beat.
+    """
+
+    async def body(self):
+        plan, steps = gap_plan(self, seed=27)
+        inside, closest, ends = check_gap_plan(self, plan)
+        gaps = sorted({spacing - (self.build.hit_beats + 2) for spacing, gapped, _ in steps[1:] if gapped})
+        self.logger.info(f"{len(plan.frames)} frames, gaps inside a frame of {gaps} cycles, longest "
+                         f"{inside}, closest trailers {closest} cycles apart, LANE_TIMEOUT {DEFAULT_TIMEOUT}")
+        expected, packets = check(self, await drive(self, plan), timeout=DEFAULT_TIMEOUT)
+
+        # Check the model's view of the stimulus
+        found = statuses(expected)
+        numbers = [status.frame for status in found]
+        assert numbers == [GAP_FIRST_NUMBER + i for i in range(len(plan.frames))], numbers
+        released = [r for r, _, _ in expected.frames]
+        assert not any(r.late for r in released), [(r.frame, r.anchor, r.release) for r in released]
+        assert [r.anchor for r in released] == ends, "the model anchors frames away from their last beat"
+        lane_events = [(lane, name, count) for lane, stats in enumerate(expected.stats["lanes"])
+                       for name, count in stats.items() if count]
+        assert not lane_events, f"the model counts lane events {lane_events}"
+
+        # Check codes and latency of every received frame packet
+        problems = []
+        last_beat = dict(zip(numbers, ends))
+        frames = [p for p in packets if R.split_tuser(p[0].user)[0] == R.KIND_STATUS]
+        for packet in frames:
+            status = R.Status.unpack(packet[0].data, packet[1].data)
+            latency = packet[-1].cycle - last_beat.get(status.frame, packet[-1].cycle)
+            if any(code != R.LANE_OK for code in status.lane_code):
+                problems.append(f"frame {status.frame:#x} lane codes {status.lane_code}")
+            if latency != S.LATENCY:
+                problems.append(f"frame {status.frame:#x} latency {latency}")
+        self.logger.info(f"{len(frames)} frame packets of {len(packets)} received, {len(problems)} problems")
+        assert len(frames) == len(plan.frames) and not problems, problems[:8]
+
+        # Check counters and interrupt causes
+        await check_lane_counters(self, expected)
+        counters = await check_sector_counters(self, expected)
+        assert counters["LATE_FRAMES"] == 0 and counters["INPUT_GAPS"] == 0, counters
+        irq = await self.bus.read_ok(self.bus.load_regs().IRQ_STATUS)
+        self.logger.info(f"IRQ_STATUS {irq:#x}, model causes {irq_causes(expected):#x}")
+        assert irq == irq_causes(expected) == 0, f"IRQ_STATUS {irq:#x}"
