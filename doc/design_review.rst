@@ -60,7 +60,7 @@ architecture, and they were not reviewed in the same way. Tests are named as ``m
        a 16-cycle time-out.
      - High
      - Trailers on one lane at least 26 cycles apart in both builds, violations counted. Time-out 32 cycles.
-     - ``test_lanes::test_cadence_violation``
+     - ``test_lanes::test_cadence_violation``, ``test_lanes::test_longest_legal_gaps``
    * - R9
      - An armed spy writes 30 rows per frame into one single-port RAM and falls behind.
      - Medium

@@ -134,13 +134,13 @@ Top-level tests
 ---------------
 
 Every module runs on the large build. ``test_frames``, ``test_spy``, ``test_pairing``, ``test_scrub``,
-``test_stress`` and eight tests of ``test_lanes`` (``test_early_lane``, ``test_cadence_violation``, the two
-overrun tests, the two header-after-close tests and the two jump tests) also run on the small build, where the
-unit benches run as well. The other lane, output, register, segment and track tests are
-skipped on the small build, because their logic does not depend on the wire count and the large build covers
-it within the regression's time. ``test_cadence_violation`` and ``test_early_jump_cadence_error`` are skipped on
-the large build, where a lane frame is 26 beats long, so two trailers less than 26 cycles apart cannot be
-sent.
+``test_stress`` and nine tests of ``test_lanes`` (``test_early_lane``, ``test_cadence_violation``,
+``test_longest_legal_gaps``, the two overrun tests, the two header-after-close tests and the two jump tests)
+also run on the small build, where the unit benches run as well. The other lane, output, register, segment and
+track tests are skipped on the small build, because their logic does not depend on the wire count and the
+large build covers it within the regression's time. ``test_cadence_violation`` and
+``test_early_jump_cadence_error`` are skipped on the large build, where a lane frame is 26 beats long, so two
+trailers less than 26 cycles apart cannot be sent.
 
 .. list-table::
    :header-rows: 1
@@ -218,6 +218,12 @@ sent.
      - ``test_early_jump_cadence_error``
      - On the small build, jumps of 9 to 18 cycles that bring two trailers 14 to 23 cycles apart are SKEWED the
        same way and counted as cadence errors
+   * -
+     - ``test_longest_legal_gaps``
+     - Three lanes send gapped and ungapped frames in turn beside three ungapped lanes, with gaps of up to 31
+       idle cycles at the default ``LANE_TIMEOUT`` and windows closing 26 cycles apart. No lane times out or is
+       zero-filled, records and counters equal the model's, and every frame leaves L cycles after its last
+       input beat, in both builds
    * - ``test_output``
      - ``test_backpressure_drops``
      - FIFO fills, frames drop whole, gap records, the first frame accepted afterwards
