@@ -384,3 +384,94 @@ async def test_reset_forgets_list(dut):
         bench.log.info(f"round {round_index + 1} of 6: {bench.checked} frames checked")
     bench.finish()
     assert old_before_reset > 0, "no frame after a reset would have had old segments without it"
+
+
+def boundary_cases(bench):
+    """Pairs of (previous planes, planes, pos_tol, phi_tol, name) at the cap, the ends and the groups.
+
+    Each previous plane holds at most 8 segments, so it becomes the kept list in full.
+    """
+    last = POSITIONS - 1
+    group = 16
+
+    def plane(items):
+        return [bench.segment(2 * position + side, phi) for position, phi, side in items]
+
+    def spread(positions, phi, side=0):
+        return [(position, phi, side) for position in positions]
+
+    cases = []
+
+    # Exactly at the cap, one over, and one old beside seven new
+    cases.append(([[], [], []],
+                  [plane(spread(range(0, 16, 2), 3)), plane(spread(range(0, 18, 2), 3)),
+                   plane(spread(range(1, 17, 2), 3, side=1))],
+                  0, 0, "8 and 9 new, none old"))
+    cases.append(([plane(spread([20], 5)), plane(spread([20], 5)), plane(spread([40], 5))],
+                  [plane(spread(range(0, 14, 2), 5) + spread([20], 5)),
+                   plane(spread(range(0, 16, 2), 5) + spread([20], 5)),
+                   plane(spread(range(30, 37, 1), 5) + spread([40], 5))],
+                  0, 0, "old one kept beside 7 new, dropped beside 8 new"))
+
+    # Every position occupied, so counts saturate and every group is full
+    previous_all = [plane(spread(range(0, POSITIONS, 16), phi)) for phi in (0, 7, 15)]
+    cases.append((previous_all,
+                  [plane(spread(range(POSITIONS), 0)), plane(spread(range(POSITIONS), 7)),
+                   plane(spread(range(POSITIONS), 12))],
+                  TOL_MAX, 0, "every position, old near the kept list and new elsewhere, or all new"))
+
+    # Full first group old, exactly 8 new in the next group, so no room is left
+    previous_group = [plane(spread(range(0, group, 2), 2)) for _ in range(P.REGIONS)]
+    cases.append((previous_group,
+                  [plane(spread(range(group), 2) + spread(range(group, group + 8), 9)),
+                   plane(spread(range(group), 2) + spread(range(group, group + 7), 9)),
+                   plane(spread(range(group), 2) + spread(range(group + 1, group + 9), 9))],
+                  1, 0, "full old group below 8, 7 and 8 new"))
+
+    # New segments above the old ones across group boundaries, the room split over groups
+    previous_low = [plane(spread(range(0, 2 * group, 4), 4)) for _ in range(P.REGIONS)]
+    cases.append((previous_low,
+                  [plane(spread(range(0, 2 * group, 2), 4) + spread([group - 1, group + 1, 2 * group - 1,
+                                                                     2 * group + 1, last], 11)),
+                   plane(spread(range(0, 2 * group, 2), 4) + spread([last - 2, last - 1, last], 11)),
+                   plane(spread(range(1, 2 * group, 2), 4))],
+                  1, 0, "old ones filling the room around new ones at group edges"))
+
+    # Both ends of the positions and of the phi offsets, with no wrap of either
+    previous_ends = [plane([(0, 0, 0), (last, P.PHI_OFFSETS - 1, 1)]) for _ in range(P.REGIONS)]
+    cases.append((previous_ends,
+                  [plane([(0, 0, 1), (1, 3, 0), (last, P.PHI_OFFSETS - 1, 0), (last - 3, 12, 1)]),
+                   plane([(0, P.PHI_OFFSETS - 1, 0), (last, 0, 1), (last - 4, P.PHI_OFFSETS - 1, 0),
+                          (4, 0, 1)]),
+                   plane([(2, 2, 0), (last - 2, 13, 1)])],
+                  TOL_MAX, TOL_MAX, "first and last positions and phi offsets"))
+
+    # Zero segments, with and without a previous list
+    cases.append(([plane(spread(range(0, 16, 2), 1))] * P.REGIONS, [[], [], []], TOL_MAX, TOL_MAX,
+                  "no segments"))
+
+    # Counts of 15 and 16 found, one under and at the saturation, all old
+    previous_count = [plane(spread(range(0, 64, 8), 6)) for _ in range(P.REGIONS)]
+    cases.append((previous_count,
+                  [plane(spread(range(0, 60, 4), 6)), plane(spread(range(0, 64, 4), 6)),
+                   plane(spread(range(0, 56, 4), 6))],
+                  3, 0, "15, 16 and 14 found, all old"))
+    return cases
+
+
+@cocotb.test()
+async def test_boundaries(dut):
+    """Directed kept lists at the cap, at both ends, across groups and at count saturation."""
+    bench = await start_bench(dut, 55)
+    cases = boundary_cases(bench)
+    for index, (previous, regions, pos_tol, phi_tol, name) in enumerate(cases):
+        await bench.run_frame(Frame(bench.slot, False, 0, 0, previous))
+        await bench.run_frame(Frame(bench.slot, True, pos_tol, phi_tol, regions))
+        await bench.drain()
+        bench.log.info(f"case {index + 1} of {len(cases)}, {name}: {bench.checked} frames checked, "
+                       f"{len(bench.errors)} mismatches")
+    bench.finish()
+    stats = bench.stats
+    for name in ("old kept", "old dropped", "partly filled", "new dropped", "overflows", "saturated counts",
+                 "empty regions"):
+        assert stats[name] > 0, f"no case of {name} was reached"
