@@ -344,7 +344,8 @@ large build and 26 in the small build. A set is therefore in use for R = 43 cycl
 the small build), and the unit keeps ceil((R + 1) / 24) = 2 sets. A set is written again two releases later,
 at least 48 cycles after, so you can lengthen the path up to the compactor by 4 more cycles before a third set
 is needed. The assertion
-``SetOverwritten`` fails if it grows further.
+``SetOverwritten`` fails if it grows further, and ``ListOnSchedule`` fails in any frame whose
+``list_done_i`` does not come exactly the sizing delay after its release, whatever the release spacing.
 
 The correction table holds 8 slots x 3 regions x 8 indexes of ``rseg_corr_t`` in flops (2,688 bits). It is
 indexed by slot, because a frame's last tracks may still read it after the next frame has been refined.

@@ -402,6 +402,17 @@ module fsy_drift_refine
   assign pipeline_busy = issue_busy_q || select_tag_q.valid || wire_tag_q.valid ||
       match_tag_q.valid || reference_tag_q.valid;
 
+  // Delay each release by the list delay that sizes the sets
+  logic [LIST_DELAY-1:0] release_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_pipe_q <= '0;
+    end else begin
+      release_pipe_q <= {release_pipe_q[LIST_DELAY-2:0], release_i};
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < REGIONS; r++) begin
       read_unwritten[r] = !written_q[corr_slot_i][r][corr_index_i[r]];
@@ -426,6 +437,7 @@ module fsy_drift_refine
   `FSY_ASSERT_NEVER(ListOtherFrame, list_done_i && set_slot_q[read_set_q] != list_ctl_i.slot,
                     clk_i, rst_ni)
   `FSY_ASSERT_NEVER(ListWhileBusy, list_done_i && pipeline_busy, clk_i, rst_ni)
+  `FSY_ASSERT(ListOnSchedule, list_done_i == release_pipe_q[LIST_DELAY-1], clk_i, rst_ni)
   `FSY_ASSERT_NEVER(ReadBeforeWrite, corr_read_i && |read_unwritten, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(CorrectionOutOfRange, reference_tag_q.valid && |corr_out_of_range, clk_i,
                     rst_ni)
