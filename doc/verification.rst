@@ -124,8 +124,11 @@ for two-frame mode. The linker bench, with its union tests, was run on the small
      - 2 passed
      - 2 passed
    * - ``compactor.test_compactor``
-     - 4 passed
-     - 4 passed
+     - 5 passed
+     - 5 passed
+   * - ``test_drift_floor``
+     - 1 passed
+     - 1 passed
    * - ``linker.test_linker``
      - not run
      - 13 passed
@@ -728,6 +731,19 @@ a reference of its own rule. Review findings H1 to H4 are named where a test cov
    * -
      - ``test_reset_forgets_list``
      - After a reset the previous kept list is empty, so a union frame finds nothing old
+   * -
+     - ``test_boundaries``
+     - Directed lists after a given kept list: exactly 8 new, 9 new, one old beside 7 and 8 new, every
+       position occupied, a full old group below 7 and 8 new ones, old ones filling the room around new ones
+       at group edges, segments at the first and last positions and phi offsets with the widest tolerances,
+       no segments, and 14, 15 and 16 found
+   * - ``test_drift_floor`` (top level)
+     - ``test_drift_floor_two_frame``
+     - Full region lists, T = 6 on every lane, refinement and two-frame mode on. A time-out close followed
+       by a window one cycle later puts frames 1 to 4 (1 to 7 in the small build) on the 24-cycle floor, so
+       each entry-list set is written again 48 cycles after its release. Every record is bit-exact with the
+       model and leaves at L = 155, and the refinement unit's ``SetOverwritten`` and ``ListOnSchedule``
+       hold
    * - ``linker`` (unit)
      - ``union_pick_rule``
      - A re-found track takes its old middle segment and is a repeat beside a new track's lower segment in
