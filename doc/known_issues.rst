@@ -8,7 +8,21 @@ when the test that shows it passes or the item is built.
 Failing tests and unmet targets
 -------------------------------
 
-None.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``test_queued_window.test_queued_after_discard`` (both builds)
+     - The first window after reset takes only CRC completions and releases nothing, and the next window
+       closes one cycle later. No frame has been released since the reset, so the specification hands the
+       second window over at its close. The aligner keeps it queued until the discard is decided, four cycles
+       later, because it holds ``busy_q`` from every hand-over to the release or discard of that frame. The
+       records and their latency match the model, so only the hand-over pulse and the internal release
+       strobe of that frame and the frames on the floor after it are four cycles late. Either the aligner
+       must hand a window over beside a discard in progress, or the rule must count a discarded window's
+       decision as well.
 
 Checks not run
 --------------

@@ -572,6 +572,12 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
    * -
      - ``test_queued_after_timeout_crc``
      - The same with LANE_TIMEOUT 16 and a CRC error on lane 1's early frame
+   * -
+     - ``test_queued_after_discard``
+     - The same with LANE_TIMEOUT 16 as the first frames after reset, with CRC errors on lanes 0 and 1 in
+       the time-out frame, so the time-out window is discarded and the next one closes one cycle later.
+       With no release since the reset the next window must be handed over at its close. It fails on both
+       builds (see the known issues)
    * - ``test_queued_third_window``
      - ``test_queued_third_window``
      - Small build only, LANE_TIMEOUT 8, lanes 3 to 5 sending every frame 14 cycles behind lanes 0 to 2, which

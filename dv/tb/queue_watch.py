@@ -58,9 +58,10 @@ class QueuedWindowTest(FsyTest):
         self.bench.on_cycle.remove(watch)
         start = min(c for items in lanes for c, _ in items)
 
-        # Place the aligner's pulses on the model's cycles by the first close
+        # Place the aligner's pulses on the model's cycles by the last close, because the model lists
+        # released frames only and a discarded window may close first
         model = S.run_lanes(lanes, self.build, F.Tables(self.build), P.default_config(), self.LANE_TIMEOUT)[0]
-        offset = watch.closes[0] - model[0][0].close
+        offset = watch.closes[-1] - model[-1][0].close
         queued = [(close - offset, handover - offset) for close, handover in watch.queued()]
 
         # Log the queue as the model and the aligner see it

@@ -106,3 +106,35 @@ class test_queued_after_timeout_crc(TimeoutQueueTest):
 
     def edit(self, plan):
         plan.frames[self.GROUP + 1][1].bad_crc()
+
+
+@pyuvm.test()
+class test_queued_after_discard(TimeoutQueueTest):
+    """The first window after reset holds only CRC errors and the next one closes a cycle later.
+
+    Lanes 0 and 1 end the first frame with a CRC error and the second one 26 cycles later, and
+    lanes 2 to 5 time out in the first frame. The first window takes the two CRC completions and,
+    with no expected number, releases nothing, and the second window closes in the next cycle on
+    the two good ones. No frame has been released since the reset, so the second window must be
+    handed over at its close and is not queued.
+    """
+
+    GROUP = 0
+    LANE_TIMEOUT = 16
+
+    def edit(self, plan):
+        for lane in (0, 1):
+            plan.frames[self.GROUP][lane].bad_crc()
+
+    async def body(self):
+        plan, close = timeout_plan(self, 6, self.GROUP, self.HEADER_AFTER_CLOSE, seed=61)
+        self.edit(plan)
+        self.logger.info(f"LANE_TIMEOUT {self.LANE_TIMEOUT}: frame {FIRST} ends with CRC errors on lanes 0 and 1, "
+                         f"frame {FIRST + 1} ends on them in cycle {plan.frames[1][0].trailer_cycle}, time-out "
+                         f"close planned in cycle {close}")
+        expected, queued, start = await self.run_plan(plan)
+        discarded = expected.stats["sector"]["discarded"]
+        assert discarded == 1, f"{discarded} windows discarded"
+        assert not queued, f"the aligner queues {self.relative(queued, start)}"
+        await check_lane_counters(self, expected)
+        await check_sector_counters(self, expected)
