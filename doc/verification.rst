@@ -618,6 +618,11 @@ of every frame against the union rule worked out from the frame numbers and the 
 UNION_FRAMES, UNION_MISSES and REPEATS against the register model. The unit benches check their unit against
 a reference of its own rule. Review findings H1 to H4 are named where a test covers them. The proof
 ``formal/hit_window`` of the hit window's union rule is described in the guide "Proofs and coverage".
+``test_window_control`` times its bus accesses to the cycle and checks WINDOW_CTRL writes answered from 12
+cycles before to 12 after a close or between a queued window's close and its release, the mode on for single
+frames across the number wrap, repeated numbers and a restart, reserved bits written as ones, reads and
+clears of UNION_FRAMES, UNION_MISSES and REPEATS around each release, and resets at eight offsets around a
+release with an access in the first cycle after each.
 
 .. list-table::
    :header-rows: 1
