@@ -8,7 +8,30 @@ when the test that shows it passes or the item is built.
 Failing tests and unmet targets
 -------------------------------
 
-None.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``test_window_control::test_window_ctrl_at_release``
+     - A WINDOW_CTRL write answered 1 to 4 cycles after a frame's close still reaches that frame, on both
+       builds, where the specification says that a write answered after the close does not. Writes
+       answered 5 or more cycles after the close miss it, and writes answered 7 to 0 cycles before it reach
+       it. Every record and counter matches the model once each write is put on the side that its frame
+       took.
+   * - ``test_window_control::test_window_late_release``
+     - The same cause: a write that turns the mode off, answered 4 cycles after frame T's close at a lane
+       time-out and 3 cycles after the close of the queued frame T+1, reaches both, so neither forms its
+       union. Writes answered 12, 20 and 22 cycles after T+1's close, before its release, miss it as the
+       specification requires.
+   * - ``test_window_control::test_window_counter_timing``
+     - UNION_FRAMES and UNION_MISSES count a frame about 12 cycles after its release on both builds, where
+       the specification says the cycle after it. Reads accepted up to 10 cycles after the release miss
+       the count, and a COUNTER_CLEAR whose response is raised up to 10 cycles after the release leaves it
+       counted. A COUNTER_CLEAR raised 3 cycles after a frame packet's last beat also loses that packet's
+       FRAMES_SENT count, which the specification counts 4 cycles after the beat, behind a clear at that
+       edge. REPEATS reads keep within the specification.
 
 Checks not run
 --------------
