@@ -1,6 +1,5 @@
 Known issues
-============
-
+=====
 This list holds every test that fails, every target that is not met, every check that was not run and every
 weakness found by a probe, a test or by reasoning. Each entry gives its reason. An entry leaves the list only
 when the test that shows it passes or the item is built.
@@ -23,6 +22,25 @@ Failing tests and unmet targets
        strobe of that frame and the frames on the floor after it are four cycles late. Either the aligner
        must hand a window over beside a discard in progress, or the rule must count a discarded window's
        decision as well.
+=======
+   * - ``test_window_control::test_window_ctrl_at_release``
+     - A WINDOW_CTRL write answered 1 to 4 cycles after a frame's close still reaches that frame, on both
+       builds, where the specification says that a write answered after the close does not. Writes
+       answered 5 or more cycles after the close miss it, and writes answered 7 to 0 cycles before it reach
+       it. Every record and counter matches the model once each write is put on the side that its frame
+       took.
+   * - ``test_window_control::test_window_late_release``
+     - The same cause: a write that turns the mode off, answered 4 cycles after frame T's close at a lane
+       time-out and 3 cycles after the close of the queued frame T+1, reaches both, so neither forms its
+       union. Writes answered 12, 20 and 22 cycles after T+1's close, before its release, miss it as the
+       specification requires.
+   * - ``test_window_control::test_window_counter_timing``
+     - UNION_FRAMES and UNION_MISSES count a frame about 12 cycles after its release on both builds, where
+       the specification says the cycle after it. Reads accepted up to 10 cycles after the release miss
+       the count, and a COUNTER_CLEAR whose response is raised up to 10 cycles after the release leaves it
+       counted. A COUNTER_CLEAR raised 3 cycles after a frame packet's last beat also loses that packet's
+       FRAMES_SENT count, which the specification counts 4 cycles after the beat, behind a clear at that
+       edge. REPEATS reads keep within the specification.
 
 Checks not run
 --------------
