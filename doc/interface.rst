@@ -360,25 +360,33 @@ positive, an input-loss gap record names the frames from the expected number to 
 through 0) and is sent ahead of the frame's status record. If d is negative the status record sets
 ``restart`` and no gap is sent. Neither happens when the expected number is unknown.
 
-The frame is released at its close, or 24 cycles after the previous release if that is later. Release
-cycles are counted on the time base of the completion cycles, so the block's internal release strobe, which
-follows a fixed number of cycles later, does not appear in the rules of this specification. A frame uses the
-register values in force at its release: a register write whose response is given 8 or more cycles before a
-window closes applies to that frame, and a write whose response is given after the close does not.
+The frame is released at its hand-over (see Queued window), or 24 cycles after the previous release if that
+is later. The hand-over is the close unless the window is queued. Release cycles are counted on the time base
+of the completion cycles, so the block's internal release strobe, which follows a fixed number of cycles
+later, does not appear in the rules of this specification.
+
+A frame uses the register values in force at its close, also when its window is queued and the frame is
+released later. A register write whose response is given 8 or more cycles before the close applies to that
+frame, and a write whose response is given after the close does not. A write whose response is given in
+between may or may not apply, and either way the frame uses the old or the new values in every unit alike.
+A response is given at the first edge that samples ``s_axil_bvalid_o`` high for the write.
 
 Queued window
 ^^^^^^^^^^^^^
 
 Every closed window is *handed over* to the frame decision, which takes its completions from the lanes and
-releases the frame. The block keeps at most one closed window waiting for its hand-over. Let r be the release
-cycle of the previous frame, the last one that an earlier window released. The hand-over comes in the later
-of the close and r + 5, or at the close when no frame has been released since reset. A window whose
-hand-over comes after its close is *queued*. That happens when the window closes before r + 5, that is
-while the previous frame waits for its release or within 4 cycles after it.
+then releases the frame or, when the window releases nothing, discards it. The block keeps at most one closed
+window waiting for its hand-over. Let d be the cycle in which the previous window left the decision: its
+release cycle, or its hand-over cycle when it released nothing. The hand-over comes in the later of the close
+and d + 5, or at the close when no window has been handed over since reset. A window whose hand-over comes
+after its close is *queued*. That happens when the window closes before d + 5, that is while the previous
+frame waits for its release, within 4 cycles after that release, or within 4 cycles after the hand-over of a
+window that released nothing.
 
 A queued window is complete at its close. The completions it takes, its lane codes (LATE and pending codes
-included), its sector number and its anchor are decided at the close as for any other window. Its release
-follows 24 cycles after r, as the release rule gives. Until the hand-over the following holds:
+included), its sector number, its anchor and its register values are decided at the close as for any other
+window. It is released by the release rule, at its hand-over or 24 cycles after the previous release,
+whichever is later. Until the hand-over the following holds:
 
 * No window opens. Completions that arrive meanwhile stay held in their lanes and count toward H, and
   toward N, only from the cycle after the hand-over, when the opening rule is applied again.
@@ -391,7 +399,8 @@ cycle, and a completion held from earlier than ``t_ref`` - 8 is SKEWED. The clos
 8 cycles after the opening, not after ``t_ref``.
 
 Within the input contract, with every lane delivering, no window is queued. A window is queued after lane
-time-outs, or when lanes send a frame so far apart that each group of lanes closes a window of its own.
+time-outs, right after a window that released nothing, or when lanes send a frame so far apart that each
+group of lanes closes a window of its own.
 Then the completions of two such groups can wait through a hand-over and be taken by one window.
 
 Frame processing
@@ -896,8 +905,8 @@ With ``WINDOW_CTRL`` at its reset value every record is what it is without this 
 Window control
 ~~~~~~~~~~~~~~
 
-``WINDOW_CTRL`` holds three datapath fields, taken by each frame at its release like the other datapath
-registers. Its reset value is 0, which is the mode off.
+``WINDOW_CTRL`` holds three datapath fields, taken by each frame at its close like the other datapath
+registers (see Sector frame assembly). Its reset value is 0, which is the mode off.
 
 .. list-table::
    :header-rows: 1
@@ -1019,9 +1028,11 @@ Counters
    * - REPEATS (23)
      - Repeat matches, one for each
 
-UNION_FRAMES and UNION_MISSES count a frame's event in the cycle after its release. REPEATS counts the
-repeats of a road row a few cycles after the row is read, so every event of a frame has been counted when
-its status record leaves. Nothing of this feature goes into the frame summary or the error log.
+UNION_FRAMES and UNION_MISSES count a frame's event at edge r + 11, where r is the frame's release cycle.
+This holds in both builds and for every release, also one that waits for a hand-over or for the 24-cycle
+floor. REPEATS counts the repeats of a road row a few cycles after the row is read, so every event of a frame
+has been counted when its status record leaves. Nothing of this feature goes into the frame summary or the
+error log.
 
 Output records
 --------------
@@ -1475,12 +1486,13 @@ A share counter counts its event in the same way as a sector counter, two regist
 
 An event passes two register stages in the register block before its counter counts it. FRAMES_SENT counts a
 frame packet when its last beat is transferred and TRACKS_SENT counts each track beat transferred. A beat
-transferred at edge t is counted at edge t + 4, so a read whose address is accepted at edge t + 3 or later
-includes it.
+transferred at edge t is counted at edge t + 3. A counter read returns the counter as it stands after one
+edge from the edge at which its address is accepted up to the edge at which ``s_axil_rvalid_o`` rises, so a
+read whose address is accepted at edge t + 3 or later includes that beat.
 
 ``CTRL.COUNTER_CLEAR`` zeroes every counter at the edge at which ``s_axil_bvalid_o`` rises for its write. The
 clear wins over an event that a counter would count at that same edge, and that event is lost. For FRAMES_SENT
-and TRACKS_SENT it is a beat transferred 4 cycles before that edge. Beats transferred earlier are counted
+and TRACKS_SENT it is a beat transferred 3 cycles before that edge. Beats transferred earlier are counted
 before the clear and later ones after it. A read whose address is accepted after the write's response sees
 no event from before the clear. The clear leaves the error log and its lost count alone.
 
