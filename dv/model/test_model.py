@@ -1775,3 +1775,30 @@ def test_queued_window_holds_the_next_opening():
     assert merged.lane_code == [R.LANE_OK] * P.LANES and merged.close == 123
     assert stats["lanes"][0]["overrun"] == 0
     print(f"queued windows (close, hand-over): {queued}")
+
+
+def test_window_after_a_discard_waits_for_the_decision():
+    small = P.SMALL
+    empty = np.zeros((P.SUPERLAYERS, P.LAYERS, small.wires), dtype=bool)
+    lanes = L.sector_stream([(400 + k, empty) for k in range(3)], start=0)
+
+    # Lanes 0 and 1 end frame 400 with a CRC error in cycle 13 and frame 401 in cycle 39
+    for lane in (0, 1):
+        lanes[lane] = L.advance(L.bad_crc(lanes[lane], 13), 14, 28, 6)
+
+    # Lanes 2 to 5 stall in frame 400 after cycle 22, time out in 38 and skip frame 401
+    for lane in range(2, P.LANES):
+        stalled = [[cycle + (10 if index >= 7 else 0), beat]
+                   for index, (cycle, beat) in enumerate(lanes[lane][:13])]
+        lanes[lane] = stalled + lanes[lane][28:]
+    frames, stats = S.run_lanes(lanes, small, F.Tables(small), P.default_config(), timeout=16)
+    released = [r for r, _, _ in frames]
+    assert stats["sector"]["discarded"] == 1
+    assert [r.frame for r in released] == [401, 402]
+
+    # Hand frame 401 over 5 cycles after the discarded window's hand-over in cycle 38
+    first = released[0]
+    print(f"frame 401 closes in {first.close}, handed over in {first.handover}, released in "
+          f"{first.release}")
+    assert (first.close, first.handover, first.release) == (39, 38 + S.HANDOVER_DELAY, 43)
+    assert released[1].release == max(released[1].close, first.release + S.RELEASE_FLOOR)

@@ -408,7 +408,7 @@ def test_counters_in_the_register_replay():
     assert (counters["union_frames"], counters["union_misses"], counters["repeats"]) == (2, 2, 2)
     events = [(cycle, name) for cycle, _, name in stats["events"]
               if name in ("union_frames", "union_misses")]
-    assert [cycle for cycle, _ in events] == [r.release + 1 for r, _, _ in frames]
+    assert [cycle for cycle, _ in events] == [r.release + S.UNION_COUNT_DELAY for r, _, _ in frames]
 
 
 def test_spy_captures_the_union():

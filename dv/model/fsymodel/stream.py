@@ -14,9 +14,13 @@ from . import share as SH
 HUNT, RECEIVE, IDLE = "hunt", "receive", "idle"
 SKEW_WINDOW = 8
 RELEASE_FLOOR = 24
-# A queued window is handed over this many cycles after the previous release
+# A queued window is handed over this many cycles after the previous window
+# left the decision, at its release or, when it released nothing, at its
+# hand-over
 HANDOVER_DELAY = 5
 CADENCE_MIN = 26
+# UNION_FRAMES and UNION_MISSES count a frame this many edges after its release
+UNION_COUNT_DELAY = 11
 LATENCY = 155
 RELEASE_RESERVE = 40
 FIFO_FRAMES = 64
@@ -203,6 +207,7 @@ class Aligner:
         self.window = None
         self.handover = None
         self.last_release = None
+        self.last_decided = None
         self.expected = None
         self.kept = None
         self.counters = {"released": 0, "discarded": 0, "input_gaps": 0,
@@ -279,11 +284,12 @@ class Aligner:
         if number is None:
             self.count("discarded", cycle)
             self.kept = None
+            self.last_decided = self.handover
             return None
 
-        # Release no earlier than the floor after the previous release
-        release = cycle if self.last_release is None else max(
-            cycle, self.last_release + RELEASE_FLOOR)
+        # Release at the hand-over, no earlier than the floor after the previous release
+        release = self.handover if self.last_release is None else max(
+            self.handover, self.last_release + RELEASE_FLOOR)
 
         # Decide gap or restart against the expected number
         gap, restart = None, False
@@ -307,6 +313,7 @@ class Aligner:
                 entries[lane] = list(taken[lane].entries)
         anchor = max(c.cycle for l, c in taken.items() if l not in skewed)
         self.last_release = release
+        self.last_decided = release
         self.count("released", release)
         late = release - anchor > RELEASE_RESERVE
         if late:
@@ -323,10 +330,10 @@ class Aligner:
         return released
 
     def handover_cycle(self, close):
-        """The close, or the queued window's hand-over after the previous release."""
-        if self.last_release is None:
+        """The close, or a queued window's hand-over after the previous decision."""
+        if self.last_decided is None:
             return close
-        return max(close, self.last_release + HANDOVER_DELAY)
+        return max(close, self.last_decided + HANDOVER_DELAY)
 
     def form_union(self, released, cfg):
         """Decide F's union from its WINDOW_CTRL snapshot and count it.
@@ -340,9 +347,9 @@ class Aligner:
                           and kept.frame == (released.frame - 1) & LN.MASK32)
         if released.union:
             released.hits = released.raw_hits | kept.hits
-            self.count("union_frames", released.release + 1)
+            self.count("union_frames", released.release + UNION_COUNT_DELAY)
         elif enable:
-            self.count("union_misses", released.release + 1)
+            self.count("union_misses", released.release + UNION_COUNT_DELAY)
 
     def count_repeats(self, released, result):
         """Count a frame's repeat matches with its other frame counters."""
