@@ -587,8 +587,8 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
      - ``test_queued_after_discard``
      - The same with LANE_TIMEOUT 16 as the first frames after reset, with CRC errors on lanes 0 and 1 in
        the time-out frame, so the time-out window is discarded and the next one closes one cycle later.
-       With no release since the reset the next window must be handed over at its close. It fails on both
-       builds (see the known issues)
+       The next window must be queued and handed over 5 cycles after the discarded window's hand-over, and
+       released at that hand-over
    * - ``test_queued_third_window``
      - ``test_queued_third_window``
      - Small build only, LANE_TIMEOUT 8, lanes 3 to 5 sending every frame 14 cycles behind lanes 0 to 2, which
@@ -638,7 +638,8 @@ of every frame against the union rule worked out from the frame numbers and the 
 UNION_FRAMES, UNION_MISSES and REPEATS against the register model. The unit benches check their unit against
 a reference of its own rule. Review findings H1 to H4 are named where a test covers them. The proof
 ``formal/hit_window`` of the hit window's union rule is described in the guide "Proofs and coverage".
-``test_window_control`` times its bus accesses to the cycle and checks WINDOW_CTRL writes answered from 12
+``test_window_control`` times its bus accesses to the cycle, taking each address handshake at the rising edge
+that samples it so that every access is made once, and checks WINDOW_CTRL writes answered from 12
 cycles before to 12 after a close or between a queued window's close and its release, the mode on for single
 frames across the number wrap, repeated numbers and a restart, reserved bits written as ones, reads and
 clears of UNION_FRAMES, UNION_MISSES and REPEATS around each release, and resets at eight offsets around a

@@ -37,9 +37,13 @@ class AlignerWatch:
 
 
 def model_queued(expected):
-    """(previous frame, queued frame) of every window that the model hands over after its close."""
+    """(previous frame, queued frame) of every window that the model hands over after its close.
+
+    The previous frame is None when no frame was released before, as for a window queued behind
+    a discarded one.
+    """
     released = [r for r, _, _ in expected.frames]
-    return [(before, after) for before, after in zip(released, released[1:])
+    return [(before, after) for before, after in zip([None] + released, released)
             if after.handover > after.close]
 
 
@@ -71,9 +75,10 @@ class QueuedWindowTest(FsyTest):
             self.logger.info(f"aligner: {len(queued)} closes queued, (close, hand-over) from the first "
                              f"beat {self.relative(queued, start)}, pulses {offset} cycles behind the model")
         for before, after in model_queued(expected):
-            self.logger.info(f"model: frame {after.frame:#x} closes in cycle {after.close - start}, "
-                             f"frame {before.frame:#x} leaves in cycle {before.release - start}, "
-                             f"hand-over in cycle {after.handover - start}")
+            behind = "a discarded window" if before is None else \
+                f"frame {before.frame:#x} leaving in cycle {before.release - start}"
+            self.logger.info(f"model: frame {after.frame:#x} closes in cycle {after.close - start} behind "
+                             f"{behind}, hand-over in cycle {after.handover - start}")
         for released, status, _ in expected.frames:
             self.logger.info(f"frame {status.frame:#x}: close {released.close - start}, release "
                              f"{released.release - start}, anchor {released.anchor - start}, "

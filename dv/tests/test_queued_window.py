@@ -115,8 +115,8 @@ class test_queued_after_discard(TimeoutQueueTest):
     Lanes 0 and 1 end the first frame with a CRC error and the second one 26 cycles later, and
     lanes 2 to 5 time out in the first frame. The first window takes the two CRC completions and,
     with no expected number, releases nothing, and the second window closes in the next cycle on
-    the two good ones. No frame has been released since the reset, so the second window must be
-    handed over at its close and is not queued.
+    the two good ones. The second window waits for the discard, so it is queued and handed over
+    5 cycles after the first window's hand-over, 4 cycles after its own close, and released then.
     """
 
     GROUP = 0
@@ -135,6 +135,14 @@ class test_queued_after_discard(TimeoutQueueTest):
         expected, queued, start = await self.run_plan(plan)
         discarded = expected.stats["sector"]["discarded"]
         assert discarded == 1, f"{discarded} windows discarded"
-        assert not queued, f"the aligner queues {self.relative(queued, start)}"
+
+        # Check the hand-over against the discarded window's, one cycle before the close
+        first = expected.frames[0][0]
+        want = [(first.close, first.close - 1 + S.HANDOVER_DELAY)]
+        self.logger.info(f"frame {first.frame:#x} closes in cycle {first.close - start}, is handed over "
+                         f"in {first.handover - start} and released in {first.release - start}")
+        assert queued == want, f"the aligner queues {self.relative(queued, start)}, the rule gives " \
+                               f"{self.relative(want, start)}"
+        assert first.release == first.handover, "the frame is not released at its hand-over"
         await check_lane_counters(self, expected)
         await check_sector_counters(self, expected)

@@ -4,7 +4,9 @@ import copy
 from collections import deque
 from dataclasses import dataclass
 
+import cocotb
 import pyuvm
+from cocotb.triggers import RisingEdge
 
 from fsymodel import banks as MB
 from fsymodel import frame as F
@@ -58,10 +60,15 @@ class Access:
 class TimedBus:
     """AXI-Lite accesses presented from chosen cycles, with the cycles of their handshakes.
 
-    It runs in the bench's cycle loop, so a signal driven for cycle c is sampled at rising edge
-    c, and `accepted` and `answered` are the edges of the address and response handshakes. One
-    write and one read can be in flight, and the bus master must leave a channel alone while
-    this bus uses it.
+    It drives the channels in the bench's cycle loop, so a signal driven for cycle c is sampled
+    at rising edge c, and `accepted` and `answered` are the edges of the address and response
+    handshakes. One write and one read can be in flight, and the bus master must leave a
+    channel alone while this bus uses it.
+
+    The ready of an access presented in cycle c depends on the valid driven in that same cycle,
+    so the loop cannot read it before edge c. The address handshake is therefore taken at the
+    rising edge itself, and the valids drop in the next cycle. Taken in the next cycle instead,
+    the slave would already have accepted the access once and accept it again.
     """
 
     CHANNELS = {
@@ -79,8 +86,10 @@ class TimedBus:
         self.current = dict.fromkeys(self.CHANNELS)
         self.flush = dict.fromkeys(self.CHANNELS, False)
         self.bench.on_cycle.append(self.step)
+        self.monitor = cocotb.start_soon(self.handshakes())
 
     def detach(self):
+        self.monitor.cancel()
         self.bench.on_cycle.remove(self.step)
         self.sinks()["write"].clear()
         self.sinks()["read"].clear()
@@ -98,6 +107,18 @@ class TimedBus:
         access = Access("read", address, present=cycle)
         self.waiting["read"].append(access)
         return access
+
+    async def handshakes(self):
+        """Note the edge at which each presented access is accepted."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            for kind, (valids, readies, _, _) in self.CHANNELS.items():
+                access = self.current[kind]
+                if access is None or access.accepted is not None:
+                    continue
+                if all(int(getattr(dut, name).value) for name in valids + readies):
+                    access.accepted = self.bench.cycle
 
     async def wait(self, access, limit=400):
         start = self.bench.cycle
@@ -130,7 +151,7 @@ class TimedBus:
 
     def step(self, cycle):
         dut = self.dut
-        for kind, (valids, readies, _, response_valid) in self.CHANNELS.items():
+        for kind, (valids, _, _, response_valid) in self.CHANNELS.items():
             # Drop the responses that the bus master's sink took in the last cycle
             if self.flush[kind]:
                 self.sinks()[kind].clear()
@@ -145,10 +166,8 @@ class TimedBus:
             if access is None:
                 continue
 
-            # Take the address handshake, then the response
+            # Wait for the address handshake, then drop the valids and take the response
             if access.accepted is None:
-                if all(int(getattr(dut, name).value) for name in readies):
-                    access.accepted = cycle
                 continue
             if access.accepted == cycle - 1:
                 for name in valids:
@@ -169,9 +188,8 @@ def sector_address(test, index):
 
 
 def allowed_values(timeline, index, access):
-    """Counter values that a read may return: the model after edge a+1 up to edge r-1."""
-    last = max(access.accepted + 1, access.answered - 1)
-    return {sector_value(timeline.at(cycle), index) for cycle in range(access.accepted + 1, last + 1)}
+    """Counter values that a read may return: the model after edge a up to the rise of RVALID."""
+    return {sector_value(timeline.at(cycle), index) for cycle in range(access.accepted, access.answered)}
 
 
 def counter_timeline(test, expected):
@@ -495,11 +513,13 @@ class test_window_counter_timing(ControlTest):
     """UNION_FRAMES, UNION_MISSES and REPEATS read in every phase around the frames.
 
     Reads of the three counters run back to back through frames with unions, misses and
-    repeats. UNION_FRAMES and UNION_MISSES count in the cycle after a frame's release, and a
-    read accepted in cycle a returns the count after edge a + 1 up to the cycle before its
-    response. A frame's repeats must all be counted when its status record leaves. Then
-    COUNTER_CLEAR raises its response at edges from two before to fourteen after a release,
-    and the clear wins over the union counted at its edge.
+    repeats. UNION_FRAMES and UNION_MISSES count a frame 11 edges after its release, and a
+    read accepted at edge a returns the count after one edge from a up to the edge at which
+    its RVALID rises. A frame's repeats must all be counted when its status record leaves.
+    Then COUNTER_CLEAR raises its response at edges from two before to fourteen after a
+    release, and the clear wins over the union counted at its edge. Last, COUNTER_CLEAR
+    raises its response 2 to 5 edges after a frame packet's last beat, and the clear wins over
+    the FRAMES_SENT count 3 edges after the beat.
     """
 
     SEED = 104
@@ -511,6 +531,7 @@ class test_window_counter_timing(ControlTest):
     # back while a read is answered
     CLEAR_PERIOD = 2 * PERIOD
     SENT_EDGES = (2, 3, 4, 5)
+    SENT_COUNT_EDGE = 3
 
     async def poll(self, bus, addresses, until):
         """Read the addresses in turn until `until`, with pauses of 0 to 4 cycles between reads.
@@ -568,7 +589,7 @@ class test_window_counter_timing(ControlTest):
                 continue
             index = UNION_FRAMES if released.union else UNION_MISSES
             name = "UNION_FRAMES" if released.union else "UNION_MISSES"
-            target = sector_value(timeline.at(released.release + 1), index)
+            target = sector_value(timeline.at(released.release + S.UNION_COUNT_DELAY), index)
             near = [a for a in reads if a.address == sector_address(self, index)
                     and released.release - 4 <= a.accepted <= released.release + 40]
             missed = [a.accepted - released.release for a in near if a.value < target]
@@ -633,7 +654,7 @@ class test_window_counter_timing(ControlTest):
         await self.bench.wait_until(last + 1)
         await self.drain()
 
-        # Place the clear's edge against FRAMES_SENT, which counts a last beat 4 cycles after it
+        # Place the clear's edge against FRAMES_SENT, which counts a last beat 3 edges after it
         more, closes, last = self.send_timed([TS.empty_plane(build)] * (len(self.SENT_EDGES) + 1),
                                              period=self.CLEAR_PERIOD)
         numbers += more
@@ -649,7 +670,7 @@ class test_window_counter_timing(ControlTest):
         bus.detach()
         last_beats = {b.cycle for b in self.bench.beats if b.last}
         for beat, edge, clear, read in sent:
-            want = int(edge < 4)
+            want = int(edge < self.SENT_COUNT_EDGE)
             self.logger.info(f"COUNTER_CLEAR raised at last beat {clear.raised - beat:+d}: FRAMES_SENT "
                              f"read {read.value}, the specification gives {want}")
             if beat not in last_beats or clear.raised - beat != edge:
@@ -672,11 +693,11 @@ class test_window_counter_timing(ControlTest):
         expected, packets = await self.check(registers=False, label="clears: ")
         timeline = counter_timeline(self, expected)
         for (release, edge, clear), read in zip(clears[:len(checks)], checks):
-            want = int(edge < 1)
+            want = int(edge < S.UNION_COUNT_DELAY)
             self.logger.info(f"COUNTER_CLEAR raised at release {clear.raised - release:+d}: "
                              f"UNION_FRAMES read {read.value} "
                              f"{read.accepted - release} cycles after the release, the union counted "
-                             f"at release +1 gives {want}")
+                             f"at release +{S.UNION_COUNT_DELAY} gives {want}")
         problems += self.check_reads(checks, timeline, expected, packets, repeats=False)
 
         # Check the union bits and the window counters at the end
