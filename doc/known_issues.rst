@@ -1,5 +1,6 @@
 Known issues
 ============
+
 This list holds every test that fails, every target that is not met, every check that was not run and every
 weakness found by a probe, a test or by reasoning. Each entry gives its reason. An entry leaves the list only
 when the test that shows it passes or the item is built.
@@ -153,6 +154,20 @@ Weaknesses
        out. There a drop run that a frame joins while the gap places are full spans numbers that input-loss
        records also name, and a merged record can cover a frame that a placed record names, so such frames
        lie in two gap records. The block gives the same records as the model there.
+   * - A frame that the output FIFO drops still marks its segments
+     - The linker marks a frame's segments whatever becomes of its records, as the specification states, so
+       when the output FIFO drops frame F-1 under backpressure a track that F finds again is a repeat and is
+       reported in neither frame. The gap record names F-1. No test drops a frame in two-frame mode.
+   * - The hit window's own assertions restate its union logic
+     - ``UnionOfFollowingFrame`` in ``fsy_hit_window.sv`` checks the union against the unit's own kept-frame
+       registers, so it would not catch a wrong kept frame. The rule that a union comes only from the frame
+       released just before, numbered F-1, is checked by the bound checker of ``formal/hit_window`` (proved
+       there and bound in simulation), whose ``UnionIsOr`` fired on a kept frame loaded only in two-frame mode
+       in a copy of the RTL. ``NoUnionAtFirstRelease`` keeps its own release register and is a real check.
+   * - The compactor reads the pairer's list again in its select stage
+     - The compactor reads ``rseg_i`` again three cycles after its start and relies on the pairer holding its
+       list until the next gather. No assertion checks that the list stays stable from start to select.
+       Found by reasoning.
    * - The specification follows the block's timing
      - In this release the specification was aligned with the block's timing, rather than the block with the
        specification, for the register snapshot at the close, the UNION_FRAMES, UNION_MISSES and FRAMES_SENT
