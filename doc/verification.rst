@@ -613,9 +613,9 @@ Two-frame hit window tests
 --------------------------
 
 Every module below runs on both builds. The top-level modules set two-frame mode through WINDOW_CTRL and
-check every record bit-exactly against the model, and ``test_window_cases`` also checks status beat 1 bit 63
-of every frame against the union rule worked out from the frame numbers and the mode alone, and the counters
-UNION_FRAMES, UNION_MISSES and REPEATS against the register model. The unit benches check their unit against
+check every record bit-exactly against the model, and ``test_window_cases`` and ``test_window_random`` also
+check status beat 1 bit 63 of every frame against the union rule worked out from the frame numbers and the
+mode alone, and the counters UNION_FRAMES, UNION_MISSES and REPEATS against the register model. The unit benches check their unit against
 a reference of its own rule. Review findings H1 to H4 are named where a test covers them. The proof
 ``formal/hit_window`` of the hit window's union rule is described in the guide "Proofs and coverage".
 
@@ -705,6 +705,17 @@ a reference of its own rule. Review findings H1 to H4 are named where a test cov
      - ``test_window_repeats_counter``
      - Events of three tracks a region sent in two or three consecutive frames, each track reported once.
        REPEATS, UNION_FRAMES and UNION_MISSES equal the model's
+   * - ``test_window_random``
+     - ``test_window_random_traffic``
+     - 400 frames of random traffic drawn from the run's seed, with tracks sent again in up to four frames
+       in place or moved by less or more than the tolerances, tracks split over two frames, bursts past the
+       region cap beside repeats and 16 tracks, noise, WINDOW_CTRL and TRACK_EN written between frames at
+       both ends of the register rule, trailers 26 to 38 cycles apart with lane skew, and sharing on for
+       about half the seeds, every record and counter compared with the model
+   * -
+     - ``test_window_random_soak``
+     - The same traffic over 1,200 frames, skipped in the regression and run only when you name it, for
+       example ``make test TESTS=test_window_random::test_window_random_soak SEED=3``
    * - ``hit_window`` (unit)
      - ``test_union_sequence``
      - Unions across the number wrap, a lane not OK in the kept frame clearing its lane-OK bit, and no union
