@@ -8,7 +8,17 @@ when the test that shows it passes or the item is built.
 Failing tests and unmet targets
 -------------------------------
 
-None.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``test_window_random::test_completions_across_cycle_wrap``
+     - The aligner's assertion ``HeldIsRecent`` fails on every lane when the lanes of a frame complete in
+       cycles 65,537 to 65,541 after reset and the frame closes in cycle 65,541, in both builds. Every record
+       and counter still equals the model's. The soak run of ``test_window_random`` with seed 13 found it on
+       the large build.
 
 Checks not run
 --------------

@@ -716,6 +716,11 @@ a reference of its own rule. Review findings H1 to H4 are named where a test cov
      - ``test_window_random_soak``
      - The same traffic over 1,200 frames, skipped in the regression and run only when you name it, for
        example ``make test TESTS=test_window_random::test_window_random_soak SEED=3``
+   * -
+     - ``test_completions_across_cycle_wrap``
+     - Four frames with lane skew whose second frame completes in cycles 65,537 to 65,541 after reset, as
+       in the soak run that found the aligner's assertion ``HeldIsRecent`` failing there, with every record
+       compared with the model
    * - ``hit_window`` (unit)
      - ``test_union_sequence``
      - Unions across the number wrap, a lane not OK in the kept frame clearing its lane-OK bit, and no union

@@ -274,3 +274,43 @@ class test_window_random_soak(RandomTraffic):
 
     FRAMES = {"large": 1200, "small": 1200}
     WATCHDOG = 600_000
+
+
+
+# Lane timing of the soak run (seed 13, large build) that tripped an aligner assertion, from
+# the trailer of lane 0 in the first frame
+WRAP_TRAILER = 65508
+WRAP_OFFSETS = ([1, 3, 3, 7, 5, 5], [7, 7, 3, 7, 7, 5], [4, 4, 2, 0, 6, 3], [3, 2, 0, 1, 7, 6])
+WRAP_PERIODS = (0, 26, 36, 30)
+
+
+@pyuvm.test()
+class test_completions_across_cycle_wrap(WindowTest):
+    """Four frames with lane skew whose second frame completes around cycle 65,536.
+
+    After reset the block stays idle until the first frame, and the lanes of the second frame
+    complete in cycles 65,537 to 65,541 with the 26-cycle spacing of the random run that found
+    the case. Every record must equal the model's, and no assertion may fail.
+    """
+
+    SEED = 93
+    WATCHDOG = 70_000
+
+    async def body(self):
+        self.start_window()
+        build = self.build
+        await self.window_ctrl(P.window_ctrl())
+        start = WRAP_TRAILER - build.hit_beats - 1
+        numbers = []
+        for period, offsets in zip(WRAP_PERIODS, WRAP_OFFSETS):
+            start += period
+            sent, last = self.run.send([TS.region_tracks(self.rng, build, (2, 2, 2))],
+                                       start=start, offsets=offsets)
+            numbers += sent
+        released = self.timing()
+        self.logger.info(f"frames {numbers[0]:#x} to {numbers[-1]:#x}, closes "
+                         f"{[r.close for r in released]}, reset left in cycle "
+                         f"{self.out_of_reset}")
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+        await self.check_window(frames=len(numbers))
