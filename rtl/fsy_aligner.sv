@@ -522,7 +522,7 @@ module fsy_aligner
     `FSY_ASSERT(HeldFitsBuffers, 32'(head_valid_q[lane]) + 32'(tail_valid_q[lane]) <= ($countones(
                 lane_state_i[lane].held)), clk_i, rst_ni)
     `FSY_ASSERT(HeldIsRecent,
-                head_valid_q[lane] |-> 32'(now_i - head_q[lane].stamp) < HELD_AGE_LIMIT, clk_i,
+                head_valid_q[lane] |-> TIME_W'(now_i - head_q[lane].stamp) < HELD_AGE_LIMIT, clk_i,
                 rst_ni)
   end
 
