@@ -522,8 +522,8 @@ module fsy_aligner
     `FSY_ASSERT(HeldFitsBuffers, 32'(head_valid_q[lane]) + 32'(tail_valid_q[lane]) <= ($countones(
                 lane_state_i[lane].held)), clk_i, rst_ni)
     `FSY_ASSERT(HeldIsRecent,
-                head_valid_q[lane] |-> TIME_W'(now_i - head_q[lane].stamp) < HELD_AGE_LIMIT, clk_i,
-                rst_ni)
+                head_valid_q[lane] |-> (now_i - head_q[lane].stamp) < TIME_W'(HELD_AGE_LIMIT),
+                clk_i, rst_ni)
   end
 
   // Check the pending codes
