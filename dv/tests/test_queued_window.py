@@ -68,6 +68,9 @@ class TimeoutQueueTest(QueuedWindowTest):
     def edit(self, plan):
         """Add errors to the plan."""
 
+    def check_header(self, frames, expected, handover, start):
+        """Check the first header after the close against the hand-over."""
+
     async def body(self):
         group = self.GROUP
         plan, close = timeout_plan(self, 10, group, self.HEADER_AFTER_CLOSE, seed=42 + self.LANE_TIMEOUT)
@@ -87,6 +90,7 @@ class TimeoutQueueTest(QueuedWindowTest):
                          f"in cycle {handover - start}, lane 0 ends frame {FIRST + group + 2} in cycle "
                          f"{again - start}, {again - handover} cycles after the hand-over")
         assert again > handover, "lane 0 completes again before the hand-over"
+        self.check_header(frames, expected, handover, start)
         await check_lane_counters(self, expected)
         await check_sector_counters(self, expected)
 
@@ -146,3 +150,23 @@ class test_queued_after_discard(TimeoutQueueTest):
         assert first.release == first.handover, "the frame is not released at its hand-over"
         await check_lane_counters(self, expected)
         await check_sector_counters(self, expected)
+
+
+@pyuvm.test()
+class test_queued_header_at_handover(TimeoutQueueTest):
+    """LANE_TIMEOUT 24, every lane's next header in the cycle of the queued window's hand-over.
+
+    Lanes 0 and 1 still count their queued completion there, which is one, so the header starts
+    a frame and no lane overruns.
+    """
+
+    LANE_TIMEOUT = 24
+    HEADER_AFTER_CLOSE = S.HANDOVER_DELAY
+
+    def check_header(self, frames, expected, handover, start):
+        header = frames[self.GROUP + 2][0].cycles[0]
+        self.logger.info(f"lanes 0 and 1 send the header of frame {FIRST + self.GROUP + 2} in cycle "
+                         f"{header - start}, the hand-over is in cycle {handover - start}")
+        assert header == handover, f"header in cycle {header - start}, hand-over in {handover - start}"
+        overruns = [lane["overrun"] for lane in expected.stats["lanes"]]
+        assert not any(overruns), f"the model counts overruns {overruns}"
