@@ -589,6 +589,11 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
        the time-out frame, so the time-out window is discarded and the next one closes one cycle later.
        The next window must be queued and handed over 5 cycles after the discarded window's hand-over, and
        released at that hand-over
+   * -
+     - ``test_queued_header_at_handover``
+     - Both builds, LANE_TIMEOUT 24, the same time-outs with every lane's next header in the hand-over cycle.
+       Lanes 0 and 1 count their queued completion there as one, so no lane overruns, and the queue, records
+       and counters match the model
    * - ``test_queued_third_window``
      - ``test_queued_third_window``
      - Small build only, LANE_TIMEOUT 8, lanes 3 to 5 sending every frame 14 cycles behind lanes 0 to 2, which
@@ -596,6 +601,18 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
        on the 24-cycle floor, and a frame's first half waits through a hand-over and shares one window with
        its second half. The 15 queued windows' closes and hand-overs, the records and the counters match
        the model
+   * - ``test_queued_lane_again``
+     - ``test_queued_lane_completes_again``
+     - Small build only, LANE_TIMEOUT 8, lane 2 sending every frame 14 cycles behind the other lanes. A lane
+       cannot complete again while its completion waits in a queued window in the large build, and no lane
+       timing within the input contract was found that does it in the small build, so this test steps
+       outside the contract. Lane 2 completes three times one cycle before the hand-over of the window that
+       holds its previous, skewed completion, and the queue, records and counters match the model
+   * -
+     - ``test_queued_header_at_handover_overrun``, ``test_queued_header_after_handover``
+     - The same with lane 2's next header moved into that hand-over cycle, where it finds two completions and
+       overruns, or one cycle later, where it finds one and starts a frame whose trailer counts a cadence
+       error
    * - ``ring`` (unit folder ``dv/unit/ring``)
      - ``test_ring_crossing``
      - Three blocks of the small build in a ring with 2-cycle links, fed from one generated event stream of
