@@ -594,6 +594,11 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
      - Both builds, LANE_TIMEOUT 24, the same time-outs with every lane's next header in the hand-over cycle.
        Lanes 0 and 1 count their queued completion there as one, so no lane overruns, and the queue, records
        and counters match the model
+   * -
+     - ``test_queued_header_at_queued_close``
+     - Both builds, LANE_TIMEOUT 32, the same time-outs with the next header of lanes 0 and 1 in the cycle in
+       which the queued window closes, the earliest that does not overrun. Lane 0 completes again 9 cycles
+       after the hand-over on the small build and 21 on the large build
    * - ``test_queued_third_window``
      - ``test_queued_third_window``
      - Small build only, LANE_TIMEOUT 8, lanes 3 to 5 sending every frame 14 cycles behind lanes 0 to 2, which

@@ -68,8 +68,8 @@ class TimeoutQueueTest(QueuedWindowTest):
     def edit(self, plan):
         """Add errors to the plan."""
 
-    def check_header(self, frames, expected, handover, start):
-        """Check the first header after the close against the hand-over."""
+    def check_header(self, frames, expected, window, handover, start):
+        """Check the first header after the close against the queued window."""
 
     async def body(self):
         group = self.GROUP
@@ -90,7 +90,7 @@ class TimeoutQueueTest(QueuedWindowTest):
                          f"in cycle {handover - start}, lane 0 ends frame {FIRST + group + 2} in cycle "
                          f"{again - start}, {again - handover} cycles after the hand-over")
         assert again > handover, "lane 0 completes again before the hand-over"
-        self.check_header(frames, expected, handover, start)
+        self.check_header(frames, expected, window, handover, start)
         await check_lane_counters(self, expected)
         await check_sector_counters(self, expected)
 
@@ -163,10 +163,35 @@ class test_queued_header_at_handover(TimeoutQueueTest):
     LANE_TIMEOUT = 24
     HEADER_AFTER_CLOSE = S.HANDOVER_DELAY
 
-    def check_header(self, frames, expected, handover, start):
+    def check_header(self, frames, expected, window, handover, start):
         header = frames[self.GROUP + 2][0].cycles[0]
         self.logger.info(f"lanes 0 and 1 send the header of frame {FIRST + self.GROUP + 2} in cycle "
                          f"{header - start}, the hand-over is in cycle {handover - start}")
         assert header == handover, f"header in cycle {header - start}, hand-over in {handover - start}"
+        overruns = [lane["overrun"] for lane in expected.stats["lanes"]]
+        assert not any(overruns), f"the model counts overruns {overruns}"
+
+
+@pyuvm.test()
+class test_queued_header_at_queued_close(TimeoutQueueTest):
+    """LANE_TIMEOUT 32, lanes 0 and 1 send their next header in the cycle in which the queued window closes.
+
+    This is the earliest header that no overrun stops, since the header is judged before the
+    close of its cycle and counts the one completion that the close queues. Lane 0 then completes
+    again 9 cycles after the hand-over on the small build and 21 on the large build. Lanes 2 to 5
+    start one cycle later, because their headers in that cycle would keep the window from opening.
+    """
+
+    LANE_TIMEOUT = 32
+
+    def edit(self, plan):
+        for lane in (0, 1):
+            plan.frames[self.GROUP + 2][lane].shift(-1)
+
+    def check_header(self, frames, expected, window, handover, start):
+        header = frames[self.GROUP + 2][0].cycles[0]
+        self.logger.info(f"lanes 0 and 1 send the header of frame {FIRST + self.GROUP + 2} in cycle "
+                         f"{header - start}, the queued window closes in cycle {window.close - start}")
+        assert header == window.close, f"header in cycle {header - start}, close in {window.close - start}"
         overruns = [lane["overrun"] for lane in expected.stats["lanes"]]
         assert not any(overruns), f"the model counts overruns {overruns}"
