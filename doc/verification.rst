@@ -608,11 +608,11 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
        the model
    * - ``test_queued_lane_again``
      - ``test_queued_lane_completes_again``
-     - Small build only, LANE_TIMEOUT 8, lane 2 sending every frame 14 cycles behind the other lanes. A lane
-       cannot complete again while its completion waits in a queued window in the large build, and no lane
-       timing within the input contract was found that does it in the small build, so this test steps
-       outside the contract. Lane 2 completes three times one cycle before the hand-over of the window that
-       holds its previous, skewed completion, and the queue, records and counters match the model
+     - Small build only, LANE_TIMEOUT 8, lane 2 sending every frame 14 cycles behind the other lanes, which is
+       outside the input contract. Lane 2 completes three times one cycle before the hand-over of the queued
+       window that holds its previous, skewed completion, and the queue, records and counters match the
+       model. The large build cannot reach this case, because a lane frame of 26 beats cannot end before
+       that hand-over
    * -
      - ``test_queued_header_at_handover_overrun``, ``test_queued_header_after_handover``
      - The same with lane 2's next header moved into that hand-over cycle, where it finds two completions and
