@@ -63,6 +63,7 @@ class LaneAgainTest(QueuedWindowTest):
     LANE_TIMEOUT = 8
     HEADER_DELAY = None
     OVERRUN = False
+    CASES = None
 
     def planned_case(self, plan):
         """The first lane-again case of the model on the plan."""
@@ -96,6 +97,7 @@ class LaneAgainTest(QueuedWindowTest):
             self.logger.info(f"lane {lane} completes in cycle {trailer - start}, its completion waits in "
                              f"the window closed in cycle {close - start} until cycle {handover - start}")
         assert case in cases, f"the planned case {case} is gone"
+        assert self.CASES is None or len(cases) == self.CASES, f"{len(cases)} cases, planned {self.CASES}"
         assert queued, "the aligner queues no window"
         self.check_case(expected.stats["lanes"][AGAIN_LANE])
         await check_lane_counters(self, expected)
@@ -105,6 +107,8 @@ class LaneAgainTest(QueuedWindowTest):
 @pyuvm.test()
 class test_queued_lane_completes_again(LaneAgainTest):
     """Lane 2 completes one cycle before its queued completion is handed over, three times."""
+
+    CASES = 3
 
     def check_case(self, counters):
         assert not counters["overrun"] and not counters["cadence"], f"lane {AGAIN_LANE} counts {counters}"
