@@ -98,12 +98,13 @@ Weaknesses
        hit data that happens to carry the header marker and the lane's id. Found by reasoning, not by a test.
    * - A lane that completes again while its completion waits in a queued window
      - The specification keeps at most one queued window and opens no window until its hand-over (Sector
-       frame assembly, Queued window), and the aligner covers both queued-window cases
-       (``ThirdWindowWhileQueued`` and ``QueuedLaneCompletesAgain``). ``test_queued_third_window`` reaches
-       the first with lanes 3 to 5 sending 14 cycles behind lanes 0 to 2, and its records, counters and queue
-       match the model. No test reaches the second, so the block's handling of a lane that completes again
-       before the hand-over, and of a header in the hand-over cycle, is not checked against the model. Within
-       the input contract no test or search of the model reached it. Found by reasoning.
+       frame assembly, Queued window), and the aligner covers both cases beside a queued window
+       (``HeldBesideQueued`` and ``QueuedLaneCompletesAgain``). In the large build a lane frame of at least 26
+       beats cannot end before a queued window's hand-over, so a lane cannot complete again there. In the
+       small build it needs a skew of 14 cycles, outside the input contract. ``test_queued_lane_again`` drives
+       that skew and reaches the case, with a header in the hand-over cycle that overruns, and matches the
+       model. Searches of the model found no lane timing within the contract that reaches it in the small
+       build, but that is not proved.
    * - Two-frame mode raises the fake track rate
      - A union doubles the hits that the search sees. ``test_window_split_tracks`` reports 0.095 tracks a frame
        that no generated track owns with the mode on, against 0.011 with it off, in the large build (0.002
