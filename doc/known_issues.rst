@@ -227,6 +227,6 @@ Weaknesses
    * - An expected failure covers only a failed check of the testbench
      - A test marked as an expected failure that fails by a simulator assertion or by the cycle watchdog still
        counts as failed.
-   * - Verilator models open only the ports and RAM arrays
+   * - Verilator models open only the ports, the RAM arrays and the aligner's close and hand-over pulses
      - A test that reads any other internal signal fails under Verilator until the runner's list of public
        signals is widened.

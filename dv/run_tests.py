@@ -53,6 +53,8 @@ public_flat_rw -module "*" -var "mem"
 public_flat_rw -module "{top}" -var "*_i"
 public_flat_rw -module "{top}" -var "*_ni"
 public_flat_rd -module "{top}" -var "*_o"
+public_flat_rd -module "fsy_aligner" -var "close_o"
+public_flat_rd -module "fsy_aligner" -var "handover_o"
 """
 EXPECTED_FAIL = re.compile(r"cocotb\.regression\s+\S+?\.(\w+) (?:passed|xfailed): (?:failed|errored) as expected")
 UNEXPECTED_PASS = "passed but we expected a failure"
