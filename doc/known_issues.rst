@@ -20,14 +20,9 @@ Checks not run
    * - Check
      - Reason
    * - Layout of the whole large build
-     - The whole small build was laid out on the release 1.2 logic and met every target (``make pnr
-       PNR_UNIT=fsy_top``). Its routed netlist is proved only through the units. The large build has about 1.6
+     - The whole small build was laid out on the release 1.3 logic and met every target (``make pnr
+       PNR_UNIT=fsy_top``). Its routed netlist is proved only through the units. The large build has about 1.7
        million cells after synthesis and was not tried.
-   * - ``make equiv-units`` on release 1.2
-     - ``make equiv-units`` proved every unit and parameter set of both builds and the top against its units
-       on the release 1.1 RTL (32 proofs a build). On the release 1.2 RTL every unit of the small build was proved
-       through the proof of its routed netlist in ``make pnr``. The large build's units and the top's wiring
-       of the units against them are not proved on release 1.2.
    * - Equivalence of a whole build's netlist
      - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
@@ -125,8 +120,8 @@ Weaknesses
        its middle and outer segments come from dead wires credited as hits, and its H3 case covers the inner
        region's own data.
    * - The compactor and the hit window are large
-     - The old-segment test nearly doubles the compactor (182,248 cells and 5,931 flip-flops in the large
-       build's own synthesis, against 105,175 and 2,786), about 15% of it in the 3,072 phi-window look-ups.
+     - The old-segment test nearly doubles the compactor (182,879 cells and 5,907 flip-flops in the large
+       build's own synthesis with ``make synth SYNTH_TOP=fsy_compactor``, against 105,175 and 2,786 in release 1.2), about 15% of it in the 3,072 phi-window look-ups.
        The hit window adds 18,538 flip-flops in the large build (9,322 in the small build) for the kept frame
        and the union register. Neither was made smaller.
    * - The road linker passes the split guide
@@ -188,12 +183,14 @@ Weaknesses
      - Synthesis aims at 88% of the period. Without that aim it spends all slack that its layout estimate
        allows and the netlist missed by about 230 ps. The clock in the constraints is unchanged.
    * - Synthesis slack of the large build is thin
-     - The large build meets 480 MHz with 15.5 ps to spare (``make synth``), on the track fitter's path from
-       the fit offsets into a product piece (31.9 ps in release 1.1, on the refinement unit's set select).
-       The figures use ideal clocks and wire loads by fan-out, and the synthesis report's layout estimate of
-       the same netlist gives -43.5 ps. Wires between units of the large build have not been shown by a
-       layout, and hold is not timed in synthesis. The fitter's own layout in the small build meets WC setup
-       by 257.4 ps.
+     - The large build meets 480 MHz with 20.2 ps to spare on the release 1.3 RTL (``make synth``), on the
+       compactor's path from the marks into its kind totals. A run on RTL that differs only in the BUILD
+       register's minor version gave 52.0 ps on the same path, so the figure moves by tens of picoseconds
+       from run to run. Earlier versions of the compactor missed by 24.2 and 31.6 ps, until its kind totals moved
+       into the rank stage. The figures use ideal clocks and wire loads by fan-out, the synthesis report's
+       layout estimate of the same netlist gives -48.3 ps, and hold is not timed in synthesis. Wires between
+       units of the large build have not been shown by a layout. The compactor's own layout in the small
+       build meets WC setup by 391.3 ps.
    * - Port budgets are assumptions
      - The specification gives no I/O timing. The constraints assume 400 ps of input and output delay, a
        minimum input delay of 40 ps and 100 ps of setup uncertainty.
