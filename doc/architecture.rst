@@ -28,9 +28,9 @@ answers with a ``done_o`` strobe and its ``ctl_o`` and holds its outputs until i
 backpressures. The initiation interval of every unit is at most 24 cycles, the aligner's release floor.
 
 Each frame takes the next of eight context slots at release (the release count modulo 8). A frame is released
-at least 8 cycles after its anchor and its last record beat leaves the formatter L cycles after the anchor, so
-it holds its slot for at most L - 8 = 147 cycles. Eight releases take at least 8 x 24 = 192 cycles, so a slot
-is never reused while its frame is in flight. The record formatter keeps the frame information, the unit flags and the tracks by slot.
+no earlier than its anchor, and its last record beat leaves the block L cycles after the anchor, so it holds
+its slot for at most L = 155 cycles and a few cycles of internal strobe delay. Eight releases take at least
+8 x 24 = 192 cycles, so a slot is never reused while its frame is in flight. The record formatter keeps the frame information, the unit flags and the tracks by slot.
 
 A free-running 16-bit cycle counter ``now`` stamps completions. A completion's stamp is the value of ``now``
 in the cycle after its trailer is sampled at the port, when the trailer sits in the receiver's input register.
