@@ -121,9 +121,9 @@ Weaknesses
        region's own data.
    * - The compactor and the hit window are large
      - The old-segment test nearly doubles the compactor (182,879 cells and 5,907 flip-flops in the large
-       build's own synthesis with ``make synth SYNTH_TOP=fsy_compactor``, against 105,175 and 2,786 in release 1.2), about 15% of it in the 3,072 phi-window look-ups.
-       The hit window adds 18,538 flip-flops in the large build (9,322 in the small build) for the kept frame
-       and the union register. Neither was made smaller.
+       build with ``make synth SYNTH_TOP=fsy_compactor``, against 105,175 and 2,786 in release 1.2), about 15%
+       of it in the 3,072 phi-window look-ups. The hit window adds 18,538 flip-flops in the large build (9,322
+       in the small build) for the kept frame and the union register. Neither was made smaller.
    * - The road linker passes the split guide
      - ``fsy_road_linker.sv`` holds about 657 lines of logic after the marks moved into ``fsy_link_marks.sv``,
        past the guide of about 600 lines a file.
@@ -172,13 +172,6 @@ Weaknesses
      - The specification gives the cycle in which a counter counts its event, but not the beat cycles under
        backpressure, and the reference model's counters are not cycle-exact. The tests check counters within
        windows and the beats against the port.
-   * - CI takes 50 minutes on 2 cores
-     - CI aims at half an hour on a 2-core machine. One run of ``.ci/run`` held to 2 cores took 3,003 s, and its
-       checks took 5,672 CPU seconds, so two cores need 47 minutes at best. The regression has 211 tests, the
-       coverage run includes the sharing cases, and the mutation table has 56 rows. Building Verilator's
-       runtime once, starting each mutation row after its own test's check and starting the longest proofs
-       first saved time, and no test, row, proof or coverage point was dropped. Choosing the coverage runs
-       again at test level, and one Verilator model fewer, are the next steps.
    * - Synthesis closure rests on the tool's aim
      - Synthesis aims at 88% of the period. Without that aim it spends all slack that its layout estimate
        allows and the netlist missed by about 230 ps. The clock in the constraints is unchanged.

@@ -928,9 +928,8 @@ model adds 31 branch arms of that file, all reached. ``test_window_cases`` reach
 79 CPU seconds, and ``test_window`` (289 CPU seconds) reaches nothing more. The hit window bench therefore
 joined the selection on the large build, and the two top-level modules did not.
 
-The figures below come from one run of ``make coverage`` with three jobs at a time on the RTL of two-frame
-mode, which took 1,730 CPU seconds, 1,256 on the large build and 474 on the small one. Every module of the
-selection passed under Verilator. The lines missed are the two noise filter lines and the CRC line that the
+The figures below come from the run of ``make coverage`` in the CI run that the README gives, which took
+746 CPU seconds. Every module of the selection passed under Verilator. The lines missed are the two noise filter lines and the CRC line that the
 known issues list, the default arm of the aligner's two-state window case, the relative-mode return of the
 linker's window start, and two returns of the candidate position function in ``fsy_link_marks.sv`` (the
 lower halo band and the kept segments). The last three are reached but not counted. They are the only
@@ -949,13 +948,13 @@ bench's model and in the top's.
      - Coverage
      - Measured by
    * - Lines
-     - 3,558
-     - 3,565
+     - 3,564
+     - 3,571
      - 99.8%
      - ``make coverage``
    * - Branch arms
-     - 2,452
-     - 2,462
+     - 2,455
+     - 2,465
      - 99.6%
      - ``make coverage``
 
@@ -971,8 +970,8 @@ The units of two-frame mode are covered as follows in the same run.
      - 42 of 42 (100%)
      - 53 of 53 (100%)
    * - ``fsy_compactor.sv``
-     - 157 of 157 (100%)
-     - 186 of 186 (100%)
+     - 158 of 158 (100%)
+     - 187 of 187 (100%)
    * - ``fsy_link_marks.sv``
      - 59 of 61 (96.7%)
      - 67 of 71 (94.4%)

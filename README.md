@@ -13,8 +13,8 @@ over a frame boundary are found, and a track that the previous frame reported is
 Registers and tables are reached over AXI4-Lite. The design is hand-written SystemVerilog for one 480 MHz
 clock in ASAP7.
 
-This is release 1.2, which adds segment sharing with the neighbouring sectors and which the BUILD register
-gives as major version 1, minor version 2. Its open items are listed in `doc/known_issues.rst`.
+This is release 1.3, which adds hit time windows spanning two frames and which the BUILD register gives as
+major version 1, minor version 3. Its open items are listed in `doc/known_issues.rst`.
 
 ```
  lanes x6 --> lane_rx x6 --> aligner --> hit_window --> wire_mask --> noise_filter --> seg_finder x6
@@ -67,14 +67,20 @@ versions, are in `tools/README.rst`.
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the large build with seed 1 unless the row
-says otherwise. The targets are the requirements' figures.
+says otherwise. The targets are the requirements' figures, and for two-frame mode the figures set in its
+verification plan (`doc/verification.rst`), since the requirements give none for it.
 
 | Quantity | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Latency, last input beat to last output beat, 8 segments per region and 16 tracks per frame at one frame per 32 cycles | one value, at most 160 cycles | 152 cycles on all 48 frames | `make test TESTS=test_tracks` (`test_latency_caps`) |
-| The same with six time beats on every lane frame (32 beats, no idle cycle) and refinement on, both builds | one value, at most 160 cycles | 152 cycles on all 48 frames of each build | `make test TESTS=test_drift` (`test_drift_full_rate`) |
-| The same with segment sharing on and both neighbours' packets arriving exactly K = 12 cycles after the block's own, both builds | one value, at most 160 cycles | 152 cycles on all 40 frames of each build | `make test TESTS=test_share` (`test_share_latency_caps`) |
-| The tightest frames: released 40 and 38 cycles after their anchors, with an input-loss gap record, 16 matches from the last two inner segments, caps reached and packets at K, both builds | on time, latency 152 | 152 cycles, no frame late | `make test TESTS=test_share_latency` (`test_share_latency_worst`) |
+| Latency, last input beat to last output beat, 8 segments per region and 16 tracks per frame at one frame per 32 cycles | one value, at most 160 cycles | 155 cycles on all 48 frames | `make test TESTS=test_tracks` (`test_latency_caps`) |
+| The same with six time beats on every lane frame (32 beats, no idle cycle) and refinement on, both builds | one value, at most 160 cycles | 155 cycles on all 48 frames of each build | `make test TESTS=test_drift` (`test_drift_full_rate`) |
+| The same with segment sharing on and both neighbours' packets arriving exactly K = 12 cycles after the block's own, both builds | one value, at most 160 cycles | 155 cycles on all 40 frames of each build | `make test TESTS=test_share` (`test_share_latency_caps`) |
+| The same with two-frame mode and sharing on, a union in every frame after the first, both builds | one value, at most 160 cycles | 155 cycles on all 40 frames of each build, 39 unions | `make test TESTS=test_window` (`test_window_latency_caps`) |
+| The tightest frames: released 40 and 38 cycles after their anchors, with an input-loss gap record, 16 matches from the last two inner segments, caps reached and packets at K, both builds, two-frame mode off and on | one value, at most 160 cycles, no frame late | 155 cycles, no frame late | `make test TESTS="test_share_latency test_window"` (`test_share_latency_worst`, `test_window_latency_worst`) |
+| Tracks whose hits spread over two frames reported, 1,150 generated tracks at least 12 wires apart, two-frame mode on (D_pos 1, D_phi 2), counted over the tracks that the model reports when all their hits are in one frame | at least 99% reported, at most 1% reported in two frames | 99.42% (1,022 of 1,028), none in two frames. Mode off: 43.87% (451 of 1,028) | `make test TESTS=test_window` (`test_window_split_tracks`) |
+| The same on the small build | the same | 99.43% (1,042 of 1,048), none in two frames. Mode off: 58.02% (608 of 1,048) | `make test TESTS=test_window BUILD=small` (`test_window_split_tracks`) |
+| Fake tracks per frame in that run, mode on and off | printed | large 0.095 and 0.011, small 0.002 and 0.000 | `make test TESTS=test_window` (`test_window_split_tracks`) |
+| Tracks wholly within one frame, five new tracks a frame, 1,000 tracks, two-frame mode on, both builds | at least 99% reported, at most 1% reported twice | 99.70% (997 of 1,000) on each build, none twice, no fake track. Mode off: 99.80% large, 99.70% small | `make test TESTS=test_window` (`test_window_new_tracks`) |
 | Tracks crossing a sector edge reported, ring of three small-build blocks, 360 events of three crossing tracks, tracks whose region segments are kept in their sectors and whose windows reach at most 8 positions past the edge | at least 99%, none reported twice | 99.63% (1,076 of 1,080), none reported by two blocks | `make test TESTS=ring BUILD=small` (`test_ring_crossing`) |
 | RMS error of a segment's layer-0 position, 1,002 generated tracks with a drift time on every hit | refined at most half the unrefined (cell) figure | 0.1037 cell refined against 0.2889 cell (ratio 0.36) | `make test TESTS=test_drift` (`test_drift_resolution`) |
 | The same on the small build | refined at most half the unrefined figure | 0.0785 cell against 0.2855 cell (ratio 0.27) | `make test TESTS=test_drift BUILD=small` (`test_drift_resolution`) |
@@ -87,42 +93,39 @@ says otherwise. The targets are the requirements' figures.
 | The same on the small build | at least 99% | 1.0000 (1,197 of 1,197) | `make test TESTS=test_pairing BUILD=small` |
 | Fake region segments per frame in that run | printed | 0.000 in both builds | `make test TESTS=test_pairing` |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
-| Regression, top-level and unit tests, both builds | every test passes | 211 passed, 0 failed, with one test marked as an expected failure (a listed known issue) | `make test` |
-| Reference model self-tests | every test passes | 96 passed | `make test-model` |
-| Line and branch coverage of `rtl/` | 90% each | 99.8% (3,321 of 3,326) of lines, 99.7% (2,212 of 2,218) of branches | `make coverage` |
-| Proofs of frame-order conservation, of the receiver's overrun rule and of the share receive rule | every task passes | 8 of 8: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles | `make formal` |
-| Layout of the small build, unit by unit, at 480 MHz, ports timed against the propagated clock | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | met by all 20 units on the release 1.2 logic, the worst setup +257.4 ps (fitter, WC) and hold +7.7 ps (aligner, BC) | `make pnr` |
-| Layout of the whole small build at 480 MHz, release 1.2 logic, ports timed against the propagated clock | the same, proved unit by unit | met: every net routed, no DRC violation, worst setup +218.0 ps (WC), worst hold +7.4 ps (BC), 54 minutes, 12.1 GB | `make pnr PNR_UNIT=fsy_top` |
-| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +15.5 ps, TNS 0, 1,562,803 cells, 285,963 flip-flops, 311,368 um2 with 31 RAM macros | `make synth` |
-| The same on the small build | no negative slack | worst +131.6 ps, TNS 0, 882,077 cells, 168,072 flip-flops, 219,314 um2 with 31 RAM macros | `make synth BUILD=small` |
-| Synthesized netlist equal to the RTL | proved | release 1.2: every unit of the small build, routed and proved with `make pnr`. Release 1.1: every unit and parameter set of both builds and the top against its units, 32 proofs a build. `make equiv-units` was not run on release 1.2 | `make pnr`, `make equiv-units` |
+| Regression, top-level and unit tests, both builds | every test passes | 319 passed, 0 failed | `make test` |
+| Reference model self-tests | every test passes | 130 passed | `make test-model` |
+| Line and branch coverage of `rtl/` | 90% each | 99.8% (3,564 of 3,571) of lines, 99.6% (2,455 of 2,465) of branches | `make coverage` |
+| Proofs of frame-order conservation, of the receiver's overrun rule, of the share receive rule and of the union rule | every task passes | 10 of 10: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles, hit window unbounded | `make formal` |
+| Mutation table, 77 deliberate one-line bugs (15 on the two-frame lines) | each killed, at most two waived | 73 killed, 2 proved equivalent, 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
+| Whole of CI on 8 cores | about half an hour | 523 s (9 minutes), 327 passed, 0 failed | `.ci/run` |
+| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +20.2 ps (compactor), TNS 0, 1,708,998 cells, 308,500 flip-flops, 332,409 um2 with 31 RAM macros | `make synth` |
+| The same on the small build | no negative slack | worst +202.7 ps, TNS 0, 971,508 cells, 179,789 flip-flops, 231,754 um2 with 31 RAM macros | `make synth BUILD=small` |
+| Synthesized netlist equal to the RTL | proved | every unit and parameter set of both builds and the top against its units, 36 proofs a build | `make equiv-units`, `make equiv` |
+| Layout of the small build, unit by unit, at 480 MHz, ports timed against the propagated clock | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | met by all 21 units, the worst setup +300.6 ps (fitter, WC) and hold +4.4 ps (noise filter, BC) | `make pnr` |
+| Layout of the whole small build at 480 MHz, ports timed against the propagated clock | the same, proved unit by unit | met: every net routed, no DRC violation, worst setup +209.3 ps (WC), worst hold +4.5 ps (BC), 50 minutes, 12.8 GB | `make pnr PNR_UNIT=fsy_top` |
 | Synthesized small build from an unknown start | every control output known after reset | met, share send valids included | `make gatelevel` (`test_reset_from_unknown`) |
-| Synthesized small build, frames to records | bit-exact with the model | met: 4 frames with 6 tracks bit-exact at latency 152, sharing and refinement off, in 3,248 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
-| Mutation table, 56 deliberate one-line bugs (15 on the lines of segment sharing) | each killed, at most two waived | 52 killed, 2 proved equivalent, 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
-| Whole of CI on 2 cores | about half an hour | 50 minutes, 219 passed, 0 failed (over the aim, listed) | `.ci/run` |
+| Synthesized small build, frames to records | bit-exact with the model | met: 4 frames with two-frame mode off and a pair with it on, each forming a union, 10 tracks and 2 repeats, all bit-exact at latency 155, in 1,801 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
 
-Every figure in the table above that CI checks was measured by one run of `.ci/run` on the release 1.2 RTL, in
-a fresh clone of commit c9f8f4f with an empty HOME, held to 2 cores, which took 3,003 s (50 minutes) with a
-load average of 1 to 6 on the 8-core machine. That is more than the half hour that CI aims at: its
-checks take 5,672 CPU seconds, so two cores need 47 minutes even with no idle cycle. The regression grew to
-211 tests with segment sharing, the coverage run to the sharing cases and the tightest-frame tests, and the
-mutation table to 56 rows. The test runner now builds Verilator's runtime once for every coverage model, which
-took the coverage run of the release 1.1 RTL from 1,277 to 1,053 CPU seconds, a mutation row starts as soon as
-its own test has passed on the unchanged RTL, and the proofs start longest first, but that is not enough. Synthesis, layout, equivalence and
-the gate-level tests run outside CI. The synthesis and layout figures, and the gate-level tests, were measured
-on the RTL of commit 106ebde, which differs from the release only in the BUILD register's minor version, with
-4 synthesis threads. `make synth` took 928 s for the large build and 318 s for the small one. `.ci/run`
-prints each check's CPU time (user and system, children included), and that run gave these:
+Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone of commit
+0c54d32 with an empty HOME on the 8-core development machine, with nothing else running, which took 523 s.
+Synthesis, equivalence, layout and the gate-level tests run outside CI, with the synthesis and equivalence
+tools on 4 threads and the layout flow on 4 threads, with other runs beside them. They ran on the RTL of
+commit b2479cf, and the units laid out last on that of commit 17fb18a. The two differ only in assertions, and
+the aligner and the refinement unit, whose assertions changed, were proved again on both builds on the later
+RTL (`make equiv`). The RTL has not changed since. `make synth` took 669 s for the large build and 343 s for
+the small one. `.ci/run` prints each check's CPU time (user and system, children included), and that run gave
+these:
 
 | Check | CPU seconds | Measured by |
 | --- | --- | --- |
-| Lint, both builds | 25 | `make lint` |
-| Elaboration, both builds | 11 | `make elab` |
-| Regression, 211 tests | 2,132 | `make test` |
-| Model self-tests | 36 | `make test-model` |
-| Proofs, 8 tasks, beside the regression | 788 | `make formal` |
-| Mutation table, 56 rows, beside the coverage | 1,163 | `make mutants` |
-| Coverage, beside the mutation table | 1,518 | `make coverage` |
+| Lint, both builds | 21 | `make lint` |
+| Elaboration, both builds | 5 | `make elab` |
+| Regression, 319 tests | 1,216 | `make test` |
+| Model self-tests | 15 | `make test-model` |
+| Proofs, 10 tasks, beside the regression | 402 | `make formal` |
+| Mutation table, 77 rows, beside the coverage | 678 | `make mutants` |
+| Coverage, beside the mutation table | 746 | `make coverage` |
 
 ## Layout
 
@@ -133,61 +136,65 @@ is laid out as the four modules that `fsy_top` instantiates (`fsy_axil_slave`, `
 `fsy_spy`), and the two-register reset synchronizer is not laid out. `make pnr PNR_UNIT=fsy_top` lays out
 the whole small build with the same settings and constraints, and its row closes the table.
 
-The table gives one `make pnr` run of every unit and of the whole small build, all on the RTL of commit
-106ebde, which holds the release 1.2 logic before the BUILD register's minor version was raised. Slack is in
-ps, and the cell count includes the buffers that placement, clock tree and hold repair add. Run times are
-wall-clock times of the layout flow with 2 threads a unit (4 for `fsy_top`) on the 8-core development
-machine, with other runs beside them.
+The table gives the `make pnr` runs of the release 1.3 logic: the compactor, the register unit and the whole
+small build on the RTL of commit b2479cf and every other unit on that of commit 17fb18a. Slack is in ps, and
+the cell count includes the buffers that placement, clock tree and hold repair add. Run times are wall-clock
+times of the layout flow with 4 threads on the 8-core development machine, with other runs beside them. A
+unit whose netlist the layout tools had already laid out on this machine finished in well under its first
+run's time, so the run times are not a measure of the layout effort.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
-| `fsy_lane_rx` | 1,889 | 0 | 300 | 45.3% | 329.0 | 10.5 | 1186.6 | 10.5 | 0 | 0 | proved | 83 |
-| `fsy_aligner` | 123,534 | 0 | 17,715 | 42.8% | 392.4 | 24.1 | 1144.0 | 7.7 | 0 | 0 | proved | 584 |
-| `fsy_wire_mask` | 144,675 | 0 | 20,561 | 44.3% | 527.0 | 15.2 | 1054.3 | 17.1 | 0 | 0 | proved | 792 |
-| `fsy_noise_filter` | 82,732 | 0 | 9,976 | 18.2% | 689.4 | 18.8 | 1130.2 | 10.6 | 0 | 0 | proved | 348 |
-| `fsy_shift_table` | 4,801 | 0 | 684 | 47.6% | 898.3 | 43.0 | 1249.0 | 26.5 | 0 | 0 | proved | 94 |
-| `fsy_seg_finder` | 21,642 | 0 | 2,604 | 45.7% | 863.8 | 18.6 | 1273.8 | 10.4 | 0 | 0 | proved | 219 |
-| `fsy_suppressor` | 20,916 | 0 | 2,755 | 46.0% | 1084.3 | 32.0 | 1342.6 | 14.2 | 0 | 0 | proved | 152 |
-| `fsy_region_pairer` | 59,138 | 0 | 6,963 | 45.6% | 542.7 | 33.2 | 1076.3 | 15.1 | 0 | 0 | proved | 330 |
-| `fsy_compactor` | 67,712 | 0 | 7,275 | 30.7% | 403.1 | 29.1 | 1010.8 | 14.0 | 0 | 0 | proved | 563 |
-| `fsy_drift_refine` | 57,469 | 0 | 7,059 | 43.2% | 528.8 | 28.8 | 1080.3 | 11.0 | 0 | 0 | proved | 257 |
-| `fsy_share_tx` | 4,954 | 0 | 709 | 45.3% | 1133.3 | 29.8 | 1376.3 | 16.1 | 0 | 0 | proved | 79 |
-| `fsy_share_rx` | 4,385 | 0 | 673 | 43.7% | 1113.2 | 9.0 | 1447.8 | 11.2 | 0 | 0 | proved | 100 |
-| `fsy_road_linker` | 30,901 | 8 | 31,562 | 40.5% | 757.2 | 28.2 | 1182.1 | 8.5 | 0 | 0 | proved | 352 |
-| `fsy_track_fitter` | 27,753 | 11 | 41,236 | 40.5% | 257.4 | 18.9 | 1068.4 | 7.8 | 0 | 0 | proved | 402 |
-| `fsy_record_fmt` | 42,006 | 0 | 5,918 | 41.3% | 446.2 | 44.5 | 1039.2 | 13.9 | 0 | 0 | proved | 185 |
-| `fsy_out_fifo` | 8,190 | 6 | 17,915 | 40.6% | 438.3 | 44.8 | 1021.5 | 10.1 | 0 | 0 | proved | 127 |
-| `fsy_axil_slave` | 656 | 0 | 89 | 53.7% | 952.2 | 29.6 | 1075.4 | 19.2 | 0 | 0 | proved | 77 |
-| `fsy_regs` | 30,305 | 0 | 4,320 | 42.8% | 565.8 | 9.9 | 1080.2 | 8.9 | 0 | 0 | proved | 267 |
-| `fsy_scrubber` | 562 | 0 | 77 | 48.7% | 1044.0 | 38.1 | 1320.0 | 20.4 | 0 | 0 | proved | 74 |
-| `fsy_spy` | 20,452 | 6 | 16,601 | 42.7% | 339.2 | 11.8 | 928.3 | 8.2 | 0 | 0 | proved | 229 |
-| `fsy_top` (whole small build) | 973,321 | 31 | 228,833 | 41.5% | 218.0 | 21.0 | 940.9 | 7.4 | 0 | 0 | by unit | 2,896 |
+| `fsy_lane_rx` | 1,889 | 0 | 300 | 45.3% | 329.0 | 10.5 | 1186.6 | 10.5 | 0 | 0 | proved | 34 |
+| `fsy_aligner` | 123,599 | 0 | 17,725 | 42.7% | 383.5 | 13.6 | 1116.4 | 8.0 | 0 | 0 | proved | 120 |
+| `fsy_hit_window` | 41,717 | 0 | 5,858 | 47.4% | 602.8 | 22.5 | 1083.8 | 17.9 | 0 | 0 | proved | 77 |
+| `fsy_wire_mask` | 144,115 | 0 | 20,510 | 44.1% | 502.1 | 23.7 | 1050.1 | 17.5 | 0 | 0 | proved | 184 |
+| `fsy_noise_filter` | 83,965 | 0 | 10,042 | 18.3% | 739.9 | 6.1 | 1146.5 | 4.4 | 0 | 0 | proved | 117 |
+| `fsy_shift_table` | 4,801 | 0 | 684 | 47.6% | 898.3 | 43.0 | 1249.0 | 26.5 | 0 | 0 | proved | 31 |
+| `fsy_seg_finder` | 21,728 | 0 | 2,608 | 45.8% | 834.1 | 31.4 | 1225.9 | 13.0 | 0 | 0 | proved | 44 |
+| `fsy_suppressor` | 20,969 | 0 | 2,764 | 45.9% | 1071.0 | 30.5 | 1338.6 | 14.4 | 0 | 0 | proved | 43 |
+| `fsy_region_pairer` | 60,642 | 0 | 7,117 | 45.5% | 593.5 | 28.4 | 1099.6 | 14.5 | 0 | 0 | proved | 89 |
+| `fsy_compactor` | 109,723 | 0 | 12,165 | 28.8% | 391.3 | 52.9 | 1017.4 | 13.0 | 0 | 0 | proved | 604 |
+| `fsy_drift_refine` | 57,285 | 0 | 7,047 | 43.1% | 517.6 | 27.5 | 1086.3 | 11.3 | 0 | 0 | proved | 90 |
+| `fsy_share_tx` | 4,958 | 0 | 709 | 44.8% | 1112.6 | 15.9 | 1353.3 | 16.2 | 0 | 0 | proved | 37 |
+| `fsy_share_rx` | 4,558 | 0 | 684 | 43.9% | 1097.0 | 12.3 | 1484.2 | 11.0 | 0 | 0 | proved | 35 |
+| `fsy_road_linker` | 56,476 | 8 | 34,481 | 40.7% | 502.7 | 26.1 | 1102.6 | 10.5 | 0 | 0 | proved | 107 |
+| `fsy_track_fitter` | 28,099 | 11 | 41,318 | 40.5% | 300.6 | 9.3 | 977.6 | 8.1 | 0 | 0 | proved | 74 |
+| `fsy_record_fmt` | 42,155 | 0 | 5,936 | 41.4% | 518.6 | 44.9 | 1061.4 | 13.8 | 0 | 0 | proved | 70 |
+| `fsy_out_fifo` | 8,190 | 6 | 17,915 | 40.6% | 438.3 | 44.8 | 1021.5 | 10.1 | 0 | 0 | proved | 47 |
+| `fsy_axil_slave` | 656 | 0 | 89 | 53.7% | 952.2 | 29.6 | 1075.4 | 19.2 | 0 | 0 | proved | 29 |
+| `fsy_regs` | 30,970 | 0 | 4,414 | 42.5% | 594.8 | 8.9 | 1101.5 | 8.9 | 0 | 0 | proved | 207 |
+| `fsy_scrubber` | 562 | 0 | 77 | 48.7% | 1044.0 | 38.1 | 1320.0 | 20.4 | 0 | 0 | proved | 26 |
+| `fsy_spy` | 20,238 | 6 | 16,588 | 42.6% | 397.8 | 11.1 | 1009.6 | 8.7 | 0 | 0 | proved | 74 |
+| `fsy_top` (whole small build) | 1,074,263 | 31 | 242,433 | 41.7% | 209.3 | 11.2 | 960.7 | 4.5 | 0 | 0 | by unit | 2,619 |
 
-The whole small build's synthesis gave 882,077 cells and 168,072 flip-flops, and the layout took 54 minutes of
-wall-clock time with 4 threads, of which synthesis took 318 s and the layout flow 2,896 s (floorplan 5
-minutes, placement 15, clock tree 7, global routing 4, detailed routing 7, and fill, GDS merge and final
-report 7). Its peak memory was 12.1 GB, in detailed routing, with a load average of 8 to 19 on the 8 cores.
-The routed netlist was not proved equal to the RTL as a whole, because a build is proved unit by unit.
+The whole small build's synthesis gave 971,508 cells and 179,789 flip-flops, and the layout took 50 minutes of
+wall-clock time with 4 threads, of which synthesis took 343 s and the layout flow 2,619 s (floorplan 3
+minutes, placement 16, clock tree 9, global routing 5, detailed routing 4, and fill, GDS merge and final
+report 5). Its peak memory was 12.8 GB, in detailed routing (`make pnr PNR_UNIT=fsy_top`, from the flow's
+stage log). The routed netlist was not proved equal to the RTL as a whole, because a build is proved unit by
+unit.
 
 The aligner, wire mask, noise filter, region pairer and compactor have more than 40,000 cells after
 synthesis. They are laid out whole, because none has a size parameter and none splits into sub-units below
-40,000 cells (the aligner's lane buffers alone have about 49,000). The refinement unit and the record
-formatter pass 40,000 cells with the buffers of layout and are laid out whole as well. The noise filter and the
-compactor get a core utilization of 15% and 25% in place of 40%, so that the die edge holds all of their ports.
+40,000 cells. The refinement unit, the hit window and the record formatter pass 40,000 cells with the buffers
+of layout and are laid out whole as well. The noise filter and the compactor get a core utilization of 15%
+and 25% in place of 40%, so that the die edge holds all of their ports.
 
 Every port delay of `syn/fsy.sdc` counts, in layout, from the clock's arrival at one register of the unit
 (for `fsy_top` the first lane receiver's `beat_q[0]`), with separate minimum and maximum delays. Before the
 clock tree that arrival is 0, and after it the port paths see the propagated arrival at each corner, as the
-registers of the unit before and after do inside the block. The whole build's ports saw 514 to 541 ps at
-WC and 320 to 336 ps at BC. A port is therefore timed within the tree's skew of the other registers, not
-against its earliest and latest arrival. `scripts/pnr_report.py` fails a unit whose ports are still timed
-against an ideal clock. The sign-off hook also writes the worst hold path into the noise filter and the wire
-mask, whose inputs missed hold in earlier unit layouts with an ideal port clock (`6_signoff_hold_<corner>_<instance>.rpt`):
+registers of the unit before and after do inside the block. The whole build's ports saw 634 to 665 ps at
+WC and 388 to 406 ps at BC (`make pnr PNR_UNIT=fsy_top`). A port is therefore timed within the tree's skew of
+the other registers, not against its earliest and latest arrival. `scripts/pnr_report.py` fails a unit whose
+ports are still timed against an ideal clock. The sign-off hook also writes the worst hold path into the
+noise filter and the wire mask, whose inputs missed hold in earlier unit layouts with an ideal port clock
+(`6_signoff_hold_<corner>_<instance>.rpt`), and the same run gave these:
 
 | Instance | Hold WC | Hold BC |
 | --- | ---: | ---: |
-| `u_noise_filter` | 52.3 | 12.9 |
-| `u_wire_mask` | 53.9 | 13.6 |
+| `u_noise_filter` | 49.2 | 15.4 |
+| `u_wire_mask` | 59.3 | 16.5 |
 
 ## Running the checks
 
@@ -212,7 +219,7 @@ logs go to `build/`, which git ignores.
 | `make pnr` | Layout of every unit of the small build with the stock OpenROAD flow and the settings in `syn/`, outside CI, into `build/pnr/<unit>/` (`PNR_UNIT=` for one unit), with `FLOW_HOME` set to the flow's `flow` folder. Each unit is synthesized, placed and routed, and its routed netlist is proved equal to the RTL. `scripts/pnr_report.py` prints one line a unit and fails on a missing or unreadable report, negative setup or hold slack at the slow (WC) or fast (BC) corner, a router DRC violation, an unrouted net and a failed equivalence proof |
 | `make equiv BUILD=b SYNTH_TOP=m` | Synthesis of one unit and a proof that its netlist (or `EQUIV_NETLIST=`, such as a routed netlist) equals its RTL |
 | `make equiv-units` | Every unit of a build (`BUILD=large` or `small`) synthesized and proved on its own, then the top against its units as black boxes |
-| `make gatelevel` | The small build's synthesized netlist on the simulator with the cell models, from an unknown start: control outputs known after reset, and frames of tracks bit-exact with the model (outside CI, about an hour) |
+| `make gatelevel` | The small build's synthesized netlist on the simulator with the cell models, from an unknown start: control outputs known after reset, and frames of tracks bit-exact with the model (outside CI, about half an hour) |
 | `make test-model` | The reference model's own tests |
 | `make formal` | Every proof in `formal/`, with each task's outcome and depth; an undecided proof fails (see the guide "Proofs and coverage") |
 | `make coverage` | The module runs that reach some line or branch arm that no other run reaches (`COVERAGE_TESTS` on the large build and `COVERAGE_TESTS_SMALL` on the small build) under Verilator with line coverage, then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt`. A test that fails under Verilator fails the check |
