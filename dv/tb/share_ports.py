@@ -544,9 +544,10 @@ class ShareTest(RunTest):
         return Expected(frames, stats, sent, counters)
 
     async def check(self, frames=None, lanes=None, share=None, schedule=None, beats=None,
-                    start=None, end=None, registers=True, label=""):
+                    start=None, end=None, registers=True, drops=False, label=""):
         """Records, send ports, share counters, registers and log against the model.
 
+        drops allows frames that the output FIFO dropped, each covered by a FIFO gap record.
         Return (expected, packets); every mismatch is reported before the test fails.
         """
         board = Scoreboard(self.build, self.logger)
@@ -556,7 +557,7 @@ class ShareTest(RunTest):
             board.fail(f"{label}{len(partial)} beats left without TLAST")
         CV.sample_packets(packets)
         board.check_packets_formed(packets)
-        board.check_invariants(packets, expected, label=label)
+        board.check_invariants(packets, expected, drops_allowed=drops, label=label)
         on_time = board.check_exact(packets, expected, label=label)
         problems = list(board.failures)
         if frames is not None and on_time < frames:

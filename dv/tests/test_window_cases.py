@@ -1,11 +1,14 @@
 """Directed cases of two-frame hit windows at the ports."""
 
+import copy
+
 import numpy as np
 import pyuvm
 
 from fsymodel import banks as MB
 from fsymodel import frame as F
 from fsymodel import lanes as LN
+from fsymodel import output as O
 from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel import replay as RP
@@ -943,3 +946,156 @@ class test_window_repeats_counter(WindowTest):
                                       build=build, ready=self.bench.ready_function())
         repeats = state.registers.sector_counters[REPEATS]
         assert repeats > 0, "the model counts no repeats, so the stimulus does not test REPEATS"
+
+
+# A frame that the output FIFO drops
+
+FIFO_FRAMES = 64
+HOLD_MARGIN = 8
+
+
+def describe_stream(packets):
+    """Packets in order as frame numbers and gap ranges."""
+    out = []
+    for packet in packets:
+        kind = R.split_tuser(packet[0].user)[0]
+        if kind == R.KIND_STATUS:
+            out.append(f"frame {packet[0].data & MASK32:#x}")
+        else:
+            first, last = R.unpack_gap(packet[0].data)
+            merged = " merged" if packet[0].user >> 2 & 1 else ""
+            out.append(f"gap{kind}{merged} {first:#x}..{last:#x}")
+    return out
+
+
+@pyuvm.test()
+class test_window_fifo_drop(WindowTest):
+    """Frame F-1 dropped by the output FIFO still marks its track for F and F+1.
+
+    With the mode on and TREADY low, 64 empty frames fill the FIFO, so F-1, which holds track
+    A, is dropped. TREADY rises a few cycles after F-1 is offered, so F is accepted. F holds A
+    again and a new track B, and F+1 holds A. A is a repeat in F and F+1 and is reported in
+    no frame, B is reported in F and repeated in F+1, and one FIFO gap record names F-1
+    alone, between F-2 and F.
+    """
+
+    SEED = 93
+    WATCHDOG = 60_000
+    A = (10, 26, 42)
+    B = (18, 34, 50)
+    REPEATS_BY_FRAME = (0, 1, 2)
+
+    async def body(self):
+        self.start_window()
+        bench = self.bench
+        build = self.build
+
+        # Load one row for each track
+        a = plant_track(TS.empty_plane(build), build, self.A)
+        b = plant_track(TS.empty_plane(build), build, self.B)
+        both = region_lists(build, a | b)
+        classes = [int(c) for c in self.rng.choice(P.CLASSES, 2, replace=False)]
+        coefs = TS.random_coefficients(self.rng, classes)
+        roads = empty_roads(build)
+        for track, class_id in zip((self.A, self.B), classes):
+            road_row(roads, segment_at(both[0], track[0]), [(track[1], 1, track[2], 1, class_id)])
+        await self.load_tables(F.Tables(build, roads=roads, coefs=coefs), SP.ABSOLUTE)
+        await self.window_ctrl(WINDOW_ON)
+        beats = [track_beat(build, [segment_at(both[r], p) for r, p in enumerate(track)],
+                             class_id, 0, coefs)
+                 for track, class_id in zip((self.A, self.B), classes)]
+        self.logger.info(f"track A beat {beats[0]:#018x}, track B beat {beats[1]:#018x}")
+
+        # Send the filling frames, then F-1, F and F+1
+        empty = TS.empty_plane(build)
+        planes = [empty] * FIFO_FRAMES + [a, a | b, a]
+        hold_start = bench.cycle
+        numbers, last = self.run.send(planes, start=hold_start + LEAD)
+        dropped, following = numbers[FIFO_FRAMES], numbers[FIFO_FRAMES + 1]
+
+        # Raise TREADY a few cycles after the model drops F-1
+        frames, _ = S.run_lanes(self.run.lanes, build, None, copy.deepcopy(self.schedule),
+                                time_en=self.schedule.time_en, share=SH.ShareInput())
+        held = O.play_output(frames, lambda cycle: cycle < hold_start)
+        offered = {packet.frame: packet.offered for packet in held.dropped}
+        assert dropped in offered, "the model keeps F-1 with TREADY held low"
+        hold_end = offered[dropped] + HOLD_MARGIN
+        fifo = O.play_output(frames, lambda cycle: not hold_start <= cycle < hold_end)
+        entries = {packet.frame: packet.offered for packet in fifo.sent
+                   if packet.kind == R.KIND_STATUS}
+        lost = [packet.frame for packet in fifo.dropped]
+        assert lost == [dropped], f"the model drops {[hex(n) for n in lost]}, not F-1 alone"
+        assert entries[following] > hold_end, "F is offered before TREADY rises"
+        bench.set_ready("windows", [(hold_start, hold_end)])
+        self.logger.info(f"frames {numbers[0]:#x} to {numbers[-1]:#x} sent, F-1 is {dropped:#x} "
+                         f"offered in cycle {offered[dropped]}, TREADY low from {hold_start} to "
+                         f"{hold_end}, F offered in cycle {entries[following]}")
+
+        await bench.wait_until(max(last, hold_end) + 1)
+        await self.drain()
+
+        # Check every record, gap record and register against the model
+        expected, packets = await self.check(drops=True)
+        received = frame_packets(packets)
+        model = {released.frame: result for released, _, result in expected.frames}
+        problems = []
+
+        # Check the model's track of F-1 and repeats of F-1, F and F+1
+        tail = [model[n] for n in numbers[FIFO_FRAMES:]]
+        model_tracks = [R.pack_track(t) for t in tail[0].tracks]
+        repeats = tuple(result.repeats for result in tail)
+        self.logger.info(f"model: F-1 tracks {[hex(t) for t in model_tracks]}, repeats of F-1, F "
+                         f"and F+1 {repeats}, {expected.counters['fifo_dropped']} dropped")
+        if model_tracks != [beats[0]]:
+            problems.append(f"the model's F-1 tracks {[hex(t) for t in model_tracks]}, not track A")
+        if repeats != self.REPEATS_BY_FRAME:
+            problems.append(f"the model repeats {repeats} in F-1, F and F+1, "
+                            f"want {self.REPEATS_BY_FRAME}")
+
+        # Check the stream around the drop
+        stream = describe_stream(packets)
+        self.logger.info(f"stream around the drop: {stream[FIFO_FRAMES - 2:]}")
+        want = [f"frame {numbers[FIFO_FRAMES - 1]:#x}",
+                f"gap{R.KIND_GAP_FIFO} {dropped:#x}..{dropped:#x}",
+                f"frame {following:#x}", f"frame {numbers[-1]:#x}"]
+        if stream[FIFO_FRAMES - 1:] != want:
+            problems.append(f"stream ends {stream[FIFO_FRAMES - 1:]}, want {want}")
+        if [n for n, _, _, _ in received] != numbers[:FIFO_FRAMES] + numbers[FIFO_FRAMES + 1:]:
+            problems.append("frame packets received are not every frame but F-1")
+
+        # Check the union bits and the track records of F and F+1
+        rule = union_flags([(n, True, False) for n in numbers])
+        flags = [bool(beat1 >> UNION_BIT & 1) for _, _, beat1, _ in received]
+        kept_rule = rule[:FIFO_FRAMES] + rule[FIFO_FRAMES + 1:]
+        if flags != kept_rule:
+            problems.append(f"union bits {[int(f) for f in flags]}, the rule gives "
+                            f"{[int(f) for f in kept_rule]}")
+        if len(flags) > FIFO_FRAMES and not flags[FIFO_FRAMES]:
+            problems.append(f"frame F {following:#x}: status beat 1 bit 63 clear")
+        counts = tracks_by_frame(received)
+        tracks = {n: t for n, _, _, t in received}
+        self.logger.info(f"union bits of F and F+1 {[int(f) for f in flags[FIFO_FRAMES:]]}, tracks of F "
+                         f"{[hex(t) for t in tracks.get(following, [])]}, of F+1 "
+                         f"{[hex(t) for t in tracks.get(numbers[-1], [])]}")
+        if counts != [0] * FIFO_FRAMES + [1, 0]:
+            problems.append(f"tracks per frame {counts[FIFO_FRAMES - 2:]} at the end, "
+                            f"want [0, 0, 1, 0]")
+        if tracks.get(following) != [beats[1]]:
+            problems.append(f"frame F {following:#x}: track beats "
+                            f"{[hex(t) for t in tracks.get(following, [])]}, want track B "
+                            f"{beats[1]:#018x}")
+        if any(beats[0] in t for t in tracks.values()):
+            problems.append("track A is reported although F-1 marked it")
+
+        # Check the counters against the rule
+        counters = await self.bus.sector_counters()
+        window = {name: counters[name] for name in WINDOW_COUNTERS}
+        want = {"UNION_FRAMES": sum(rule), "UNION_MISSES": len(rule) - sum(rule),
+                "REPEATS": sum(self.REPEATS_BY_FRAME)}
+        self.logger.info(f"window counters {window}, FIFO_DROPPED {counters['FIFO_DROPPED']}, "
+                         f"the rule gives {want} and 1")
+        if window != want:
+            problems.append(f"window counters {window}, the rule gives {want}")
+        if counters["FIFO_DROPPED"] != 1:
+            problems.append(f"FIFO_DROPPED is {counters['FIFO_DROPPED']}, F-1 alone was dropped")
+        self.fail_on(problems)
