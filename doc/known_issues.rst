@@ -153,7 +153,8 @@ Weaknesses
    * - A frame that the output FIFO drops still marks its segments
      - The linker marks a frame's segments whatever becomes of its records, as the specification states, so
        when the output FIFO drops frame F-1 under backpressure a track that F finds again is a repeat and is
-       reported in neither frame. The gap record names F-1. No test drops a frame in two-frame mode.
+       reported in neither frame. The gap record names F-1. ``test_window_cases::test_window_fifo_drop``
+       drops such a frame on both builds and checks this outcome against the model.
    * - The hit window's own assertions restate its union logic
      - ``UnionOfFollowingFrame`` in ``fsy_hit_window.sv`` checks the union against the unit's own kept-frame
        registers, so it would not catch a wrong kept frame. The rule that a union comes only from the frame

@@ -753,6 +753,11 @@ release with an access in the first cycle after each.
      - ``test_window_repeats_counter``
      - Events of three tracks a region sent in two or three consecutive frames, each track reported once.
        REPEATS, UNION_FRAMES and UNION_MISSES equal the model's
+   * -
+     - ``test_window_fifo_drop``
+     - TREADY is held low until the output FIFO drops a frame F-1 that holds a track, so that one FIFO gap
+       record names F-1 alone, F forms a union and reports only its new track, F+1 reports nothing, and
+       REPEATS counts the track in F and both tracks in F+1
    * - ``test_window_random``
      - ``test_window_random_traffic``
      - 400 frames of random traffic drawn from the run's seed, with tracks sent again in up to four frames
