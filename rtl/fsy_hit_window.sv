@@ -123,6 +123,33 @@ module fsy_hit_window
   assign union_o   = union_q;
   assign miss_o    = miss_q;
 
+  // Union reference for the assertions
+  // Follow releases and discards apart from the kept frame, so that a fault in the kept frame's
+  // registers is not repeated in the check. Only the assertions read these registers.
+  logic [FRAME_W-1:0] last_release_frame_q;
+  logic               any_release_q;
+  logic               discard_since_q;
+  logic               union_expected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_release_frame_q <= '0;
+      any_release_q        <= 1'b0;
+      discard_since_q      <= 1'b0;
+    end else begin
+      if (release_i) begin
+        last_release_frame_q <= info_i.frame;
+        any_release_q        <= 1'b1;
+        discard_since_q      <= 1'b0;
+      end else if (discarded_i) begin
+        discard_since_q <= 1'b1;
+      end
+    end
+  end
+
+  assign union_expected = ctl_i.cfg.window.two_frame && any_release_q && !discard_since_q &&
+      last_release_frame_q == info_i.frame - 1'b1;
+
   // Fields of the release that the window does not use
   logic unused_info;
   assign unused_info = ^{info_i.lane_seq, info_i.restart, info_i.gap_valid, info_i.gap_first,
@@ -137,6 +164,8 @@ module fsy_hit_window
                                      (info_i.frame) == $past(kept_next_q), clk_i, rst_ni)
   `FSY_ASSERT(NoUnionAtFirstRelease, release_i && !released_q |=> !ctl_o.union_formed, clk_i,
               rst_ni)
+  `FSY_ASSERT(UnionAfterPreviousRelease, release_i |=> ctl_o.union_formed == $past(union_expected),
+              clk_i, rst_ni)
   `FSY_ASSERT(UnionOnlyInMode, ctl_o.union_formed |-> ctl_o.cfg.window.two_frame, clk_i, rst_ni)
 
 endmodule
