@@ -327,6 +327,9 @@ module fsy_compactor
   `FSY_ASSERT_NEVER(StartWhileBusy, start_i && (local_valid_q || rank_valid_q || select_valid_q),
                     clk_i, rst_ni)
   `FSY_ASSERT(DoneOnSchedule, start_i |-> ##COMPACT_STEPS done_q, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(ListChangedBeforeSelect,
+                    (local_valid_q || rank_valid_q || select_valid_q) && !$stable(rseg_i), clk_i,
+                    rst_ni)
   `FSY_ASSERT_NEVER(SharedPosition, start_i && |shared_position, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(OldWithoutUnion, local_valid_q && !frame_ctl_q.union_formed && |marks_q[OLD],
                     clk_i, rst_ni)
