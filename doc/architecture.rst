@@ -176,6 +176,11 @@ and the kept planes. The spy copies its raw hit rows from ``raw_o``, so its copy
 release. The send unit keeps ``lane_ok_o`` by slot for the share header. The union flag travels in
 ``frame_ctl_t`` to the formatter, which takes it with the suppressors' done for status beat 1 bit 63.
 
+The assertion ``UnionAfterPreviousRelease`` checks the union flag of every release against registers that
+only the assertions read: the number of the last release, whether a release came since reset and whether a
+discard came since. A kept frame loaded wrongly therefore fails it, whether it forms a union that the rule
+does not allow or misses one.
+
 Wire mask (``fsy_wire_mask``) and noise filter (``fsy_noise_filter``)
 
 .. list-table::
@@ -279,7 +284,8 @@ is kept when its rank is below the room that the new segments leave, which is 8 
 when there are 8 or more. A kept segment's slot is its rank among the new segments plus its rank among the
 old ones, the latter clipped to the room, so the list stays in ascending position with no second pass. The
 fourth cycle routes every kept segment to its slot, reading ``rseg_i`` again, which the pairer holds for 24
-cycles. Without a union every segment is new and the list is the one of release 1.2.
+cycles. The assertion ``ListChangedBeforeSelect`` fails if ``rseg_i`` changes between the first cycle and
+the fourth. Without a union every segment is new and the list is the one of release 1.2.
 
 Drift-time refinement (``fsy_drift_refine``)
 

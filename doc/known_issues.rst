@@ -155,16 +155,6 @@ Weaknesses
        when the output FIFO drops frame F-1 under backpressure a track that F finds again is a repeat and is
        reported in neither frame. The gap record names F-1. ``test_window_cases::test_window_fifo_drop``
        drops such a frame on both builds and checks this outcome against the model.
-   * - The hit window's own assertions restate its union logic
-     - ``UnionOfFollowingFrame`` in ``fsy_hit_window.sv`` checks the union against the unit's own kept-frame
-       registers, so it would not catch a wrong kept frame. The rule that a union comes only from the frame
-       released just before, numbered F-1, is checked by the bound checker of ``formal/hit_window`` (proved
-       there and bound in simulation), whose ``UnionIsOr`` fired on a kept frame loaded only in two-frame mode
-       in a copy of the RTL. ``NoUnionAtFirstRelease`` keeps its own release register and is a real check.
-   * - The compactor reads the pairer's list again in its select stage
-     - The compactor reads ``rseg_i`` again three cycles after its start and relies on the pairer holding its
-       list until the next gather. No assertion checks that the list stays stable from start to select.
-       Found by reasoning.
    * - The specification follows the block's timing
      - In this release the specification was aligned with the block's timing, rather than the block with the
        specification, for the register snapshot at the close, the UNION_FRAMES, UNION_MISSES and FRAMES_SENT
