@@ -934,7 +934,7 @@ model adds 31 branch arms of that file, all reached. ``test_window_cases`` reach
 joined the selection on the large build, and the two top-level modules did not.
 
 The figures below come from the run of ``make coverage`` in the CI run that the README gives, which took
-746 CPU seconds. Every module of the selection passed under Verilator. The lines missed are the two noise filter lines and the CRC line that the
+749 CPU seconds. Every module of the selection passed under Verilator. The lines missed are the two noise filter lines and the CRC line that the
 known issues list, the default arm of the aligner's two-state window case, the relative-mode return of the
 linker's window start, and two returns of the candidate position function in ``fsy_link_marks.sv`` (the
 lower halo band and the kept segments). The last three are reached but not counted. They are the only
@@ -953,13 +953,13 @@ bench's model and in the top's.
      - Coverage
      - Measured by
    * - Lines
-     - 3,564
-     - 3,571
+     - 3,576
+     - 3,583
      - 99.8%
      - ``make coverage``
    * - Branch arms
-     - 2,455
-     - 2,465
+     - 2,469
+     - 2,479
      - 99.6%
      - ``make coverage``
 
@@ -972,8 +972,8 @@ The units of two-frame mode are covered as follows in the same run.
      - Lines
      - Branch arms
    * - ``fsy_hit_window.sv``
-     - 42 of 42 (100%)
-     - 53 of 53 (100%)
+     - 54 of 54 (100%)
+     - 67 of 67 (100%)
    * - ``fsy_compactor.sv``
      - 158 of 158 (100%)
      - 187 of 187 (100%)

@@ -93,12 +93,12 @@ verification plan (`doc/verification.rst`), since the requirements give none for
 | The same on the small build | at least 99% | 1.0000 (1,197 of 1,197) | `make test TESTS=test_pairing BUILD=small` |
 | Fake region segments per frame in that run | printed | 0.000 in both builds | `make test TESTS=test_pairing` |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
-| Regression, top-level and unit tests, both builds | every test passes | 319 passed, 0 failed | `make test` |
+| Regression, top-level and unit tests, both builds | every test passes | 321 passed, 0 failed | `make test` |
 | Reference model self-tests | every test passes | 130 passed | `make test-model` |
-| Line and branch coverage of `rtl/` | 90% each | 99.8% (3,564 of 3,571) of lines, 99.6% (2,455 of 2,465) of branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 99.8% (3,576 of 3,583) of lines, 99.6% (2,469 of 2,479) of branches | `make coverage` |
 | Proofs of frame-order conservation, of the receiver's overrun rule, of the share receive rule and of the union rule | every task passes | 10 of 10: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles, hit window unbounded | `make formal` |
 | Mutation table, 77 deliberate one-line bugs (15 on the two-frame lines) | each killed, at most two waived | 73 killed, 2 proved equivalent, 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
-| Whole of CI on 8 cores | about half an hour | 523 s (9 minutes), 327 passed, 0 failed | `.ci/run` |
+| Whole of CI on 8 cores | about half an hour | 530 s (9 minutes), 329 passed, 0 failed | `.ci/run` |
 | Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | worst +20.2 ps (compactor), TNS 0, 1,708,998 cells, 308,500 flip-flops, 332,409 um2 with 31 RAM macros | `make synth` |
 | The same on the small build | no negative slack | worst +202.7 ps, TNS 0, 971,508 cells, 179,789 flip-flops, 231,754 um2 with 31 RAM macros | `make synth BUILD=small` |
 | Synthesized netlist equal to the RTL | proved | every unit and parameter set of both builds and the top against its units, 36 proofs a build | `make equiv-units`, `make equiv` |
@@ -108,12 +108,14 @@ verification plan (`doc/verification.rst`), since the requirements give none for
 | Synthesized small build, frames to records | bit-exact with the model | met: 4 frames with two-frame mode off and a pair with it on, each forming a union, 10 tracks and 2 repeats, all bit-exact at latency 155, in 1,801 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
 
 Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone of commit
-0c54d32 with an empty HOME on the 8-core development machine, with nothing else running, which took 523 s.
+02105b2 with an empty HOME on the 8-core development machine, with nothing else running, which took 530 s.
 Synthesis, equivalence, layout and the gate-level tests run outside CI, with the synthesis and equivalence
 tools on 4 threads and the layout flow on 4 threads, with other runs beside them. They ran on the RTL of
-commit b2479cf, and the units laid out last on that of commit 17fb18a. The two differ only in assertions, and
-the aligner and the refinement unit, whose assertions changed, were proved again on both builds on the later
-RTL (`make equiv`). The RTL has not changed since. `make synth` took 669 s for the large build and 343 s for
+commit b2479cf, and the units laid out last on that of commit 17fb18a. Later commits add only assertions and
+registers that only assertions read. The units whose assertions changed (the aligner, the refinement unit,
+the hit window and the compactor) were synthesized and proved again on both builds on the final RTL
+(`make synth SYNTH_TOP=<unit>` and `make equiv`), and the hit window's and the compactor's netlists came out
+the same as those signed off. `make synth` took 669 s for the large build and 343 s for
 the small one. `.ci/run` prints each check's CPU time (user and system, children included), and that run gave
 these:
 
@@ -121,11 +123,11 @@ these:
 | --- | --- | --- |
 | Lint, both builds | 21 | `make lint` |
 | Elaboration, both builds | 5 | `make elab` |
-| Regression, 319 tests | 1,216 | `make test` |
-| Model self-tests | 15 | `make test-model` |
-| Proofs, 10 tasks, beside the regression | 402 | `make formal` |
-| Mutation table, 77 rows, beside the coverage | 678 | `make mutants` |
-| Coverage, beside the mutation table | 746 | `make coverage` |
+| Regression, 321 tests | 1,289 | `make test` |
+| Model self-tests | 16 | `make test-model` |
+| Proofs, 10 tasks, beside the regression | 398 | `make formal` |
+| Mutation table, 77 rows, beside the coverage | 703 | `make mutants` |
+| Coverage, beside the mutation table | 749 | `make coverage` |
 
 ## Layout
 
