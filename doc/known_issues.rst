@@ -202,9 +202,10 @@ Weaknesses
    * - The coverage run's selection was measured once
      - Coverage runs only the module runs that reach some line no other run reaches, as measured at one
        commit. A new line reached only by a run left out shows as missed, and only a drop below 90% fails CI.
-   * - Mutant rows name one test case each
-     - An RTL change that moves a kill to another case shows the row as survived, and its test must be chosen
-       again. The mutation run simulates the committed RTL against the working tree's testbench.
+   * - Mutant rows name one test case or one module each
+     - An RTL change that moves a kill to another case shows a row that names one case as survived, and its
+       test must be chosen again. Most rows of the sharing and two-frame draws name a whole module, which
+       costs CI time. The mutation run simulates the committed RTL against the working tree's testbench.
    * - An expected failure covers only a failed check of the testbench
      - A test marked as an expected failure that fails by a simulator assertion or by the cycle watchdog still
        counts as failed.
