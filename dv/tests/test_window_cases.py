@@ -161,6 +161,21 @@ class WindowTest(SP.ShareTest):
             f"write of {address:#x} answered in cycle {cycle}, the frame closed at {trailer}"
         return cycle
 
+    async def repeated_events(self):
+        """Load roads for EVENTS events of three tracks a region, each sent in two or three frames."""
+        build = self.build
+        planes = []
+        for _ in range(self.EVENTS):
+            event = TS.region_tracks(self.rng, build, (3, 3, 3))
+            planes += [event] * int(self.rng.integers(2, 4))
+        unions = [a | b for a, b in zip([TS.empty_plane(build)] + planes, planes)]
+        classes = [int(c) for c in self.rng.choice(P.CLASSES, 4, replace=False)]
+        roads = TS.design_roads(build, unions, SP.tracking_config(), [2] * len(unions), classes)
+        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(self.rng, classes))
+        await self.load_tables(tables, SP.ABSOLUTE)
+        await self.window_ctrl(WINDOW_ON)
+        return planes
+
     async def stream(self, planes, edit=None, entries=None, start=None):
         start = self.bench.cycle + LEAD if start is None else start
         numbers, last = self.run.send(planes, start=start, edit=edit, entries=entries)
@@ -927,16 +942,7 @@ class test_window_repeats_counter(WindowTest):
     async def body(self):
         self.start_window()
         build = self.build
-        planes = []
-        for _ in range(self.EVENTS):
-            event = TS.region_tracks(self.rng, build, (3, 3, 3))
-            planes += [event] * int(self.rng.integers(2, 4))
-        unions = [a | b for a, b in zip([TS.empty_plane(build)] + planes, planes)]
-        classes = [int(c) for c in self.rng.choice(P.CLASSES, 4, replace=False)]
-        roads = TS.design_roads(build, unions, SP.tracking_config(), [2] * len(unions), classes)
-        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(self.rng, classes))
-        await self.load_tables(tables, SP.ABSOLUTE)
-        await self.window_ctrl(WINDOW_ON)
+        planes = await self.repeated_events()
 
         numbers = await self.stream(planes)
         flags = union_flags([(n, True, False) for n in numbers])

@@ -605,16 +605,7 @@ class test_window_counter_timing(ControlTest):
         build = self.build
 
         # Build events that repeat over two or three frames, with roads for their unions
-        planes = []
-        for _ in range(self.EVENTS):
-            event = TS.region_tracks(self.rng, build, (3, 3, 3))
-            planes += [event] * int(self.rng.integers(2, 4))
-        unions = [a | b for a, b in zip([TS.empty_plane(build)] + planes, planes)]
-        classes = [int(c) for c in self.rng.choice(P.CLASSES, 4, replace=False)]
-        roads = TS.design_roads(build, unions, SP.tracking_config(), [2] * len(unions), classes)
-        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(self.rng, classes))
-        await self.load_tables(tables, SP.ABSOLUTE)
-        await self.window_ctrl(WINDOW_ON)
+        planes = await self.repeated_events()
         bus = TimedBus(self)
 
         # Skip one number so that a frame misses its union, and poll the counters throughout

@@ -1128,22 +1128,27 @@ async def union_tolerances(dut):
     dut._log.info("%d of %d pairs repeated", sum(wanted), len(wanted))
 
 
+def moved_segments(rng, segments, keep, spread, fresh):
+    """Segments that come back with probability keep, moved by up to spread, then the fresh ones."""
+    kept = {}
+    for old in segments:
+        if rng.random() < keep:
+            position = min(max(old.position + rng.randrange(-spread, spread + 1), 0), POSITIONS - 1)
+            phi = min(max(old.phi + rng.randrange(-3, 4), 0), 15)
+            kept[position] = model.RegionSegment(
+                2 * position + rng.randrange(2), phi, old.sum, old.lo_axial, old.lo_stereo,
+                old.hits_axial, old.hits_stereo)
+    for new in fresh():
+        kept.setdefault(new.position, new)
+    return [kept[position] for position in sorted(kept)][:P.SEG_CAP]
+
+
 def union_frames(rng, tables, bench):
     """Frame maker whose segments mostly come back moved a little, with halos and random windows."""
     previous = [[], [], []]
 
     def moved(segments):
-        kept = {}
-        for old in segments:
-            if rng.random() < 0.7:
-                position = min(max(old.position + rng.randrange(-2, 3), 0), POSITIONS - 1)
-                phi = min(max(old.phi + rng.randrange(-3, 4), 0), 15)
-                kept[position] = model.RegionSegment(
-                    2 * position + rng.randrange(2), phi, old.sum, old.lo_axial, old.lo_stereo,
-                    old.hits_axial, old.hits_stereo)
-        for new in edge_list(rng, rng.randrange(4)):
-            kept.setdefault(new.position, new)
-        return [kept[position] for position in sorted(kept)][:P.SEG_CAP]
+        return moved_segments(rng, segments, 0.7, 2, lambda: edge_list(rng, rng.randrange(4)))
 
     def make_frame(number):
         lists = [moved(segments) for segments in previous]
@@ -1188,17 +1193,7 @@ def dense_union_frames(rng, tables, bench):
     previous = [edge_list(rng, P.SEG_CAP) for _ in range(P.REGIONS)]
 
     def moved(segments):
-        kept = {}
-        for old in segments:
-            if rng.random() < 0.85:
-                position = min(max(old.position + rng.randrange(-3, 4), 0), POSITIONS - 1)
-                phi = min(max(old.phi + rng.randrange(-3, 4), 0), 15)
-                kept[position] = model.RegionSegment(
-                    2 * position + rng.randrange(2), phi, old.sum, old.lo_axial, old.lo_stereo,
-                    old.hits_axial, old.hits_stereo)
-        for new in edge_list(rng, P.SEG_CAP):
-            kept.setdefault(new.position, new)
-        return [kept[position] for position in sorted(kept)][:P.SEG_CAP]
+        return moved_segments(rng, segments, 0.85, 3, lambda: edge_list(rng, P.SEG_CAP))
 
     def dense_halo(edge):
         halo = random_halo(rng, edge)
