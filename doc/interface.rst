@@ -155,10 +155,10 @@ already presented when the block leaves reset is accepted in the first cycle aft
 A reset clears every register to its reset value and every counter to zero, empties the output FIFO and the
 error log, returns every lane receiver to hunting, forgets the expected frame number, empties the share packet
 buffers and forgets their past deadlines, forgets the kept frame and the used marks, restores the default
-shift table in both banks, clears both mask banks, sets both road banks to absolute window mode, makes bank 0 active for tables and masks, disarms the spy
+shift table in both banks, clears both mask banks, sets both road banks to absolute window mode, zeroes both refinement bin words, makes bank 0 active for tables and masks, disarms the spy
 buffer, and starts the memory initializer. Frames in flight are lost without records. The initializer writes
-zero data with valid check bits to every row of the road and coefficient stores (both banks) and clears the
-spy buffer, then sets ``STATUS.INIT_DONE``, within 2,200 cycles. Table window accesses made before that are
+zero data with valid check bits to every row of the road, coefficient and refinement table stores (both
+banks) and clears the spy buffer, then sets ``STATUS.INIT_DONE``, within 2,200 cycles. Table window accesses made before that are
 held (no ready or no response) until the initializer is done, refused ones included. Register accesses are served at once.
 
 Lane input
@@ -1034,6 +1034,71 @@ floor. REPEATS counts the repeats of a road row a few cycles after the row is re
 has been counted when its status record leaves. Nothing of this feature goes into the frame summary or the
 error log.
 
+Polar-angle refinement
+----------------------
+
+The axial superlayers see a track in projection onto the sector midplane. A track at polar angle θ and
+azimuth φ crosses the axial wires as a track at atan(tan θ cos φ) would, so the fitted polar code carries an
+error that is even in φ, which no fit linear in the offsets can remove. The refinement adds to each fitted
+polar code a correction read from a table by the fitted polar and azimuth codes. With ``POLAR_CTRL.EN`` at its
+reset value every track record is what it is without this feature, and only the trailer beat (see Trailer
+beat) is added to each frame packet.
+
+Refinement
+~~~~~~~~~~
+
+``POLAR_CTRL.EN`` is a datapath bit, taken by each frame like the other datapath registers (see Sector frame
+assembly). A frame with the bit set in its snapshot refines every track that has no coefficient error, with
+the refinement table and the bin word of the frame's table bank. The bin word holds the polar base ``Bp`` and
+the azimuth base ``Ba`` (signed 16-bit) and the polar shift ``sp`` and the azimuth shift ``sa`` (0 to 15).
+For a track with fitted polar code ``p`` and azimuth code ``a`` (signed 16-bit), all arithmetic exact and
+every shift of a signed value arithmetic (rounding toward minus infinity):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - ``dp``, ``da``
+     - ``p - Bp`` and ``a - Ba``, 17-bit signed
+   * - Polar bin ``i``
+     - ``dp >>> sp``, clamped to 0 to 31
+   * - Azimuth bin ``j`` and fraction ``f``
+     - With ``q = da >>> sa``: ``j = 0`` and ``f = 0`` when ``q < 0``, ``j = 31`` and ``f = 2^sa - 1``
+       when ``q > 31``, else ``j = q`` and ``f = da - q 2^sa``
+   * - Table word
+     - Word ``32 i + j`` of the frame's bank: ``V`` in bits 15:0 and ``S`` in bits 31:16, both signed
+   * - Correction ``c``
+     - ``V + ((S f) >>> sa)``, within 17 bits signed
+   * - Refined polar code
+     - ``p + c``, saturated to the signed 16-bit range
+
+The momentum and azimuth codes, the road address and the refined bit 63 pass unchanged. When the sum
+saturates the track's saturation bit is set; otherwise it keeps the fitter's value. An all-zero table word
+is a valid codeword with ``V = S = 0``, so it gives no correction, and a table that software has not loaded
+changes nothing.
+
+A track with ``coef_error`` set passes unchanged and reads no table word. A frame with ``EN`` clear in its
+snapshot reads no table word, and its tracks pass unchanged. Each other track reads one table word.
+
+Table and bin words
+~~~~~~~~~~~~~~~~~~~
+
+Each table bank has 1,024 words of 32 bits (32 polar bins by 32 azimuth bins) and one bin word, in the table
+window (see Windows). The refinement table and the bin words belong to the table bank pair with the roads and
+coefficients, so ``CTRL.TABLE_SWAP`` swaps all of them at once and a frame bins and reads in one bank. Load
+both of a bank's bin words and its table before the swap that makes the bank active. Table words are (39,32)
+SECDED codewords in a RAM that the scrubber walks (see Memory protection). The bin words are registers
+without check bits, like the road window mode, and the scrubber does not read them. A reset and the memory
+initializer leave every table word and both bin words zero.
+
+A single-bit error in a table word that a track reads is corrected and counted in ``POLAR_SEC``, and it
+changes no record. A double-bit error sets the track's three codes to zero and its ``coef_error`` bit, with
+the saturation bit clear and the other bits unchanged, counts ``POLAR_DED`` and sets ``polar_ded`` in the
+frame's trailer beat. Both reach the frame's summary (bits 15 and 16), and through it the error log, the
+spy trigger and interrupt causes 4 and 5. ``coef_ded`` in the status record stays the coefficient store's
+own flag.
+
 Output records
 --------------
 
@@ -1051,7 +1116,7 @@ steady while TVALID is high and TREADY is low.
      - Meaning
    * - 1:0
      - kind
-     - 0 status, 1 track, 2 gap by FIFO overflow, 3 gap by input loss
+     - 0 status or trailer, 1 track, 2 gap by FIFO overflow, 3 gap by input loss
    * - 2
      - merged
      - Gap record extended when the gap queue was full
@@ -1065,9 +1130,12 @@ steady while TVALID is high and TREADY is low.
    * - Packet
      - Beats
    * - Frame
-     - Status beat 0, status beat 1, then one track beat per track
+     - Status beat 0, status beat 1, one track beat per track, then the trailer beat: 3 + n beats for n
+       tracks, at most 19
    * - Gap
      - One gap beat
+
+The trailer beat has kind 0 like the status beats and is the frame packet's only beat with TLAST.
 
 Status beat 0
 ~~~~~~~~~~~~~
@@ -1152,6 +1220,25 @@ Track beat
      - Refined: all six superlayer segments of the track were refined (never for a track through a halo
        segment)
 
+Trailer beat
+~~~~~~~~~~~~
+
+The trailer carries what the frame learns after its status beats have been formed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - ``POLAR_CTRL.EN`` of the frame's snapshot
+   * - 1
+     - ``polar_ded``: a track of the frame read a refinement table word with a double-bit error
+   * - 63:2
+     - Zero
+
+With tracking off the trailer still gives bit 0, and bit 1 is zero.
+
 Gap beat
 ~~~~~~~~
 
@@ -1161,8 +1248,9 @@ to last modulo 2^32.
 Latency
 ~~~~~~~
 
-The last beat of a frame packet is transferred exactly ``L = 155`` cycles after ``t_anchor``, at any track
-count, with segment sharing on or off and two-frame mode on or off, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
+The last beat of a frame packet, its trailer, is transferred exactly ``L = 156`` cycles after ``t_anchor``, at
+any track count, with segment sharing, two-frame mode, drift-time refinement and polar-angle refinement each on
+or off, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
 frame's own input-loss gap record, one beat just ahead of the status beat, does not count as older. When all
 lanes complete within the window, ``t_anchor`` is the last input beat of the frame, so the latency from the
 last input beat to the last output beat is L for every frame.
@@ -1189,7 +1277,7 @@ earlier for its input-loss gap record). A frame packet counts from its entry unt
 beat is transferred, so a packet whose last beat is transferred in the cycle another enters still counts.
 With TREADY held low exactly 64 frame packets are kept and the 65th frame is dropped. A frame
 packet that finds 64 packets in the FIFO is dropped whole. Gap records take no frame slot. The FIFO has room
-for 128 gap records besides the frame packets.
+for 128 gap records besides 64 frame packets of the largest size (19 beats).
 
 Dropped frames form *drop runs*. A run covers consecutive frame numbers only. It is closed when a frame
 arrives whose number does not continue it, when a frame packet is accepted, or when a frame packet leaves the
@@ -1313,7 +1401,7 @@ Register map
      - SPY_TRIGGER
      - RW
      - 0
-     - 14:0 frame summary bits that freeze an armed spy buffer
+     - 16:0 frame summary bits that freeze an armed spy buffer
    * - 0x03C
      - SPY_FRAME
      - RO
@@ -1333,7 +1421,7 @@ Register map
      - LOG_HEAD1
      - RO
      - 0
-     - Oldest entry, 31 valid, 30:28 kind, 14:0 summary
+     - Oldest entry, 31 valid, 30:28 kind, 16:0 summary
    * - 0x04C
      - LOG_POP
      - WO
@@ -1357,6 +1445,12 @@ Register map
      - 0
      - 0 TWO_FRAME_EN, 5:4 POS_TOL, 9:8 PHI_TOL (see Window control). Datapath bits, taken by each frame
        at its release
+   * - 0x05C
+     - POLAR_CTRL
+     - RW
+     - 0
+     - 0 EN, polar-angle refinement (see Polar-angle refinement). Datapath bit, taken by each frame at its
+       release
    * - 0x100
      - Lane counters
      - RO
@@ -1463,6 +1557,10 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
      -
      - 23
      - REPEATS (repeat matches, see Repeats)
+   * -
+     -
+     - 24, 25
+     - POLAR_SEC, POLAR_DED (refinement table words read by tracks, per word read)
 
 Each receive port has five share counters.
 
@@ -1528,13 +1626,18 @@ Each released frame has a summary word, used by the error log and the spy trigge
      - Cause of the lower halo: 0 none (complete, or the edge disabled), 1 missing, 2 bad, 3 degraded
    * - 14:13
      - Cause of the upper halo, coded the same way
+   * - 15, 16
+     - Refinement table single-bit, double-bit error read by the frame
 
-The log holds 32 entries, oldest first. A frame whose summary is not zero adds an entry (kind 0, LOG_HEAD0 the
-frame number, summary as above) when its packet enters the FIFO, also when the FIFO then drops it. Entries
+The summary is formed when the frame's trailer beat enters the FIFO, because the refinement of the frame's
+last tracks ends after its status beats have entered. The log holds 32 entries, oldest first. A frame whose
+summary is not zero adds an entry (kind 0, LOG_HEAD0 the frame number, summary as above) when its trailer beat
+enters the FIFO, also when the FIFO drops the packet. Entries
 formed in the same cycle are logged in the order frame, scrub, FIFO, spy. A scrub error adds an entry (kind 1 roads,
-kind 2 coefficients, LOG_HEAD0 holds the RAM index in bits 19:16 and the row in bits 11:0, summary bit 0
-single, bit 1 double). The RAM index is the road entry or the coefficient word, and the row is
-``{bank, position, slope bin}`` for roads and ``{bank, class}`` for coefficients. An uncorrectable FIFO beat adds
+kind 2 coefficients, kind 5 refinement table, LOG_HEAD0 holds the RAM index in bits 19:16 and the row in bits
+11:0, summary bit 0 single, bit 1 double). The RAM index is the road entry, the coefficient word or 0 for the
+refinement table, and the row is ``{bank, position, slope bin}`` for roads, ``{bank, class}`` for
+coefficients and ``{bank, polar bin, azimuth bin}`` for the refinement table. An uncorrectable FIFO beat adds
 kind 3 and an uncorrectable spy word kind 4, both with summary bit 1 set. LOG_HEAD0 holds the FIFO beat address
 or the spy word's bus byte address. A kind-3 entry is formed when its beat is read from the FIFO store, which can be
 some cycles before the beat is transferred, so its place among the frame entries of later frames is not
@@ -1563,9 +1666,9 @@ the event happens. Writing 1 clears a bit, and an event in the same cycle wins, 
    * - 3
      - Region or track overflow
    * - 4
-     - Corrected ECC error anywhere
+     - Corrected ECC error anywhere (any SEC counter event, the refinement table's included)
    * - 5
-     - Uncorrectable ECC error anywhere
+     - Uncorrectable ECC error anywhere (any DED counter event)
    * - 6
      - Error log entry lost
    * - 7
@@ -1620,6 +1723,12 @@ Windows
    * - Coefficients
      - 0x40000 + 0x10000 bank + 0x40 class + 4 j, j below 11
      - Coefficients 2j (bits 15:0) and 2j+1 (bits 31:16); word 10 holds coefficient 20 and reads zero above
+   * - Refinement table
+     - 0x60000 + 0x1000 bank + 4 (32 polar bin + azimuth bin)
+     - ``V`` in bits 15:0, ``S`` in bits 31:16 (see Refinement)
+   * - Refinement bin words
+     - 0x62000 + 0x10 bank + 4 j, j below 2
+     - Word 0: ``Bp`` in bits 15:0, ``Ba`` in bits 31:16. Word 1: ``sp`` in bits 3:0, ``sa`` in bits 7:4
    * - Spy hits
      - 0x80000 + 0x40 row + 8 lane + 4 half, row below HB
      - Half 0 bits 31:0, half 1 bits 63:32 of the captured hit beat
@@ -1649,15 +1758,17 @@ coefficients, 14 azimuth base, 15 to 20 azimuth coefficients.
 Banks and swaps
 ~~~~~~~~~~~~~~~
 
-Roads, their window modes and coefficients form one table bank pair and swap together. Masks, shift tables, nominal crossings and
+Roads, their window modes, coefficients, the refinement table and its bin words form one table bank pair and
+swap together. Masks, shift tables, nominal crossings and
 distance tables form the other pair. Each pair has an active bank, which new frames use, and a shadow bank, which you write.
 
 Writing ``CTRL.TABLE_SWAP`` (or ``MASK_SWAP``) makes the swap pending. The shadow bank becomes active for
 the first frame that the swap reaches by the rule for register writes (Sector frame assembly), and that frame
 and all later ones use it. Frames released before keep their bank to the end.
-The swap completes, and the pending bit clears, when the last frame on the old bank has left the track fitter
-(tables) or the drift-time refinement (masks), which every frame passes through also with ``REFINE_EN``
-clear. Without a release the swap stays pending.
+The swap completes, and the pending bit clears, when the last frame on the old bank has left the polar-angle
+refinement (tables) or the drift-time refinement (masks), which every frame passes through also with
+``POLAR_CTRL.EN`` or ``REFINE_EN`` clear. A table write that waited for the swap therefore never reaches a
+track of a frame on the old bank. Without a release the swap stays pending.
 
 A table write to the active bank, or to either bank of a pair while its swap is pending, gets SLVERR and has
 no effect. Reads of either bank are always allowed. The status record names the banks each frame used.
@@ -1665,14 +1776,16 @@ no effect. Reads of either bank are always allowed. The status record names the 
 Memory protection
 ~~~~~~~~~~~~~~~~~
 
-Road and coefficient words are (39,32) SECDED codewords built as the SECDED guide describes. A single-bit upset
+Road, coefficient and refinement table words are (39,32) SECDED codewords built as the SECDED guide
+describes. A single-bit upset
 in any stored word changes no output. A double-bit upset is seen only by the frame that reads the word (flags
 in its status record and, for a coefficient, in its track) or by the scrubber, which logs it and flags no
 frame.
 
 The scrubber reads one stored word of each store every ``SCRUB_CTRL.interval x 16`` cycles while enabled. It
-walks the RAMs of a row, then the rows of both banks, and after a disable it resumes where it stopped. Both
-stores are walked at the same time, so a full pass takes the larger store's word count times the period:
+walks the RAMs of a row, then the rows of both banks, and after a disable it resumes where it stopped. The
+three stores are walked at the same time, so a full pass takes the largest store's word count times the
+period:
 
 .. list-table::
    :header-rows: 1
@@ -1689,6 +1802,9 @@ stores are walked at the same time, so a full pass takes the larger store's word
    * - Coefficients, both builds
      - 22,528
      - 5,767,168 cycles (12.0 ms)
+   * - Refinement table, both builds
+     - 2,048
+     - 524,288 cycles (1.1 ms)
 
 A single-bit error is written back corrected and counted. A double-bit error is counted and logged
 and left in place. A scrub read-modify-write never has a bus access to the same store between its read and its
@@ -1712,7 +1828,8 @@ number. The spy windows read the frozen capture and read zero when nothing is fr
 initializer is done the buffer captures nothing, so an armed buffer ignores the frames released before then
 and stays armed.
 
-Each frame is judged at its summary under the arming, request and trigger in force at its close. A frame
+Each frame is judged at its summary, when its trailer beat enters the FIFO, under the arming, request and
+trigger in force at its close. A frame
 that closed before an arm can therefore still freeze the buffer after the arm has been answered, and it
 then sets cause 7 and SPY_FRAME as any freeze does. That freeze ends, with the buffer armed, at the latest
 when the first frame that the arm reaches is judged. An arm or a request that finds the buffer not armed
@@ -1763,6 +1880,11 @@ Error cases
      - Entry ignored, ``road_ded`` set.
    * - Coefficient double-bit error
      - Track codes zero, ``coef_error`` set, ``coef_ded`` set.
+   * - Refinement table single-bit error read by a track
+     - Corrected, ``POLAR_SEC`` counted, summary bit 15, no record changes.
+   * - Refinement table double-bit error read by a track
+     - Track codes zero, ``coef_error`` set, ``polar_ded`` set in the trailer, ``POLAR_DED`` counted,
+       summary bit 16.
    * - Scrub finds an error
      - Single-bit written back. Both counted and logged, no frame flagged.
    * - FIFO or spy double-bit error

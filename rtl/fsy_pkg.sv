@@ -102,6 +102,16 @@ package fsy_pkg;
   localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_W = 3;
 
+  // Polar-angle refinement table, polar bin by azimuth bin in each table bank
+  localparam int unsigned POLAR_BINS = 32;
+  localparam int unsigned POLAR_BIN_W = 5;
+  localparam int unsigned POLAR_WORDS = POLAR_BINS * POLAR_BINS;
+  localparam int unsigned POLAR_SHIFT_W = 4;
+  localparam int unsigned POLAR_BIN_WORDS = 2;
+
+  // Cycles from a fitted track, or the fitter's done, to the refined track or the refinement's done
+  localparam int unsigned POLAR_DELAY = 6;
+
   // Cycle timestamps
   localparam int unsigned TIME_W = 16;
 
@@ -193,6 +203,7 @@ package fsy_pkg;
     logic [SLOPE_W-1:0] slope_tol;
     logic track_on;
     logic refine_on;
+    logic polar_on;
     share_cfg_t share;
   } cfg_t;
 
@@ -405,6 +416,20 @@ package fsy_pkg;
     logic [CODE_W-1:0] momentum;
   } track_t;
 
+  // Bin word of one table bank for the polar-angle refinement
+  typedef struct packed {
+    logic [POLAR_SHIFT_W-1:0] azimuth_shift;
+    logic [POLAR_SHIFT_W-1:0] polar_shift;
+    logic [CODE_W-1:0] azimuth_base;
+    logic [CODE_W-1:0] polar_base;
+  } polar_bins_t;
+
+  // Refinement events of one frame
+  typedef struct packed {
+    logic polar_ded;
+    logic polar_sec;
+  } polar_flags_t;
+
   // Output beat
   typedef struct packed {
     logic last;
@@ -440,6 +465,13 @@ package fsy_pkg;
     logic [FRAME_W-1:0] first;
   } gap_record_t;
 
+  // Frame trailer, the last beat of a frame packet
+  typedef struct packed {
+    logic [BEAT_BITS-3:0] reserved;
+    logic polar_ded;
+    logic polar_on;
+  } trailer_t;
+
   typedef track_t track_record_t;
 
   // Per-frame flags reported by the units
@@ -468,7 +500,8 @@ package fsy_pkg;
     CFG_MASK  = 3'd1,
     CFG_ROAD  = 3'd2,
     CFG_COEF  = 3'd3,
-    CFG_SPY   = 3'd4
+    CFG_SPY   = 3'd4,
+    CFG_POLAR = 3'd5
   } cfg_target_e;
 
   typedef struct packed {
@@ -537,13 +570,17 @@ package fsy_pkg;
     logic union_formed;
     logic union_missed;
     logic [3:0] repeats;
+    logic polar_sec;
+    logic polar_ded;
     share_events_t [EDGES-1:0] share;
   } count_events_t;
 
   // Frame summary bits
-  localparam int unsigned SUMMARY_W = 15;
+  localparam int unsigned SUMMARY_W = 17;
 
   typedef struct packed {
+    logic polar_ded;
+    logic polar_sec;
     halo_cause_e [EDGES-1:0] halo;
     logic late;
     logic coef_ded;
@@ -564,12 +601,13 @@ package fsy_pkg;
     LOG_SCRUB_ROAD = 3'd1,
     LOG_SCRUB_COEF = 3'd2,
     LOG_FIFO = 3'd3,
-    LOG_SPY = 3'd4
+    LOG_SPY = 3'd4,
+    LOG_SCRUB_POLAR = 3'd5
   } log_kind_e;
 
   typedef struct packed {
-    log_kind_e   kind;
-    logic [15:0] summary;
+    log_kind_e kind;
+    logic [SUMMARY_W-1:0] summary;
     logic [31:0] word;
   } log_entry_t;
 
@@ -632,6 +670,7 @@ package fsy_pkg;
     cfg.slope_tol = SLOPE_TOL_DEFAULT;
     cfg.track_on = 1'b0;
     cfg.refine_on = 1'b0;
+    cfg.polar_on = 1'b0;
     cfg.share = '0;
     cfg.window = '0;
     return cfg;
