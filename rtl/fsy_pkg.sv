@@ -124,16 +124,19 @@ package fsy_pkg;
   localparam int unsigned TIMEOUT_MAX = 40;
 
   // Latency from the anchor trailer beat to the last output beat
-  localparam int unsigned LATENCY = 155;
+  localparam int unsigned LATENCY = 156;
   localparam int unsigned RELEASE_RESERVE = 40;
 
   // Output FIFO
   localparam int unsigned FIFO_FRAMES = 64;
-  localparam int unsigned FIFO_BEATS_PER_SLOT = 20;
-  localparam int unsigned FIFO_BEATS = FIFO_FRAMES * FIFO_BEATS_PER_SLOT;
   localparam int unsigned FIFO_GAP_RECORDS = 2 * FIFO_FRAMES;
   localparam int unsigned STATUS_BEATS = 2;
-  localparam int unsigned MAX_PACKET_BEATS = STATUS_BEATS + TRACK_CAP;
+  localparam int unsigned TRAILER_BEATS = 1;
+  localparam int unsigned MAX_PACKET_BEATS = STATUS_BEATS + TRACK_CAP + TRAILER_BEATS;
+
+  // Store places of one frame: a full packet and two gap records
+  localparam int unsigned FIFO_BEATS_PER_SLOT = MAX_PACKET_BEATS + FIFO_GAP_RECORDS / FIFO_FRAMES;
+  localparam int unsigned FIFO_BEATS = FIFO_FRAMES * FIFO_BEATS_PER_SLOT;
 
   // Register bus
   localparam int unsigned AXIL_ADDR_W = 20;
