@@ -55,6 +55,8 @@ module fsy_counters
     counter_inc[SECTOR_FIRST+CNT_UNION_FRAMES] = INC_W'(events_i.union_formed);
     counter_inc[SECTOR_FIRST+CNT_UNION_MISSES] = INC_W'(events_i.union_missed);
     counter_inc[SECTOR_FIRST+CNT_REPEATS] = events_i.repeats;
+    counter_inc[SECTOR_FIRST+CNT_POLAR_SEC] = INC_W'(events_i.polar_sec);
+    counter_inc[SECTOR_FIRST+CNT_POLAR_DED] = INC_W'(events_i.polar_ded);
     for (int edge_index = 0; edge_index < EDGES; edge_index++) begin
       counter_inc[SHARE_FIRST+SHARE_COUNTERS*edge_index+SHARE_CNT_GOOD] =
           INC_W'(events_i.share[edge_index].good);
@@ -103,5 +105,11 @@ module fsy_counters
     `FSY_ASSERT(CounterNeverWraps, counters_o[index] == '1 && !clear_i |=> counters_o[index] == '1,
                 clk_i, rst_ni)
   end
+
+  // Count each refinement table event once
+  `FSY_ASSERT(PolarSecCounted, events_i.polar_sec |=> inc_q[SECTOR_FIRST+CNT_POLAR_SEC] == 1,
+              clk_i, rst_ni)
+  `FSY_ASSERT(PolarDedCounted, events_i.polar_ded |=> inc_q[SECTOR_FIRST+CNT_POLAR_DED] == 1,
+              clk_i, rst_ni)
 
 endmodule

@@ -28,7 +28,8 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_DRIFT_CTRL = 20'h00050;
   localparam logic [AXIL_ADDR_W-1:0] REG_SHARE_CTRL = 20'h00054;
   localparam logic [AXIL_ADDR_W-1:0] REG_WINDOW_CTRL = 20'h00058;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LAST = REG_WINDOW_CTRL;
+  localparam logic [AXIL_ADDR_W-1:0] REG_POLAR_CTRL = 20'h0005C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LAST = REG_POLAR_CTRL;
 
   // Register values
   localparam logic [AXIL_DATA_W-1:0] BUILD_VALUE = {VERSION, 8'(SLOPES), 16'(WIRES)};
@@ -67,6 +68,9 @@ package fsy_reg_pkg;
   localparam int unsigned WINDOW_TWO_FRAME_EN = 0;
   localparam int unsigned WINDOW_POS_TOL = 4;
   localparam int unsigned WINDOW_PHI_TOL = 8;
+
+  // POLAR_CTRL fields
+  localparam int unsigned POLAR_EN = 0;
 
   // Threshold fields and ranges
   localparam int unsigned SL_MIN_FIELD_W = 3;
@@ -112,13 +116,13 @@ package fsy_reg_pkg;
   localparam int unsigned LOG_LOST_W = 16;
   localparam int unsigned LOG_VALID = 31;
   localparam int unsigned LOG_KIND = 28;
-  localparam int unsigned LOG_SUMMARY_W = 16;
+  localparam int unsigned LOG_SUMMARY_W = SUMMARY_W;
 
   // Counters
   localparam logic [AXIL_ADDR_W-1:0] LANE_COUNTER_BASE = 20'h00100;
   localparam int unsigned LANE_COUNTERS = 8;
   localparam logic [AXIL_ADDR_W-1:0] SECTOR_COUNTER_BASE = 20'h00200;
-  localparam int unsigned SECTOR_COUNTERS = 24;
+  localparam int unsigned SECTOR_COUNTERS = 26;
   localparam logic [AXIL_ADDR_W-1:0] SHARE_COUNTER_BASE = 20'h00300;
   localparam int unsigned SHARE_COUNTERS = 5;
 
@@ -155,6 +159,8 @@ package fsy_reg_pkg;
   localparam int unsigned CNT_UNION_FRAMES = 21;
   localparam int unsigned CNT_UNION_MISSES = 22;
   localparam int unsigned CNT_REPEATS = 23;
+  localparam int unsigned CNT_POLAR_SEC = 24;
+  localparam int unsigned CNT_POLAR_DED = 25;
 
   localparam int unsigned SHARE_CNT_GOOD = 0;
   localparam int unsigned SHARE_CNT_BAD = 1;
@@ -178,6 +184,8 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] ROAD_BASE = 20'h20000;
   localparam logic [AXIL_ADDR_W-1:0] ROAD_MODE_BASE = 20'h30000;
   localparam logic [AXIL_ADDR_W-1:0] COEF_BASE = 20'h40000;
+  localparam logic [AXIL_ADDR_W-1:0] POLAR_TABLE_BASE = 20'h60000;
+  localparam logic [AXIL_ADDR_W-1:0] POLAR_BINS_BASE = 20'h62000;
 
   // Spy windows
   localparam logic [AXIL_ADDR_W-1:0] SPY_HITS_BASE = 20'h80000;

@@ -31,13 +31,14 @@ module fsy_regs
     input  frame_ctl_t release_ctl_i,
     input  logic       refine_done_i,
     input  frame_ctl_t refine_ctl_i,
-    input  logic       fit_done_i,
-    input  frame_ctl_t fit_ctl_i,
+    input  logic       polar_done_i,
+    input  frame_ctl_t polar_ctl_i,
 
     // Memory initialization
     input logic road_init_done_i,
     input logic coef_init_done_i,
     input logic spy_init_done_i,
+    input logic polar_init_done_i,
 
     // Config bus, one pair per target
     output cfg_req_t shift_req_o,
@@ -50,6 +51,8 @@ module fsy_regs
     input  cfg_rsp_t coef_rsp_i,
     output cfg_req_t spy_req_o,
     input  cfg_rsp_t spy_rsp_i,
+    output cfg_req_t polar_req_o,
+    input  cfg_rsp_t polar_rsp_i,
 
     // Counters
     input count_events_t count_events_i,
@@ -89,7 +92,7 @@ module fsy_regs
 
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
   localparam int unsigned LOG_SOURCES = 4;
-  localparam logic [LOG_SUMMARY_W-1:0] LOG_DOUBLE = 16'h0002;
+  localparam logic [LOG_SUMMARY_W-1:0] LOG_DOUBLE = LOG_SUMMARY_W'(2);
 
   // Request, possibly held
   logic                                                    held_q;
@@ -128,6 +131,7 @@ module fsy_regs
   logic                                                    refine_en_q;
   share_cfg_t                                              share_q;
   window_cfg_t                                             window_q;
+  logic                                                    polar_en_q;
   logic          [       SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
   logic          [           REGIONS-1:0][      SUM_W-1:0] region_min_q;
   logic          [           COUNT_W-1:0]                  dead_credit_q;
@@ -302,6 +306,20 @@ module fsy_regs
         window_mapped = 32'(request_addr[5:2]) < COEF_WORDS;
       end
 
+      // Refinement table window
+      if (request_addr[AXIL_ADDR_W-1:13] == POLAR_TABLE_BASE[AXIL_ADDR_W-1:13]) begin
+        window_target = CFG_POLAR;
+        window_bank   = request_addr[12];
+        window_mapped = 1'b1;
+      end
+
+      // Refinement bin words of each table bank, served by the refinement unit
+      if (request_addr[AXIL_ADDR_W-1:5] == POLAR_BINS_BASE[AXIL_ADDR_W-1:5]) begin
+        window_target = CFG_POLAR;
+        window_bank   = request_addr[4];
+        window_mapped = 32'(request_addr[3:2]) < POLAR_BIN_WORDS;
+      end
+
       // Spy windows
       if (request_addr[AXIL_ADDR_W-1:15] == SPY_HITS_BASE[AXIL_ADDR_W-1:15]) begin
         window_target = CFG_SPY;
@@ -419,6 +437,10 @@ module fsy_regs
         register_rdata[WINDOW_POS_TOL+:TOL_W] = window_q.pos_tol;
         register_rdata[WINDOW_PHI_TOL+:TOL_W] = window_q.phi_tol;
       end
+      REG_POLAR_CTRL: begin
+        register_writable = 1'b1;
+        register_rdata[POLAR_EN] = polar_en_q;
+      end
       default: register_mapped = 1'b0;
     endcase
   end
@@ -459,7 +481,8 @@ module fsy_regs
   always_comb begin
     case (window_target)
       CFG_SHIFT, CFG_MASK: bank_writable = !mask_swap_busy && window_bank != mask_bank_q;
-      CFG_ROAD, CFG_COEF: bank_writable = !table_swap_busy && window_bank != table_bank_q;
+      CFG_ROAD, CFG_COEF, CFG_POLAR:
+      bank_writable = !table_swap_busy && window_bank != table_bank_q;
       default: bank_writable = 1'b0;
     endcase
   end
@@ -495,6 +518,7 @@ module fsy_regs
       refine_en_q <= 1'b0;
       share_q <= '0;
       window_q <= '0;
+      polar_en_q <= 1'b0;
       sl_min_q <= {SUPERLAYERS{SL_MIN_DEFAULT}};
       region_min_q <= {REGIONS{REGION_MIN_DEFAULT}};
       dead_credit_q <= DEAD_CREDIT_DEFAULT;
@@ -549,6 +573,7 @@ module fsy_regs
             window_q.pos_tol   <= request_wdata[WINDOW_POS_TOL+:TOL_W];
             window_q.phi_tol   <= request_wdata[WINDOW_PHI_TOL+:TOL_W];
           end
+          REG_POLAR_CTRL: polar_en_q <= request_wdata[POLAR_EN];
           default: ;
         endcase
       end
@@ -559,7 +584,7 @@ module fsy_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
-    end else if (road_init_done_i && coef_init_done_i && spy_init_done_i) begin
+    end else if (road_init_done_i && coef_init_done_i && spy_init_done_i && polar_init_done_i) begin
       init_done_q <= 1'b1;
     end
   end
@@ -572,8 +597,8 @@ module fsy_regs
       .release_i     (release_i),
       .release_bank_i(release_ctl_i.table_bank),
       .release_slot_i(release_ctl_i.slot),
-      .done_i        (fit_done_i),
-      .done_slot_i   (fit_ctl_i.slot),
+      .done_i        (polar_done_i),
+      .done_slot_i   (polar_ctl_i.slot),
       .bank_o        (table_bank_q),
       .bank_next_o   (table_bank_next_o),
       .busy_o        (table_swap_busy)
@@ -609,11 +634,13 @@ module fsy_regs
     road_req_o  = '0;
     coef_req_o  = '0;
     spy_req_o   = '0;
+    polar_req_o = '0;
     case (forward_target_q)
       CFG_SHIFT: shift_req_o = forward_req;
       CFG_MASK:  mask_req_o = forward_req;
       CFG_ROAD:  road_req_o = forward_req;
       CFG_COEF:  coef_req_o = forward_req;
+      CFG_POLAR: polar_req_o = forward_req;
       default:   spy_req_o = forward_req;
     endcase
   end
@@ -624,6 +651,7 @@ module fsy_regs
       CFG_MASK:  forward_rsp = mask_rsp_i;
       CFG_ROAD:  forward_rsp = road_rsp_i;
       CFG_COEF:  forward_rsp = coef_rsp_i;
+      CFG_POLAR: forward_rsp = polar_rsp_i;
       default:   forward_rsp = spy_rsp_i;
     endcase
   end
@@ -774,9 +802,9 @@ module fsy_regs
     irq_events[IRQ_OVERFLOW] = summary_valid_q &&
         (summary_q.region_overflow || summary_q.track_overflow);
     irq_events[IRQ_ECC_CORRECTED] = events_q.road_sec != '0 || events_q.coef_sec != '0 ||
-        events_q.fifo_sec || events_q.spy_sec || events_q.scrub_sec;
+        events_q.polar_sec || events_q.fifo_sec || events_q.spy_sec || events_q.scrub_sec;
     irq_events[IRQ_ECC_UNCORRECTABLE] = events_q.road_ded != '0 || events_q.coef_ded != '0 ||
-        events_q.fifo_ded || events_q.spy_ded || events_q.scrub_ded;
+        events_q.polar_ded || events_q.fifo_ded || events_q.spy_ded || events_q.scrub_ded;
     irq_events[IRQ_LOG_LOST] = log_lost_event;
     irq_events[IRQ_SPY_FROZEN] = spy_freeze_q;
     irq_events[IRQ_LATE_FRAME] = events_q.late_frame;
@@ -807,6 +835,7 @@ module fsy_regs
     cfg_o.slope_tol = slope_tol_q;
     cfg_o.track_on = track_en_q && init_done_q;
     cfg_o.refine_on = refine_en_q;
+    cfg_o.polar_on = polar_en_q;
     cfg_o.share = share_q;
     cfg_o.window = window_q;
   end
@@ -822,17 +851,29 @@ module fsy_regs
 
   // Only the slot and banks of a frame's control are needed
   logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
-  assign unused_ctl = {release_ctl_i, refine_ctl_i, fit_ctl_i};
+  assign unused_ctl = {release_ctl_i, refine_ctl_i, polar_ctl_i};
 
   // The slave sends one request at a time
   `FSY_ASSERT(OneRequest, req_valid_i |-> !forward_q && !held_q, clk_i, rst_ni)
   `FSY_ASSERT(PopAnsweredAlone, log_pop_q |-> !request_valid && !forward_q, clk_i, rst_ni)
   `FSY_ASSERT(OneTarget, $onehot0({shift_req_o.valid, mask_req_o.valid, road_req_o.valid,
-                                   coef_req_o.valid, spy_req_o.valid}), clk_i, rst_ni)
+                                   coef_req_o.valid, spy_req_o.valid, polar_req_o.valid}), clk_i,
+              rst_ni)
   `FSY_ASSERT(ForwardHeld, forward_req.valid && !forward_rsp.ready |=> forward_req.valid && $stable
                            (forward_req), clk_i, rst_ni)
   `FSY_ASSERT(WritableBankOnly, window_forward && request_write |-> window_target != CFG_SPY,
               clk_i, rst_ni)
+
+  // Refinement table writes reach only a writable bank of the table pair
+  `FSY_ASSERT(
+      PolarWriteWritable,
+      window_forward && request_write && window_target == CFG_POLAR |-> !table_swap_busy && window_bank != table_bank_q,
+      clk_i, rst_ni)
+  `FSY_ASSERT(PolarHeldUntilInit, polar_req_o.valid |-> init_done_q && polar_init_done_i, clk_i,
+              rst_ni)
+  `FSY_ASSERT(PolarEnableReadBack,
+              register_write && request_addr == REG_POLAR_CTRL |=> cfg_o.polar_on == $past
+              (request_wdata[POLAR_EN]), clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {rsp_valid_o, irq_o, table_bank_next_o, mask_bank_next_o}, clk_i,
                     rst_ni)
 
