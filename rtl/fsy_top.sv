@@ -505,6 +505,49 @@ module fsy_top
       .ded_count_o  (coef_ded)
   );
 
+  // Polar-angle refinement
+  cfg_req_t polar_req;
+  cfg_rsp_t polar_rsp;
+  scrub_req_t polar_scrub_req;
+  logic polar_scrub_ready;
+  scrub_rsp_t polar_scrub_rsp;
+  logic polar_init_done;
+  logic polar_sec;
+  logic polar_ded;
+  logic polar_track_valid;
+  logic [$clog2(TRACK_CAP)-1:0] polar_track_index;
+  track_t polar_track;
+  frame_ctl_t polar_track_ctl;
+  logic polar_done;
+  frame_ctl_t polar_ctl;
+  polar_flags_t polar_flags;
+
+  fsy_polar_refine u_polar_refine (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .track_valid_i(track_valid),
+      .track_index_i(track_index),
+      .track_i      (track),
+      .track_ctl_i  (track_ctl),
+      .fit_done_i   (fit_done),
+      .fit_ctl_i    (fit_ctl),
+      .track_valid_o(polar_track_valid),
+      .track_index_o(polar_track_index),
+      .track_o      (polar_track),
+      .track_ctl_o  (polar_track_ctl),
+      .done_o       (polar_done),
+      .ctl_o        (polar_ctl),
+      .flags_o      (polar_flags),
+      .cfg_req_i    (polar_req),
+      .cfg_rsp_o    (polar_rsp),
+      .scrub_req_i  (polar_scrub_req),
+      .scrub_ready_o(polar_scrub_ready),
+      .scrub_rsp_o  (polar_scrub_rsp),
+      .init_done_o  (polar_init_done),
+      .sec_o        (polar_sec),
+      .ded_o        (polar_ded)
+  );
+
   // Record formatter
   logic beat_valid;
   beat_t beat;
@@ -516,39 +559,46 @@ module fsy_top
   logic late_frame;
 
   fsy_record_fmt u_record_fmt (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .now_i          (now_q),
-      .release_i      (release_pulse),
-      .ctl_i          (release_ctl),
-      .info_i         (release_info),
-      .seg_done_i     (seg_done[0]),
-      .seg_ctl_i      (seg_ctl[0]),
-      .seg_count_i    (seg_count),
-      .region_done_i  (list_done),
-      .region_ctl_i   (list_ctl),
-      .region_flags_i (region_flags),
-      .halo_valid_i   (halo_valid[EDGE_LOWER]),
-      .halo_ctl_i     (halo_ctl[EDGE_LOWER]),
-      .halo_i         (halo),
-      .link_done_i    (link_done),
-      .link_ctl_i     (link_ctl),
-      .link_flags_i   (link_flags),
-      .track_valid_i  (track_valid),
-      .track_index_i  (track_index),
-      .track_i        (track),
-      .track_ctl_i    (track_ctl),
-      .fit_done_i     (fit_done),
-      .fit_ctl_i      (fit_ctl),
-      .fit_flags_i    (fit_flags),
-      .beat_valid_o   (beat_valid),
-      .beat_o         (beat),
-      .summary_valid_o(summary_valid),
-      .summary_o      (summary),
-      .summary_frame_o(summary_frame),
-      .status_o       (status_beats),
-      .summary_slot_o (summary_slot),
-      .late_o         (late_frame)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .now_i              (now_q),
+      .release_i          (release_pulse),
+      .ctl_i              (release_ctl),
+      .info_i             (release_info),
+      .seg_done_i         (seg_done[0]),
+      .seg_ctl_i          (seg_ctl[0]),
+      .seg_count_i        (seg_count),
+      .region_done_i      (list_done),
+      .region_ctl_i       (list_ctl),
+      .region_flags_i     (region_flags),
+      .halo_valid_i       (halo_valid[EDGE_LOWER]),
+      .halo_ctl_i         (halo_ctl[EDGE_LOWER]),
+      .halo_i             (halo),
+      .link_done_i        (link_done),
+      .link_ctl_i         (link_ctl),
+      .link_flags_i       (link_flags),
+      .track_valid_i      (track_valid),
+      .track_index_i      (track_index),
+      .track_i            (track),
+      .track_ctl_i        (track_ctl),
+      .fit_done_i         (fit_done),
+      .fit_ctl_i          (fit_ctl),
+      .fit_flags_i        (fit_flags),
+      .polar_track_valid_i(polar_track_valid),
+      .polar_track_index_i(polar_track_index),
+      .polar_track_i      (polar_track),
+      .polar_track_ctl_i  (polar_track_ctl),
+      .polar_done_i       (polar_done),
+      .polar_ctl_i        (polar_ctl),
+      .polar_flags_i      (polar_flags),
+      .beat_valid_o       (beat_valid),
+      .beat_o             (beat),
+      .summary_valid_o    (summary_valid),
+      .summary_o          (summary),
+      .summary_frame_o    (summary_frame),
+      .status_o           (status_beats),
+      .summary_slot_o     (summary_slot),
+      .late_o             (late_frame)
   );
 
   // Output FIFO
@@ -593,20 +643,23 @@ module fsy_top
   log_entry_t scrub_log;
 
   fsy_scrubber u_scrubber (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .enable_i    (scrub_enable),
-      .interval_i  (scrub_interval),
-      .road_req_o  (road_scrub_req),
-      .road_ready_i(road_scrub_ready),
-      .road_rsp_i  (road_scrub_rsp),
-      .coef_req_o  (coef_scrub_req),
-      .coef_ready_i(coef_scrub_ready),
-      .coef_rsp_i  (coef_scrub_rsp),
-      .sec_o       (scrub_sec),
-      .ded_o       (scrub_ded),
-      .log_valid_o (scrub_log_valid),
-      .log_o       (scrub_log)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .enable_i     (scrub_enable),
+      .interval_i   (scrub_interval),
+      .road_req_o   (road_scrub_req),
+      .road_ready_i (road_scrub_ready),
+      .road_rsp_i   (road_scrub_rsp),
+      .coef_req_o   (coef_scrub_req),
+      .coef_ready_i (coef_scrub_ready),
+      .coef_rsp_i   (coef_scrub_rsp),
+      .polar_req_o  (polar_scrub_req),
+      .polar_ready_i(polar_scrub_ready),
+      .polar_rsp_i  (polar_scrub_rsp),
+      .sec_o        (scrub_sec),
+      .ded_o        (scrub_ded),
+      .log_valid_o  (scrub_log_valid),
+      .log_o        (scrub_log)
   );
 
   // Spy buffer
@@ -628,7 +681,7 @@ module fsy_top
   fsy_spy u_spy (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .tables_ready_i (road_init_done && coef_init_done),
+      .tables_ready_i (road_init_done && coef_init_done && polar_init_done),
       .arm_i          (spy_arm),
       .request_i      (spy_request),
       .trigger_i      (spy_trigger),
@@ -700,6 +753,8 @@ module fsy_top
     count_events.road_ded = road_ded;
     count_events.coef_sec = coef_sec;
     count_events.coef_ded = coef_ded;
+    count_events.polar_sec = polar_sec;
+    count_events.polar_ded = polar_ded;
     count_events.fifo_sec = fifo_sec;
     count_events.fifo_ded = fifo_ded;
     count_events.spy_sec = spy_sec;
@@ -778,11 +833,12 @@ module fsy_top
       .release_ctl_i    (release_ctl),
       .refine_done_i    (refine_done),
       .refine_ctl_i     (refine_ctl),
-      .fit_done_i       (fit_done),
-      .fit_ctl_i        (fit_ctl),
+      .polar_done_i     (polar_done),
+      .polar_ctl_i      (polar_ctl),
       .road_init_done_i (road_init_done),
       .coef_init_done_i (coef_init_done),
       .spy_init_done_i  (spy_init_done),
+      .polar_init_done_i(polar_init_done),
       .shift_req_o      (shift_req),
       .shift_rsp_i      (shift_rsp),
       .mask_req_o       (mask_req),
@@ -793,6 +849,8 @@ module fsy_top
       .coef_rsp_i       (coef_rsp),
       .spy_req_o        (spy_req),
       .spy_rsp_i        (spy_rsp),
+      .polar_req_o      (polar_req),
+      .polar_rsp_i      (polar_rsp),
       .count_events_i   (count_events),
       .summary_valid_i  (summary_valid),
       .summary_i        (summary),
@@ -858,6 +916,26 @@ module fsy_top
               !rst_n ##1 !rst_n |-> !share_lower_valid_o && !share_upper_valid_o, clk_i, 1'b1)
   `FSY_ASSERT(share_ignored_in_reset, !rst_n ##1 !rst_n |-> halo_valid == '0 && share_events == '0,
               clk_i, 1'b1)
+
+  // Every fitted frame leaves the refinement in order, a fixed time later
+  logic [SLOT_W-1:0] polar_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      polar_slot_q <= '0;
+    end else if (polar_done) begin
+      polar_slot_q <= polar_slot_q + 1'b1;
+    end
+  end
+
+  `FSY_ASSERT(polar_done_after_fit, fit_done |-> ##POLAR_DELAY polar_done, clk_i, rst_n)
+  `FSY_ASSERT(polar_done_of_fit, polar_done |-> $past(fit_done, POLAR_DELAY), clk_i, rst_n)
+  `FSY_ASSERT(polar_done_in_release_order, polar_done |-> polar_ctl.slot == polar_slot_q, clk_i,
+              rst_n)
+  `FSY_ASSERT(polar_track_after_fit, track_valid |-> ##POLAR_DELAY polar_track_valid, clk_i, rst_n)
+  `FSY_ASSERT(polar_track_of_fit, polar_track_valid |-> $past(track_valid, POLAR_DELAY), clk_i,
+              rst_n)
+  `FSY_ASSERT(polar_counts_one_word, !(polar_sec && polar_ded), clk_i, rst_n)
 
   // Port invariants
   `FSY_ASSERT(stream_stable, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
