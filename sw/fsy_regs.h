@@ -25,6 +25,9 @@
 #define FSY_CLASSES 1024u
 #define FSY_COEF_WORDS 11u
 #define FSY_SEG_CAP 8u
+#define FSY_POLAR_BINS 32u
+#define FSY_POLAR_WORDS (FSY_POLAR_BINS * FSY_POLAR_BINS)
+#define FSY_POLAR_BIN_WORDS 2u
 
 /* Register offsets */
 #define FSY_ID 0x000u
@@ -50,6 +53,7 @@
 #define FSY_DRIFT_CTRL 0x050u
 #define FSY_SHARE_CTRL 0x054u
 #define FSY_WINDOW_CTRL 0x058u
+#define FSY_POLAR_CTRL 0x05Cu
 
 /* Register values */
 #define FSY_ID_VALUE 0x46535954u
@@ -107,6 +111,10 @@
 #define FSY_WINDOW_CTRL_PHI_TOL_SHIFT 8u
 #define FSY_WINDOW_CTRL_PHI_TOL_MASK 0x00000300u
 #define FSY_WINDOW_CTRL_RESET 0u
+
+/* POLAR_CTRL: taken by each frame at its release */
+#define FSY_POLAR_CTRL_EN (1u << 0)
+#define FSY_POLAR_CTRL_RESET 0u
 
 /* SL_MIN: superlayer s in bits 3s+2 to 3s, 4 to 6 */
 #define FSY_SL_MIN_SHIFT(s) (3u * (s))
@@ -184,7 +192,9 @@
 #define FSY_SUMMARY_HALO_LOWER_MASK 0x00001800u
 #define FSY_SUMMARY_HALO_UPPER_SHIFT 13u
 #define FSY_SUMMARY_HALO_UPPER_MASK 0x00006000u
-#define FSY_SUMMARY_ALL 0x00007FFFu
+#define FSY_SUMMARY_POLAR_SEC (1u << 15)
+#define FSY_SUMMARY_POLAR_DED (1u << 16)
+#define FSY_SUMMARY_ALL 0x0001FFFFu
 
 /* Halo causes in the summary and the spy halo rows */
 #define FSY_HALO_NONE 0u
@@ -200,12 +210,13 @@
 #define FSY_LOG_HEAD1_VALID (1u << 31)
 #define FSY_LOG_HEAD1_KIND_SHIFT 28u
 #define FSY_LOG_HEAD1_KIND_MASK 0x70000000u
-#define FSY_LOG_HEAD1_SUMMARY_MASK 0x00007FFFu
+#define FSY_LOG_HEAD1_SUMMARY_MASK 0x0001FFFFu
 #define FSY_LOG_KIND_FRAME 0u
 #define FSY_LOG_KIND_SCRUB_ROAD 1u
 #define FSY_LOG_KIND_SCRUB_COEF 2u
 #define FSY_LOG_KIND_FIFO 3u
 #define FSY_LOG_KIND_SPY 4u
+#define FSY_LOG_KIND_SCRUB_POLAR 5u
 #define FSY_LOG_SCRUB_SINGLE (1u << 0)
 #define FSY_LOG_SCRUB_DOUBLE (1u << 1)
 #define FSY_LOG_SCRUB_RAM_SHIFT 16u
@@ -250,7 +261,9 @@
 #define FSY_CNT_UNION_FRAMES 21u
 #define FSY_CNT_UNION_MISSES 22u
 #define FSY_CNT_REPEATS 23u
-#define FSY_SECTOR_COUNTERS 24u
+#define FSY_CNT_POLAR_SEC 24u
+#define FSY_CNT_POLAR_DED 25u
+#define FSY_SECTOR_COUNTERS 26u
 
 /* Share counters: receive port e (0 lower, 1 upper), counter k */
 #define FSY_EDGE_LOWER 0u
@@ -282,6 +295,9 @@
   (0x20000u + 0x8000u * (bank) + 4u * (64u * (position) + 8u * (bin) + (entry)))
 #define FSY_ROAD_MODE_WORD(bank) (0x30000u + 4u * (bank))
 #define FSY_COEF_WORD(bank, class_id, j) (0x40000u + 0x10000u * (bank) + 0x40u * (class_id) + 4u * (j))
+#define FSY_POLAR_WORD(bank, polar_bin, azimuth_bin) \
+  (0x60000u + 0x1000u * (bank) + 4u * (32u * (polar_bin) + (azimuth_bin)))
+#define FSY_POLAR_BIN_WORD(bank, j) (0x62000u + 0x10u * (bank) + 4u * (j))
 
 /* Road entry */
 #define FSY_ROAD_VALID (1u << 0)
@@ -303,6 +319,22 @@
 /* Coefficient word j: coefficient 2j in bits 15:0, 2j+1 in bits 31:16 */
 #define FSY_COEF_LOW_MASK 0x0000FFFFu
 #define FSY_COEF_HIGH_SHIFT 16u
+
+/* Refinement table word: V in bits 15:0, S in bits 31:16, both signed */
+#define FSY_POLAR_VALUE_MASK 0x0000FFFFu
+#define FSY_POLAR_SLOPE_SHIFT 16u
+#define FSY_POLAR_SLOPE_MASK 0xFFFF0000u
+
+/* Refinement bin words, written and swapped with the table: word 0 the bases, word 1 the shifts */
+#define FSY_POLAR_BASES 0u
+#define FSY_POLAR_POLAR_BASE_MASK 0x0000FFFFu
+#define FSY_POLAR_AZIMUTH_BASE_SHIFT 16u
+#define FSY_POLAR_AZIMUTH_BASE_MASK 0xFFFF0000u
+#define FSY_POLAR_SHIFTS 1u
+#define FSY_POLAR_POLAR_SHIFT_MASK 0x0000000Fu
+#define FSY_POLAR_AZIMUTH_SHIFT_SHIFT 4u
+#define FSY_POLAR_AZIMUTH_SHIFT_MASK 0x000000F0u
+#define FSY_POLAR_SHIFT_HIGH 15u
 
 /* Spy windows, read only, zero while nothing is frozen */
 #define FSY_SPY_HIT_WORD(row, lane, half) (0x80000u + 0x40u * (row) + 8u * (lane) + 4u * (half))
