@@ -120,6 +120,7 @@ MUTANT_UNITS = \
 	linker:linker:rtl/fsy_road_linker.sv,rtl/fsy_link_marks.sv \
 	table_store:linker:rtl/fsy_table_store.sv,rtl/fsy_road_store.sv \
 	fitter:test_tracks:rtl/fsy_track_fitter.sv,rtl/fsy_coef_store.sv \
+	polar:test_polar:rtl/fsy_polar_refine.sv \
 	record_fmt:test_frames:rtl/fsy_record_fmt.sv \
 	out_fifo:fifo:rtl/fsy_out_fifo.sv,rtl/fsy_gap_queue.sv \
 	fifo_store:fifo:rtl/fsy_fifo_store.sv \
@@ -237,8 +238,8 @@ EQUIV_BOXES ?=
 # design.
 EQUIV_UNITS ?= fsy_reset_sync fsy_lane_rx fsy_aligner fsy_hit_window fsy_wire_mask fsy_noise_filter \
 	fsy_shift_table fsy_seg_finder fsy_suppressor fsy_region_pairer fsy_compactor \
-	fsy_drift_refine fsy_road_linker fsy_track_fitter fsy_record_fmt fsy_out_fifo fsy_scrubber \
-	fsy_spy fsy_axil_slave fsy_regs fsy_share_tx fsy_share_rx
+	fsy_drift_refine fsy_road_linker fsy_track_fitter fsy_polar_refine fsy_record_fmt fsy_out_fifo \
+	fsy_scrubber fsy_spy fsy_axil_slave fsy_regs fsy_share_tx fsy_share_rx
 EQUIV_VARIANTS ?= $(foreach lane,1 2 3 4 5,fsy_lane_rx:LANE=$(lane)) \
 	$(foreach superlayer,1 2 3 4 5,fsy_suppressor:SUPERLAYER=$(superlayer)) \
 	$(foreach region,1 2,fsy_region_pairer:REGION=$(region)) fsy_share_rx:EDGE=1
@@ -320,7 +321,7 @@ gatelevel:
 PNR_UNITS ?= fsy_lane_rx fsy_out_fifo fsy_track_fitter fsy_axil_slave fsy_scrubber \
 	fsy_shift_table fsy_spy fsy_seg_finder fsy_suppressor fsy_drift_refine fsy_road_linker \
 	fsy_regs fsy_record_fmt fsy_compactor fsy_aligner fsy_noise_filter fsy_region_pairer \
-	fsy_wire_mask fsy_share_tx fsy_share_rx fsy_hit_window
+	fsy_wire_mask fsy_share_tx fsy_share_rx fsy_hit_window fsy_polar_refine
 PNR_UNIT ?=
 PNR_CORES ?= 4
 # The whole build is laid out like a unit (PNR_UNIT=fsy_top), but its routed
