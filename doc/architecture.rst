@@ -10,7 +10,8 @@ interface specification. This guide describes the units, what passes between the
 .. code-block:: text
 
    lanes x6 -> lane_rx x6 -> aligner -> hit_window -> wire_mask -> noise_filter -> seg_finder x6
-     -> suppressor x6 -> region_pairer x3 -> compactor -> road_linker -> track_fitter -> record_fmt -> out_fifo -> AXI4-Stream
+     -> suppressor x6 -> region_pairer x3 -> compactor -> road_linker -> track_fitter -> polar_refine
+     -> record_fmt -> out_fifo -> AXI4-Stream
                    aligner entry lists -> drift_refine (beside the linker) -> corrections to the fitter
    AXI-Lite -> regs (config bus, counters, swaps, interrupt) + err_mgr (log, scrubber) + spy
 
@@ -18,6 +19,11 @@ Lane frames may carry time beats with drift-time entries. The aligner hands each
 lists to the refinement unit, which gives every kept region segment's two superlayer segments a correction
 in 1/16 cell while the linker reads its roads. The fitter reads those corrections beside each track's class
 row, and the linker holds a frame's first match until the frame's corrections are complete.
+
+The polar-angle refinement sits between the fitter and the formatter. It passes every track and every
+fitter done exactly ``POLAR_DELAY`` cycles later, with the refined polar code and the frame's refinement
+flags. The formatter takes its track beats and the trailer from the refinement unit and its launch time
+and track count from the fitter, so the refinement runs while the status beats leave.
 
 Frame flow
 ----------
@@ -512,10 +518,19 @@ Registers, error manager and spy
 the registers, counters, interrupt and swap control, and forwards window accesses on the config bus (one
 ``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is not writable before they
 reach the target. The window mode words of the road banks go to the road target, under the roads' rule
-for writable banks. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks both stores, and
-``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The spy writes both halos of a
+for writable banks. The refinement table and its bin words go to the refinement unit (``CFG_POLAR``) under
+the same rule, because they belong to the table bank pair. The table swap completes at the refinement unit's
+done rather than the fitter's, so a table write that waited for the swap never reaches a track of a frame on
+the old bank. ``STATUS.INIT_DONE`` waits for the road, coefficient, refinement and spy initializers.
+``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks the road, coefficient and refinement
+table stores, and ``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The spy writes both halos of a
 captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the frame's status row, so the
 halo rows carry SECDED like every other spy word.
+
+The scrubber keeps a walk of its own for each store and sends a store its next read only after the last
+result of that store has been logged. Results of several stores that arrive together go to the log and to
+SCRUB_SEC and SCRUB_DED one a cycle, roads first, then coefficients, then the refinement table, so the log
+never receives two scrub entries in one cycle.
 
 The spy judges ``CTRL.SPY_ARM``, ``CTRL.SPY_REQUEST`` and SPY_TRIGGER at the aligner's ``close_o``, after
 the same delay that the aligner gives the registers, and hands them to a frame at ``handover_o``. The next
