@@ -321,20 +321,20 @@
 #define FSY_COEF_HIGH_SHIFT 16u
 
 /* Refinement table word: V in bits 15:0, S in bits 31:16, both signed */
-#define FSY_POLAR_VALUE_MASK 0x0000FFFFu
-#define FSY_POLAR_SLOPE_SHIFT 16u
-#define FSY_POLAR_SLOPE_MASK 0xFFFF0000u
+#define FSY_POLAR_V_MASK 0x0000FFFFu
+#define FSY_POLAR_S_SHIFT 16u
+#define FSY_POLAR_S_MASK 0xFFFF0000u
 
-/* Refinement bin words, written and swapped with the table: word 0 the bases, word 1 the shifts */
-#define FSY_POLAR_BASES 0u
-#define FSY_POLAR_POLAR_BASE_MASK 0x0000FFFFu
-#define FSY_POLAR_AZIMUTH_BASE_SHIFT 16u
-#define FSY_POLAR_AZIMUTH_BASE_MASK 0xFFFF0000u
-#define FSY_POLAR_SHIFTS 1u
-#define FSY_POLAR_POLAR_SHIFT_MASK 0x0000000Fu
-#define FSY_POLAR_AZIMUTH_SHIFT_SHIFT 4u
-#define FSY_POLAR_AZIMUTH_SHIFT_MASK 0x000000F0u
-#define FSY_POLAR_SHIFT_HIGH 15u
+/* Refinement bin words of a bank, written and swapped with its table */
+#define FSY_BINS_BASES 0u
+#define FSY_BINS_POLAR_BASE_MASK 0x0000FFFFu
+#define FSY_BINS_AZIMUTH_BASE_SHIFT 16u
+#define FSY_BINS_AZIMUTH_BASE_MASK 0xFFFF0000u
+#define FSY_BINS_SHIFTS 1u
+#define FSY_BINS_POLAR_SHIFT_MASK 0x0000000Fu
+#define FSY_BINS_AZIMUTH_SHIFT_SHIFT 4u
+#define FSY_BINS_AZIMUTH_SHIFT_MASK 0x000000F0u
+#define FSY_BINS_SHIFT_HIGH 15u
 
 /* Spy windows, read only, zero while nothing is frozen */
 #define FSY_SPY_HIT_WORD(row, lane, half) (0x80000u + 0x40u * (row) + 8u * (lane) + 4u * (half))
