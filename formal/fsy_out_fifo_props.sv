@@ -79,7 +79,8 @@ module fsy_out_fifo_props
     started_q <= 1'b1;
   end
 
-  // Packets as the formatter sends them, with frame numbers that run on
+  // Packets as the formatter sends them (two status beats, the tracks and the trailer), with frame
+  // numbers that run on
   logic in_packet_q;
   logic [PACKET_W-1:0] index_q;
   logic known_q;
@@ -127,9 +128,10 @@ module fsy_out_fifo_props
         end
       end else if (index_q == PACKET_W'(1)) begin
         assume (beat_i.user.kind == REC_STATUS);
+        assume (!beat_i.last);
         assume (beat_i.data == '0);
       end else begin
-        assume (beat_i.user.kind == REC_TRACK);
+        assume (beat_i.user.kind == (beat_i.last ? REC_STATUS : REC_TRACK));
         assume (beat_i.data == '0);
         assume (index_q < PACKET_W'(MAX_PACKET_BEATS - 1) || beat_i.last);
       end

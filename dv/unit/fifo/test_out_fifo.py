@@ -21,7 +21,10 @@ from cocotb.triggers import FallingEdge, Timer
 FRAMES = 64
 GAPS = 2 * FRAMES
 QUEUE = 4
-BEATS = FRAMES * 20
+TRACK_CAP = 16
+PACKET_MAX = 2 + TRACK_CAP + 1
+PLACES_PER_FRAME = PACKET_MAX + GAPS // FRAMES
+BEATS = FRAMES * PLACES_PER_FRAME
 BUILDS = ["large", "small"]
 MASK32 = (1 << 32) - 1
 
@@ -63,11 +66,12 @@ class Beat:
 
 
 def frame_packet(number, tracks, rng):
+    """Two status beats, the track beats and the trailer, which alone has TLAST."""
     beats = [Beat((rng.getrandbits(32) << 32) | (number & MASK32), STATUS, False)]
-    beats.append(Beat(rng.getrandbits(61), STATUS, tracks == 0))
-    for index in range(tracks):
-        beats.append(Beat(rng.getrandbits(63), TRACK, index == tracks - 1))
-    beats[-1].role = "frame"
+    beats.append(Beat(rng.getrandbits(61), STATUS, False))
+    for _ in range(tracks):
+        beats.append(Beat(rng.getrandbits(63), TRACK, False))
+    beats.append(Beat(rng.getrandbits(2), STATUS, True, role="frame"))
     return beats
 
 
@@ -93,7 +97,7 @@ class FifoModel:
         self.merges = 0
 
     def place(self, beat):
-        beat.address = self.placed % (self.frames_max * 20)
+        beat.address = self.placed % (self.frames_max * PLACES_PER_FRAME)
         self.placed += 1
         self.expected.append(beat)
 
@@ -401,6 +405,53 @@ async def test_restart_and_overflow(dut):
         bench.ready_rate = rng.choice([0.05, 0.3, 0.8, 1.0])
         dut._log.info(f"block {block}: ready {'low' if bench.ready_hold is False else bench.ready_rate}")
         await bench.run_until_sent()
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_full_store(dut):
+    """64 full packets and 128 gap records fill every store place, then leave in order."""
+    bench = Bench(dut, seed=18)
+    await bench.reset()
+    bench.ready_hold = False
+    rng = bench.rng
+    number = 0x2000
+    packets = []
+    # Every other frame number missing, so each full packet has its input-loss record
+    for _ in range(FRAMES):
+        packets.append(gap_packet(number, number))
+        packets.append(frame_packet(number + 1, TRACK_CAP, rng))
+        number += 2
+    # Dropped frames each closed by an input-loss record fill the remaining gap places
+    for _ in range((GAPS - FRAMES) // 2):
+        packets.append(frame_packet(number, 1, rng))
+        packets.append(gap_packet(number + 1, number + 1))
+        number += 2
+    bench.send(packets, idle=(0, 1))
+    await bench.run_until_sent()
+    for _ in range(20):
+        await bench.tick()
+    placed = bench.model.placed
+    dut._log.info(f"{bench.model.frames} frame packets and {bench.model.gaps} gap records in "
+                  f"{placed} of {BEATS} places, {bench.model.drops} dropped")
+    assert bench.model.frames == FRAMES and bench.model.gaps == GAPS
+    assert placed == BEATS, f"{placed} beats placed"
+    assert int(dut.frames_o.value) == FRAMES
+    # Records formed now wait in the queue and merge, and frames are dropped
+    more = []
+    for _ in range(QUEUE + 2):
+        more.append(frame_packet(number, 2, rng))
+        more.append(gap_packet(number + 1, number + 1))
+        number += 2
+    bench.send(more, idle=(0, 1))
+    await bench.run_until_sent()
+    assert bench.model.merges > 0
+    bench.ready_hold = None
+    bench.ready_rate = 0.8
+    tail, _ = stream(rng, 30, first=number, gap_rate=0.2)
+    bench.send(tail, idle=(0, 4))
+    await bench.run_until_sent()
     await bench.drain()
     bench.finish()
 
