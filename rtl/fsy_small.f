@@ -38,6 +38,7 @@ rtl/fsy_bank_swap.sv
 rtl/fsy_regs.sv
 rtl/fsy_scrubber.sv
 rtl/fsy_spy.sv
+rtl/fsy_polar_store.sv
 rtl/fsy_polar_refine.sv
 rtl/fsy_record_fmt.sv
 rtl/fsy_gap_queue.sv
