@@ -43,6 +43,15 @@ module fsy_record_fmt
     input frame_ctl_t fit_ctl_i,
     input fit_flags_t fit_flags_i,
 
+    // Refinement
+    input logic                                 polar_track_valid_i,
+    input logic         [$clog2(TRACK_CAP)-1:0] polar_track_index_i,
+    input track_t                               polar_track_i,
+    input frame_ctl_t                           polar_track_ctl_i,
+    input logic                                 polar_done_i,
+    input frame_ctl_t                           polar_ctl_i,
+    input polar_flags_t                         polar_flags_i,
+
     // Output FIFO
     output logic  beat_valid_o,
     output beat_t beat_o,
@@ -64,6 +73,12 @@ module fsy_record_fmt
   localparam int unsigned LAUNCH_DELAY = 2;
   localparam int unsigned LAUNCH_OFFSET = LATENCY - STAMP_OFFSET - FIFO_DELAY - LAUNCH_DELAY + 1;
 
+  // The refinement gives each track and its done POLAR_DELAY cycles after the fitter. Beat i of a
+  // packet is formed i + 1 cycles after the launch, and the last track can come with the fitter's
+  // done, so a launch no earlier than POLAR_DELAY + POLAR_LEAD - total cycles after that done has
+  // every refined track written before its beat and the refinement's done before the trailer.
+  localparam int unsigned POLAR_LEAD = 2;
+
   localparam int unsigned TRACK_COUNT_W = 5;
   localparam int unsigned INDEX_W = 5;
 
@@ -73,6 +88,7 @@ module fsy_record_fmt
     logic mask_bank;
     logic table_bank;
     logic track_on;
+    logic polar_on;
     logic union_formed;
     logic [SUPERLAYERS-1:0][6:0] sl_count;
     logic [EDGES-1:0] halo_complete;
@@ -88,7 +104,12 @@ module fsy_record_fmt
   logic [SLOTS-1:0] ready_q;
   logic [SLOTS-1:0] halo_seen_q;
   logic [SLOTS-1:0][TIME_W-1:0] launch_q;
+  logic [SLOTS-1:0][TIME_W-1:0] polar_time_q;
   track_t [SLOTS-1:0][TRACK_CAP-1:0] tracks_q;
+  polar_flags_t [SLOTS-1:0] polar_flags_q;
+  logic [SLOTS-1:0] open_q;
+  logic [SLOTS-1:0] polar_seen_q;
+  logic [SLOTS-1:0][TRACK_COUNT_W-1:0] polar_count_q;
   logic [SLOT_W-1:0] head_q;
   logic [SLOT_W-1:0] tail_q;
   logic launch;
@@ -100,9 +121,12 @@ module fsy_record_fmt
   logic [INDEX_W-1:0] index_q;
   logic [INDEX_W-1:0] total_q;
   logic gap_q;
-  logic [TRACK_COUNT_W-1:0] track_count_q;
   gap_record_t gap_record_q;
   logic [STATUS_BEATS-1:0][BEAT_BITS-1:0] status_q;
+  summary_t summary_q;
+  logic tracking_q;
+  logic polar_on_q;
+  logic trailer;
 
   // Track count of a completing frame, with a track of the same cycle
   logic [TRACK_COUNT_W-1:0] fit_tracks;
@@ -113,7 +137,7 @@ module fsy_record_fmt
   assign fit_tracks = track_valid_i && track_ctl_i.slot == fit_ctl_i.slot ?
       TRACK_COUNT_W'(track_index_i) + 1'b1 : fit_context.tracks;
   assign fit_total = INDEX_W'(STATUS_BEATS) + INDEX_W'(fit_context.info.gap_valid) +
-      (fit_context.track_on ? fit_tracks : '0);
+      (fit_context.track_on ? fit_tracks : '0) + INDEX_W'(TRAILER_BEATS);
 
   // Frame context
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -121,16 +145,25 @@ module fsy_record_fmt
       valid_q <= '0;
       ready_q <= '0;
       halo_seen_q <= '0;
+      open_q <= '0;
+      polar_seen_q <= '0;
+      polar_count_q <= '0;
       tail_q <= '0;
     end else begin
       if (launch) begin
         valid_q[head_q] <= 1'b0;
         ready_q[head_q] <= 1'b0;
       end
+      if (active_q && trailer) begin
+        open_q[slot_q] <= 1'b0;
+      end
       if (release_i) begin
         valid_q[ctl_i.slot] <= 1'b1;
         ready_q[ctl_i.slot] <= 1'b0;
         halo_seen_q[ctl_i.slot] <= 1'b0;
+        open_q[ctl_i.slot] <= 1'b1;
+        polar_seen_q[ctl_i.slot] <= 1'b0;
+        polar_count_q[ctl_i.slot] <= '0;
         tail_q <= ctl_i.slot + 1'b1;
       end
       if (halo_valid_i) begin
@@ -138,6 +171,12 @@ module fsy_record_fmt
       end
       if (fit_done_i) begin
         ready_q[fit_ctl_i.slot] <= 1'b1;
+      end
+      if (polar_track_valid_i) begin
+        polar_count_q[polar_track_ctl_i.slot] <= TRACK_COUNT_W'(polar_track_index_i) + 1'b1;
+      end
+      if (polar_done_i) begin
+        polar_seen_q[polar_ctl_i.slot] <= 1'b1;
       end
     end
   end
@@ -148,6 +187,7 @@ module fsy_record_fmt
       context_q[ctl_i.slot].mask_bank <= ctl_i.mask_bank;
       context_q[ctl_i.slot].table_bank <= ctl_i.table_bank;
       context_q[ctl_i.slot].track_on <= ctl_i.cfg.track_on;
+      context_q[ctl_i.slot].polar_on <= ctl_i.cfg.polar_on;
       context_q[ctl_i.slot].tracks <= '0;
       context_q[ctl_i.slot].halo_complete <= '0;
       context_q[ctl_i.slot].halo_cause <= '{default: HALO_NONE};
@@ -169,7 +209,6 @@ module fsy_record_fmt
       context_q[link_ctl_i.slot].link <= link_flags_i;
     end
     if (track_valid_i) begin
-      tracks_q[track_ctl_i.slot][track_index_i] <= track_i;
       context_q[track_ctl_i.slot].tracks <= TRACK_COUNT_W'(track_index_i) + 1'b1;
     end
     if (fit_done_i) begin
@@ -177,20 +216,35 @@ module fsy_record_fmt
       context_q[fit_ctl_i.slot].tracks <= fit_tracks;
       launch_q[fit_ctl_i.slot] <= fit_context.info.anchor + TIME_W'(LAUNCH_OFFSET) -
           TIME_W'(fit_total);
+      polar_time_q[fit_ctl_i.slot] <= now_i + TIME_W'(POLAR_DELAY + POLAR_LEAD) -
+          TIME_W'(fit_total);
     end
   end
 
-  // Launch the oldest frame at its time, or as soon as it and the output are ready once late
+  // Refined tracks and flags
+  always_ff @(posedge clk_i) begin
+    if (polar_track_valid_i) begin
+      tracks_q[polar_track_ctl_i.slot][polar_track_index_i] <= polar_track_i;
+    end
+    if (polar_done_i) begin
+      polar_flags_q[polar_ctl_i.slot] <= polar_flags_i;
+    end
+  end
+
+  // Launch the oldest frame at its time, or as soon as it and the output are ready once late. The
+  // refinement's bound holds back only a frame that is late by its anchor time already.
   context_t head;
   logic [TIME_W-1:0] wait_time;
+  logic [TIME_W-1:0] polar_wait;
   logic head_ready;
   logic emitter_free;
 
   assign head = context_q[head_q];
   assign head_ready = valid_q[head_q] && ready_q[head_q];
   assign wait_time = now_i - launch_q[head_q];
-  assign emitter_free = !active_q || index_q == total_q - 1'b1;
-  assign launch = head_ready && !wait_time[TIME_W-1] && emitter_free;
+  assign polar_wait = now_i - polar_time_q[head_q];
+  assign emitter_free = !active_q || trailer;
+  assign launch = head_ready && !wait_time[TIME_W-1] && !polar_wait[TIME_W-1] && emitter_free;
   assign late = wait_time != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,6 +294,8 @@ module fsy_record_fmt
       };
 
   assign summary = '{
+          polar_ded: 1'b0,
+          polar_sec: 1'b0,
           halo: head.halo_cause,
           late: late,
           coef_ded: status0.coef_ded,
@@ -254,26 +310,6 @@ module fsy_record_fmt
           lane_error: lane_error
       };
 
-  // Summary per launched frame
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      summary_valid_o <= 1'b0;
-      late_o <= 1'b0;
-    end else begin
-      summary_valid_o <= launch;
-      late_o <= launch && late;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (launch) begin
-      summary_o <= summary;
-      summary_frame_o <= head.info.frame;
-      status_o <= {status1, status0};
-      summary_slot_o <= head_q;
-    end
-  end
-
   // Emitter
   logic [TRACK_COUNT_W-1:0] head_tracks;
 
@@ -287,7 +323,7 @@ module fsy_record_fmt
       active_q <= 1'b1;
       index_q  <= '0;
     end else if (active_q) begin
-      active_q <= index_q != total_q - 1'b1;
+      active_q <= !trailer;
       index_q  <= index_q + 1'b1;
     end
   end
@@ -296,20 +332,32 @@ module fsy_record_fmt
     if (launch) begin
       slot_q <= head_q;
       gap_q <= head.info.gap_valid;
-      total_q <= INDEX_W'(STATUS_BEATS) + INDEX_W'(head.info.gap_valid) + head_tracks;
-      track_count_q <= head_tracks;
+      total_q <= INDEX_W'(STATUS_BEATS) + INDEX_W'(head.info.gap_valid) + head_tracks +
+          INDEX_W'(TRAILER_BEATS);
       gap_record_q <= '{first: head.info.gap_first, last: head.info.gap_last};
       status_q <= {status1, status0};
+      summary_q <= summary;
+      tracking_q <= tracking;
+      polar_on_q <= head.polar_on;
     end
   end
 
   // Form the beat of this cycle
   logic [INDEX_W-1:0] position;
   logic [INDEX_W-1:0] track_number;
+  polar_flags_t polar_flags;
+  trailer_t trailer_record;
   beat_t beat;
 
   assign position = index_q - INDEX_W'(gap_q);
   assign track_number = position - INDEX_W'(STATUS_BEATS);
+  assign trailer = index_q == total_q - 1'b1;
+  assign polar_flags = tracking_q ? polar_flags_q[slot_q] : '0;
+  assign trailer_record = '{
+          reserved: '0,
+          polar_ded: polar_flags.polar_ded,
+          polar_on: polar_on_q
+      };
 
   always_comb begin
     if (gap_q && index_q == '0) begin
@@ -320,13 +368,19 @@ module fsy_record_fmt
       };
     end else if (position < INDEX_W'(STATUS_BEATS)) begin
       beat = '{
-          last: position == INDEX_W'(STATUS_BEATS - 1) && track_count_q == '0,
+          last: 1'b0,
           user: '{ecc_error: 1'b0, merged: 1'b0, kind: REC_STATUS},
           data: status_q[position[0]]
       };
+    end else if (trailer) begin
+      beat = '{
+          last: 1'b1,
+          user: '{ecc_error: 1'b0, merged: 1'b0, kind: REC_STATUS},
+          data: trailer_record
+      };
     end else begin
       beat = '{
-          last: index_q == total_q - 1'b1,
+          last: 1'b0,
           user: '{ecc_error: 1'b0, merged: 1'b0, kind: REC_TRACK},
           data: track_record_t'(tracks_q[slot_q][track_number[3:0]])
       };
@@ -347,6 +401,34 @@ module fsy_record_fmt
     end
   end
 
+  // Give the summary with the trailer beat, and count a late frame at its launch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      summary_valid_o <= 1'b0;
+      late_o <= 1'b0;
+    end else begin
+      summary_valid_o <= active_q && trailer;
+      late_o <= launch && late;
+    end
+  end
+
+  summary_t frame_summary;
+
+  always_comb begin
+    frame_summary = summary_q;
+    frame_summary.polar_sec = polar_flags.polar_sec;
+    frame_summary.polar_ded = polar_flags.polar_ded;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (active_q && trailer) begin
+      summary_o <= frame_summary;
+      summary_frame_o <= status_q[0][FRAME_W-1:0];
+      status_o <= status_q;
+      summary_slot_o <= slot_q;
+    end
+  end
+
   // Only the slot of a unit's control is used here, and the union flag of the segments'
   logic unused_ctl;
 
@@ -358,14 +440,17 @@ module fsy_record_fmt
           region_ctl_i,
           link_ctl_i,
           track_ctl_i,
+          track_i,
           fit_ctl_i,
           fit_context,
+          polar_track_ctl_i,
+          polar_ctl_i,
           track_number[INDEX_W-1]
       };
 
   // Slots follow the release order
   `FSY_ASSERT(ReleaseOrder, release_i |-> ctl_i.slot == tail_q, clk_i, rst_ni)
-  `FSY_ASSERT(ReleaseFree, release_i |-> !valid_q[ctl_i.slot], clk_i, rst_ni)
+  `FSY_ASSERT(ReleaseFree, release_i |-> !open_q[ctl_i.slot], clk_i, rst_ni)
   `FSY_ASSERT(HaloFrame, halo_valid_i |-> valid_q[halo_ctl_i.slot] && !ready_q[halo_ctl_i.slot],
               clk_i, rst_ni)
   `FSY_ASSERT(TrackFrame, track_valid_i |-> valid_q[track_ctl_i.slot], clk_i, rst_ni)
@@ -373,9 +458,43 @@ module fsy_record_fmt
               rst_ni)
   `FSY_ASSERT(HaloBeforeFit, fit_done_i |-> halo_seen_q[fit_ctl_i.slot], clk_i, rst_ni)
   `FSY_ASSERT_NEVER(ReleaseLaunch, release_i && launch && ctl_i.slot == head_q, clk_i, rst_ni)
+  `FSY_ASSERT(OpenWhileValid, (valid_q & ~open_q) == '0, clk_i, rst_ni)
+
+  // Refined tracks come in order, each frame's count matches the fitter's, and one done a frame
+  logic [SLOT_W-1:0] polar_track_slot;
+  logic [SLOT_W-1:0] polar_done_slot;
+  logic [TRACK_COUNT_W-1:0] polar_done_tracks;
+  logic polar_track_expected;
+  logic polar_done_expected;
+  logic track_beat;
+
+  assign polar_track_slot = polar_track_ctl_i.slot;
+  assign polar_done_slot = polar_ctl_i.slot;
+  assign polar_track_expected = open_q[polar_track_slot] && !polar_seen_q[polar_track_slot] &&
+      TRACK_COUNT_W'(polar_track_index_i) == polar_count_q[polar_track_slot];
+  assign polar_done_expected = open_q[polar_done_slot] && !polar_seen_q[polar_done_slot] &&
+      (ready_q[polar_done_slot] || !valid_q[polar_done_slot]);
+  assign polar_done_tracks = polar_track_valid_i && polar_track_slot == polar_done_slot ?
+      TRACK_COUNT_W'(polar_track_index_i) + 1'b1 : polar_count_q[polar_done_slot];
+  assign track_beat = active_q && !(gap_q && index_q == '0) &&
+      position >= INDEX_W'(STATUS_BEATS) && !trailer;
+
+  `FSY_ASSERT(PolarTrackFrame, polar_track_valid_i |-> polar_track_expected, clk_i, rst_ni)
+  `FSY_ASSERT(PolarDoneFrame, polar_done_i |-> polar_done_expected, clk_i, rst_ni)
+  `FSY_ASSERT(PolarTrackCount,
+              polar_done_i |-> polar_done_tracks == context_q[polar_done_slot].tracks, clk_i,
+              rst_ni)
+
+  // A beat reads its refined track, and the trailer the frame's flags, only once written
+  `FSY_ASSERT(TrackRefined, track_beat |-> track_number < polar_count_q[slot_q], clk_i, rst_ni)
+  `FSY_ASSERT(PolarBeforeTrailer, active_q && trailer |-> polar_seen_q[slot_q], clk_i, rst_ni)
+  `FSY_COVER(PolarBound, head_ready && !wait_time[TIME_W-1] && polar_wait[TIME_W-1], clk_i, rst_ni)
 
   // Packets leave in one piece
   `FSY_ASSERT(PacketLength, active_q |-> total_q <= INDEX_W'(MAX_PACKET_BEATS + 1), clk_i, rst_ni)
+  `FSY_ASSERT(SummaryAtTrailer,
+              summary_valid_o |-> beat_valid_o && beat_o.last && beat_o.user.kind == REC_STATUS,
+              clk_i, rst_ni)
   `FSY_ASSERT(LaunchFree, launch |-> emitter_free, clk_i, rst_ni)
   `FSY_COVER(OnTime, launch && !late, clk_i, rst_ni)
   `FSY_COVER(LateLaunch, launch && late, clk_i, rst_ni)

@@ -98,7 +98,7 @@ module fsy_spy
   localparam int unsigned LARGER_ROWS = HIT_ROWS > SEG_ROWS ? HIT_ROWS : SEG_ROWS;
   localparam int unsigned INIT_ROWS = LARGER_ROWS > ENTRY_ROWS ? LARGER_ROWS : ENTRY_ROWS;
   localparam int unsigned INIT_W = $clog2(INIT_ROWS + 1);
-  localparam logic [15:0] LOG_DOUBLE = 16'h0002;
+  localparam logic [SUMMARY_W-1:0] LOG_DOUBLE = SUMMARY_W'(2);
   localparam int unsigned COMMAND_DELAY = 4;
 
   typedef enum logic [1:0] {
@@ -363,6 +363,24 @@ module fsy_spy
       if (wake) begin
         armed_q  <= 1'b1;
         frozen_q <= 1'b0;
+      end
+    end
+  end
+
+  // Track the frames released and not yet judged. A frame's summary comes at most 153 cycles after
+  // its release and its slot's next release at least 192 cycles after, so the marks and the copies
+  // of a slot are still its frame's when the frame is judged.
+  logic [SLOTS-1:0] unjudged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unjudged_q <= '0;
+    end else begin
+      if (summary_valid_i) begin
+        unjudged_q[summary_slot_i] <= 1'b0;
+      end
+      if (release_i) begin
+        unjudged_q[release_ctl_i.slot] <= 1'b1;
       end
     end
   end
@@ -843,6 +861,8 @@ module fsy_spy
                     frozen_q && list_burst_q && list_slot_q == frozen_slot_q, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(FrozenHaloOverwritten,
                     frozen_q && halo_pending_q && halo_slot_q == frozen_slot_q, clk_i, rst_ni)
+  `FSY_ASSERT(SlotJudged, release_i |-> !unjudged_q[release_ctl_i.slot], clk_i, rst_ni)
+  `FSY_ASSERT(SummaryReleased, summary_valid_i |-> unjudged_q[summary_slot_i], clk_i, rst_ni)
   `FSY_ASSERT_NEVER(HandoverAtRelease, handover_i && release_i, clk_i, rst_ni)
   `FSY_ASSERT(HandoverAfterClose, handover_i |-> close_i || queued_q, clk_i, rst_ni)
   `FSY_ASSERT(OneQueuedClose, close_i |-> !queued_q, clk_i, rst_ni)
