@@ -35,7 +35,7 @@ backpressures. The initiation interval of every unit is at most 24 cycles, the a
 
 Each frame takes the next of eight context slots at release (the release count modulo 8). A frame is released
 no earlier than its anchor, and its last record beat leaves the block L cycles after the anchor, so it holds
-its slot for at most L = 155 cycles and a few cycles of internal strobe delay. Eight releases take at least
+its slot for at most L = 156 cycles and a few cycles of internal strobe delay. Eight releases take at least
 8 x 24 = 192 cycles, so a slot is never reused while its frame is in flight. The record formatter keeps the frame information, the unit flags and the tracks by slot.
 
 A free-running 16-bit cycle counter ``now`` stamps completions. A completion's stamp is the value of ``now``
@@ -477,13 +477,19 @@ Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
    * - ``track_valid_i``, ``track_index_i``, ``track_i``, ``track_ctl_i``, ``fit_done_i``, ``fit_ctl_i``,
        ``fit_flags_i``
      -
-     - From the fitter
+     - From the fitter, for the track count and the launch time
+   * - ``polar_track_valid_i``, ``polar_track_index_i``, ``polar_track_i``, ``polar_track_ctl_i``
+     - 1, 4, ``track_t``, ``frame_ctl_t``
+     - Refined tracks, written into the slot's track buffer by index
+   * - ``polar_done_i``, ``polar_ctl_i``, ``polar_flags_i``
+     - 1, ``frame_ctl_t``, ``polar_flags_t``
+     - The refinement's done with the frame's flags, for the trailer and the summary
    * - ``beat_valid_o``, ``beat_o`` (formatter)
      - 1, ``beat_t``
      - Packets into the FIFO, beats of a packet on consecutive cycles
    * - ``summary_valid_o``, ``summary_o``, ``summary_frame_o``, ``status_o``, ``summary_slot_o``
      - 1, ``summary_t``, 32, 2 x 64, 3
-     - Per frame, when its status is formed
+     - Per frame, with its trailer beat on ``beat_o``
    * - ``late_o``
      - 1
      - A frame missed its output time
@@ -497,6 +503,37 @@ Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
        ``track_sent_o``
      -
      - Occupancy and counter pulses
+
+The formatter keeps each frame's context, tracks and refinement flags by slot. At the fitter's done it sets
+the frame's launch time to the anchor stamp + 151 - total, where total counts the packet's beats with its
+input-loss gap record and its trailer, so that the trailer leaves L = 156 cycles after the anchor. The launch
+time therefore stays where it was before the trailer, since L and the packet both grew by one beat. A launch
+puts one beat a cycle on ``beat_o``: the gap record, the two status beats, the track beats and the trailer.
+The status beats come from the slot's context, the track beats from the refined tracks, and the trailer from
+the frame's snapshot (``polar_on``) and the refinement's flags (``polar_ded``, zero with tracking off). The
+summary is given with the trailer, when the refinement's flags are known. Its ``late`` bit and ``late_o`` are
+judged at the launch.
+
+The launch does not wait for the refinement, but it has a second bound. Refined tracks and the refinement's
+done come ``POLAR_DELAY`` cycles after the fitter's, beat i of a packet is formed i + 1 cycles after the
+launch, and the fitter's last track can come with its done. A launch no earlier than the fitter's done +
+``POLAR_DELAY`` + 2 - total therefore finds every refined track written before its beat is formed and the
+refinement's done one cycle before the trailer is formed. The assertions ``TrackRefined`` and
+``PolarBeforeTrailer`` check both. The frame is late when it launches after its anchor-based time, whichever
+bound held it.
+
+The second bound lies after the first only when the fitter's done comes more than 151 - ``POLAR_DELAY`` - 2 =
+143 cycles after the anchor stamp, because total cancels in the difference. The tightest frame on time has
+16 matches from the last two rows, an input-loss gap record and its release 40 cycles after its anchor (see
+Schedule and latency budget). Its 20-beat packet launches 131 cycles after the anchor stamp, and its
+fitter's done comes two cycles before, 129 cycles after the stamp. No frame on time has its fitter's done
+later, since fewer matches or earlier rows end the fit sooner. The second bound of that frame is 117 cycles
+after the stamp, so on-time frames never meet the second bound, with 14 cycles to spare, and a
+``POLAR_DELAY`` of up to 20 would cost no cycle. The small build's fitter is done 8 cycles earlier.
+
+The FIFO's store holds 1,344 beats, 21 places a frame slot, so that 64 packets of 19 beats fit beside the 128
+gap records. Its even and odd banks have 672 rows of 84 bits each, which ``fsy_sp_ram`` maps to three
+256 x 256 macros per bank, as before. The FIFO's frame accounting does not depend on the packet length.
 
 Config bus and scrub port
 -------------------------
@@ -536,6 +573,16 @@ The spy judges ``CTRL.SPY_ARM``, ``CTRL.SPY_REQUEST`` and SPY_TRIGGER at the ali
 the same delay that the aligner gives the registers, and hands them to a frame at ``handover_o``. The next
 release after a hand-over is always the frame handed over. For a queued window the commands of its close
 are held in the spy until its hand-over, which comes after the previous frame's release.
+
+The spy decides whether a captured frame freezes at the frame's summary, which comes with its trailer beat.
+Until then the slot holds the frame's copies (hits, entries, segments, lists, halos, and the status row
+written at the summary) and its capture, request, re-arm and trigger marks. An on-time frame's summary comes
+L - 3 = 153 cycles after its anchor, so at most 153 cycles after its release. A late frame's comes at most 21
+cycles after its fitter's done or 20 cycles after the previous frame's summary, which came at least 24
+cycles before its release, so it is also within 153 cycles of the release. The slot's next release comes at
+least 8 x 24 = 192 cycles after the frame's own, so no later frame reuses a slot before its frame is judged.
+The assertions ``SlotJudged`` and ``SummaryReleased`` check this, and the formatter's ``ReleaseFree`` checks
+that a slot is released again only after its trailer.
 
 .. list-table::
    :header-rows: 1
@@ -587,12 +634,13 @@ Planned budget from the anchor trailer at the port:
    * - Fitter, 16 tracks, 8 cycles from a match to its track (each product in four pieces), done with the
        last track
      - 23
-   * - Formatter and FIFO
-     - 24
+   * - Formatter and FIFO, up to 20 beats with the gap record and the trailer
+     - 25
    * - Total
-     - 154 planned, L = 155
+     - 155 planned, L = 156
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
+The polar-angle refinement has no row, because it runs while the status beats leave (see Record formatter).
 The large build has one cycle to spare. A frame with 16 matches from its last two inner rows, an input-loss
 gap record and its release 40 cycles after the anchor has its fitter done two cycles before the formatter
 launches it, so a second cycle added between the compactor and the formatter would make such a frame late.
@@ -699,7 +747,8 @@ smaller ones to flops. Every macro-mapped store carries SECDED.
    * - Coefficients
      - 11 RAMs, row ``{bank, class}``, 39 bits
    * - Output FIFO beats
-     - Two single-port banks (even and odd beats), reads first, a one-beat write staging register
+     - Two single-port banks of 672 rows of 84 bits (even and odd beats, three 256 x 256 macros each), reads
+       first, a one-beat write staging register
    * - Spy hits, spy segments and spy entries
      - Three RAMs, so the hit copy, the entry copy and the segment writes never share a port
 
