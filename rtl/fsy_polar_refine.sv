@@ -35,19 +35,21 @@ module fsy_polar_refine
 );
 
   // A track and a done travel together down one token pipeline, so the done of a frame leaves
-  // with or after its last track. The table is read at stage 1 and its word arrives decoded at
-  // stage 3. The fraction is aligned to the top of a 15-bit field before the read, so the
-  // product S f' >>> 15 equals (S f) >>> sa and the late stages need no variable shift.
+  // with or after its last track. The fraction f is placed in the top sa bits of a 15-bit field
+  // before the read, so (S f) >>> sa is the product's bits from 15 up and no variable shift
+  // follows the table word. Adding p + V in at bit 15 before that shift is exact.
 
   localparam int unsigned TRACK_W = $clog2(TRACK_CAP);
   localparam int unsigned BANKS = 2;
   localparam int unsigned ROW_W = $clog2(BANKS * POLAR_WORDS);
   localparam int unsigned DIFF_W = CODE_W + 1;
   localparam int unsigned FRACTION_W = 2 ** POLAR_SHIFT_W - 1;
-  localparam int unsigned PIECES = 4;
-  localparam int unsigned PIECE_W = 4;
+  localparam int unsigned PIECES = 8;
+  localparam int unsigned PIECE_W = 2;
   localparam int unsigned PIECE_PRODUCT_W = CODE_W + PIECE_W + 1;
-  localparam int unsigned PRODUCT_W = CODE_W + FRACTION_W;
+  localparam int unsigned HALF_W = PIECES / 2 * PIECE_W;
+  localparam int unsigned HALF_PRODUCT_W = CODE_W + HALF_W;
+  localparam int unsigned TOTAL_W = CODE_W + FRACTION_W + 2;
   localparam int unsigned REFINED_W = CODE_W + 2;
   localparam int unsigned BIN_MAX = POLAR_BINS - 1;
   localparam int unsigned READ_STAGE = 1;
@@ -60,7 +62,8 @@ module fsy_polar_refine
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [FRACTION_W-1:0] fraction_t;
   typedef logic signed [PIECE_PRODUCT_W-1:0] piece_product_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [HALF_PRODUCT_W-1:0] half_t;
+  typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic signed [REFINED_W-1:0] sum_t;
 
   typedef struct packed {
@@ -99,7 +102,7 @@ module fsy_polar_refine
     $error("POLAR_DELAY must be %0d", RESULT_STAGE + 1);
   end
 
-  // Store with the bin words of both banks
+  // Keep the table and the bin words of both banks
   logic                          table_valid;
   logic        [AXIL_DATA_W-1:0] table_word;
   logic                          table_single;
@@ -128,29 +131,36 @@ module fsy_polar_refine
       .init_done_o  (init_done_o)
   );
 
-  // Stage 0: offsets from the bank's bases
-  polar_bins_t                     frame_bins;
-  diff_t                           polar_diff_q;
-  diff_t                           azimuth_diff_q;
-  logic        [POLAR_SHIFT_W-1:0] polar_shift_q;
-  logic        [POLAR_SHIFT_W-1:0] azimuth_shift_q;
-
-  assign frame_bins = bank_bins[track_ctl_i.table_bank];
+  // Stage 0: subtract the bases of both banks
+  // Both differences are kept, so the widely fanned-out bank bit selects them a stage later and
+  // stays off the subtractors' carry chains.
+  diff_t [        BANKS-1:0] polar_diff_q;
+  diff_t [        BANKS-1:0] azimuth_diff_q;
+  logic  [POLAR_SHIFT_W-1:0] polar_shift_q;
+  logic  [POLAR_SHIFT_W-1:0] azimuth_shift_q;
 
   always_ff @(posedge clk_i) begin
     if (token.read) begin
-      polar_diff_q <= diff_t'($signed(track_i.polar)) - diff_t'($signed(frame_bins.polar_base));
-      azimuth_diff_q <= diff_t'($signed(
-          track_i.azimuth
-      )) - diff_t'($signed(
-          frame_bins.azimuth_base
-      ));
-      polar_shift_q <= frame_bins.polar_shift;
-      azimuth_shift_q <= frame_bins.azimuth_shift;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        polar_diff_q[b] <= diff_t'($signed(
+            track_i.polar
+        )) - diff_t'($signed(
+            bank_bins[b].polar_base
+        ));
+        azimuth_diff_q[b] <= diff_t'($signed(
+            track_i.azimuth
+        )) - diff_t'($signed(
+            bank_bins[b].azimuth_base
+        ));
+      end
+      polar_shift_q   <= bank_bins[track_ctl_i.table_bank].polar_shift;
+      azimuth_shift_q <= bank_bins[track_ctl_i.table_bank].azimuth_shift;
     end
   end
 
-  // Stage 1: bins, clamps and the aligned fraction, and the table read
+  // Stage 1: clamp the bins, align the fraction and read the table
+  diff_t                       polar_diff;
+  diff_t                       azimuth_diff;
   diff_t                       polar_step;
   diff_t                       azimuth_step;
   logic      [POLAR_BIN_W-1:0] polar_bin;
@@ -160,12 +170,14 @@ module fsy_polar_refine
   fraction_t                   fraction_bits;
 
   always_comb begin
-    polar_step = polar_diff_q >>> polar_shift_q;
-    azimuth_step = azimuth_diff_q >>> azimuth_shift_q;
+    polar_diff = polar_diff_q[token_q[READ_STAGE-1].ctl.table_bank];
+    azimuth_diff = azimuth_diff_q[token_q[READ_STAGE-1].ctl.table_bank];
+    polar_step = polar_diff >>> polar_shift_q;
+    azimuth_step = azimuth_diff >>> azimuth_shift_q;
 
     // The top fraction bits hold the low sa bits of the offset, the largest fraction is all ones
     fraction_mask = {FRACTION_W{1'b1}} << ~azimuth_shift_q;
-    fraction_bits = fraction_t'(azimuth_diff_q) << ~azimuth_shift_q;
+    fraction_bits = fraction_t'(azimuth_diff) << ~azimuth_shift_q;
 
     if (polar_step < 0) begin
       polar_bin = '0;
@@ -197,7 +209,7 @@ module fsy_polar_refine
     fraction_q <= {fraction_q[WORD_STAGE-READ_STAGE-2:0], fraction};
   end
 
-  // Stage 3: the product in pieces of the fraction, and the value added to the code
+  // Stage 3: multiply by pieces of the fraction, and add the value to the code
   code_t                               slope;
   code_t                               value;
   logic           [PIECES*PIECE_W-1:0] fraction_padded;
@@ -230,22 +242,24 @@ module fsy_polar_refine
     end
   end
 
-  // Stage 4: the whole product
-  product_t product_d;
-  product_t product_q;
-  diff_t    product_base_q;
-  logic     product_double_q;
+  // Stage 4: sum the products of the low and high fraction bytes
+  half_t [1:0] half_d;
+  half_t [1:0] half_q;
+  diff_t       product_base_q;
+  logic        product_double_q;
 
   always_comb begin
-    product_d = '0;
-    for (int unsigned k = 0; k < PIECES; k++) begin
-      product_d += product_t'(piece_q[k]) <<< (k * PIECE_W);
+    for (int unsigned h = 0; h < 2; h++) begin
+      half_d[h] = '0;
+      for (int unsigned k = 0; k < PIECES / 2; k++) begin
+        half_d[h] += half_t'(piece_q[h*PIECES/2+k]) <<< (k * PIECE_W);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (token_q[WORD_STAGE].read) begin
-      product_q <= product_d;
+      half_q <= half_d;
       product_base_q <= base_sum_q;
     end
   end
@@ -260,6 +274,7 @@ module fsy_polar_refine
 
   // Stage 5: add the correction, saturate, and zero the codes of a damaged word
   polar_token_t result_token;
+  total_t       total;
   sum_t         refined_sum;
   logic         refined_saturated;
   track_t       track;
@@ -267,7 +282,9 @@ module fsy_polar_refine
   assign result_token = token_q[RESULT_STAGE-1];
 
   always_comb begin
-    refined_sum = sum_t'(product_q >>> FRACTION_W) + sum_t'(product_base_q);
+    total = total_t'(half_q[0]) + (total_t'(half_q[1]) <<< HALF_W) +
+        (total_t'(product_base_q) <<< FRACTION_W);
+    refined_sum = sum_t'(total >>> FRACTION_W);
     refined_saturated = refined_sum > CODE_MAX || refined_sum < CODE_MIN;
 
     track = result_token.track;

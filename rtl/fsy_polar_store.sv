@@ -82,7 +82,7 @@ module fsy_polar_store
   logic                  bus_pending_q;
   logic                  bus_write_q;
   logic     [ ROW_W-1:0] bus_row_q;
-  logic     [DATA_W-1:0] bus_wdata_q;
+  logic     [WORD_W-1:0] bus_word_q;
   logic                  bus_accept;
   logic                  bus_table;
   logic                  bins_access;
@@ -134,7 +134,7 @@ module fsy_polar_store
   logic                    scrub_in_range;
   logic                    scrub_accept;
   logic                    writeback_pending_q;
-  logic       [DATA_W-1:0] writeback_data_q;
+  logic       [WORD_W-1:0] writeback_word_q;
   scrub_rsp_t              scrub_rsp_d;
   scrub_rsp_t              scrub_rsp_q;
 
@@ -157,13 +157,22 @@ module fsy_polar_store
   assign grant_scrub = !init_busy_q && !read_i && !writeback_pending_q &&
       !(bus_pending_q && !scrub_lock_q) && scrub_read_pending_q;
 
+  // Encode the bus word as it is registered, so the RAM's write port sees a finished codeword
+  logic [CHECK_W-1:0] bus_check;
+
+  fsy_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_bus_encoder (
+      .data_i (cfg_req_i.wdata),
+      .check_o(bus_check)
+  );
+
   // RAM port
-  logic               ram_req;
-  logic               ram_we;
-  logic [  ROW_W-1:0] ram_addr;
-  logic [ DATA_W-1:0] ram_wdata;
-  logic [CHECK_W-1:0] ram_wcheck;
-  logic [ WORD_W-1:0] ram_rdata;
+  logic              ram_req;
+  logic              ram_we;
+  logic [ ROW_W-1:0] ram_addr;
+  logic [WORD_W-1:0] ram_wdata;
+  logic [WORD_W-1:0] ram_rdata;
 
   assign ram_req = grant_init || grant_pipe || grant_writeback || grant_bus || grant_scrub;
   assign ram_we  = grant_init || grant_writeback || (grant_bus && bus_write_q);
@@ -179,22 +188,15 @@ module fsy_polar_store
     end
   end
 
-  // Encode the write word; the initializer writes zero data
+  // The initializer writes zero data, whose check bits are zero too
   always_comb begin
     ram_wdata = '0;
     if (grant_writeback) begin
-      ram_wdata = writeback_data_q;
+      ram_wdata = writeback_word_q;
     end else if (grant_bus) begin
-      ram_wdata = bus_wdata_q;
+      ram_wdata = bus_word_q;
     end
   end
-
-  fsy_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_encoder (
-      .data_i (ram_wdata),
-      .check_o(ram_wcheck)
-  );
 
   fsy_sp_ram #(
       .DEPTH(ROWS),
@@ -205,7 +207,7 @@ module fsy_polar_store
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),
-      .wdata_i({ram_wcheck, ram_wdata}),
+      .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
   );
 
@@ -257,6 +259,16 @@ module fsy_polar_store
     end
   end
 
+  // Encode a corrected word for its write-back
+  logic [CHECK_W-1:0] writeback_check;
+
+  fsy_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_writeback_encoder (
+      .data_i (decoded_data_q),
+      .check_o(writeback_check)
+  );
+
   assign read_valid_o  = decoded_tag_q.pipe;
   assign read_data_o   = decoded_data_q;
   assign read_single_o = decoded_single_q;
@@ -290,7 +302,7 @@ module fsy_polar_store
       bus_pending_q <= 1'b0;
       bus_write_q   <= 1'b0;
       bus_row_q     <= '0;
-      bus_wdata_q   <= '0;
+      bus_word_q    <= '0;
       bus_rsp_q     <= '0;
     end else begin
       bus_rsp_q <= bus_rsp_d;
@@ -299,7 +311,7 @@ module fsy_polar_store
         bus_pending_q <= 1'b1;
         bus_write_q   <= cfg_req_i.write;
         bus_row_q     <= bus_row;
-        bus_wdata_q   <= cfg_req_i.wdata;
+        bus_word_q    <= {bus_check, cfg_req_i.wdata};
       end else begin
         if (grant_bus) begin
           bus_pending_q <= 1'b0;
@@ -337,7 +349,7 @@ module fsy_polar_store
       scrub_lock_q         <= 1'b0;
       scrub_row_q          <= '0;
       writeback_pending_q  <= 1'b0;
-      writeback_data_q     <= '0;
+      writeback_word_q     <= '0;
       scrub_rsp_q          <= '0;
     end else begin
       scrub_rsp_q <= scrub_rsp_d;
@@ -355,7 +367,7 @@ module fsy_polar_store
       if (decoded_tag_q.scrub) begin
         if (decoded_single_q) begin
           writeback_pending_q <= 1'b1;
-          writeback_data_q    <= decoded_data_q;
+          writeback_word_q    <= {writeback_check, decoded_data_q};
         end else begin
           scrub_active_q <= 1'b0;
           scrub_lock_q   <= 1'b0;
