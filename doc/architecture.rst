@@ -450,6 +450,81 @@ The seen stage runs beside the frame's first window test and adds no cycle, sinc
 pick rule meets 480 MHz in synthesis. Counted from the halo, the linker takes as many cycles as before. Counted
 from the compactor's done, which now comes one cycle later, it takes one cycle less.
 
+Polar-angle refinement (``fsy_polar_refine``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``track_valid_i``, ``track_index_i``, ``track_i``, ``track_ctl_i``, ``fit_done_i``, ``fit_ctl_i``
+     -
+     - From the fitter. The fitter's done may come in the cycle of the frame's last track
+   * - ``track_valid_o``, ``track_index_o``, ``track_o``, ``track_ctl_o``
+     - 1, 4, ``track_t``, ``frame_ctl_t``
+     - Every track exactly ``POLAR_DELAY`` = 6 cycles after it entered, refined or unchanged
+   * - ``done_o``, ``ctl_o``, ``flags_o``
+     - 1, ``frame_ctl_t``, ``polar_flags_t``
+     - Exactly ``POLAR_DELAY`` cycles after ``fit_done_i``, every frame, with the frame's table errors
+   * - ``cfg_req_i``, ``cfg_rsp_o``
+     - ``cfg_req_t``, ``cfg_rsp_t``
+     - Refinement table and bin words of both banks (``CFG_POLAR``)
+   * - ``scrub_req_i``, ``scrub_ready_o``, ``scrub_rsp_o``
+     - ``scrub_req_t``, 1, ``scrub_rsp_t``
+     - One scrub read-modify-write of one table word, RAM index 0, row ``{bank, polar bin, azimuth bin}``
+   * - ``init_done_o``
+     - 1
+     - Table zeroed
+   * - ``sec_o``, ``ded_o``
+     - 1, 1
+     - One pulse for each track's table word with a single-bit or double-bit error
+
+Tracks and dones travel together down one token pipeline, so a frame's done leaves with or after its last
+track, and a track whose frame has ``polar_on`` clear in its snapshot or which has ``coef_error`` set only
+rides along. Each other track reads one table word. The stages count from the cycle a track enters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - ``p - Bp`` and ``a - Ba`` against the bases of both banks, so that the frame's bank bit stays off
+       the carry chains
+   * - 1
+     - The frame's bank's differences shifted by ``sp`` and ``sa``, clamped to the bins, the fraction
+       aligned, and the read of row ``{bank, i, j}``, which the store grants in this cycle
+   * - 2
+     - The word leaves the RAM and is decoded (SECDED)
+   * - 3
+     - ``S`` times the aligned fraction in eight 2-bit pieces, and ``p + V``
+   * - 4
+     - The pieces summed into the products of the fraction's low and high bytes, ``sec_o`` and ``ded_o``
+   * - 5
+     - ``p + V`` added at bit 15, shifted down by 15 and saturated, or the codes zeroed on a double-bit
+       error, into the output registers
+
+The fraction ``f`` is placed in the top ``sa`` bits of a 15-bit field in stage 1, as ``f' = f 2^(15 - sa)``.
+``(S f') >>> 15`` then equals ``(S f) >>> sa``, and adding ``p + V`` at bit 15 before the shift is exact, so no
+variable shift follows the table word. The frame's flags gather at stage 5 and leave with the done.
+
+The table sits in ``fsy_polar_store``, one ``fsy_sp_ram`` of 2,048 x 39 bits (the ``fakeram7_2048x39``
+macro) at row ``{bank, polar bin, azimuth bin}``. The two bin words of each bank are registers beside it,
+reset to zero and read or written by the bus in one cycle without the RAM. After reset the initializer
+writes a zero codeword to every row, one a cycle, and then sets ``init_done_o``. Bus and scrub accesses wait
+for it. One arbiter serves the RAM port: pipeline reads first, then a pending scrub write-back, then the bus,
+then scrub reads. A pipeline read is always granted in its cycle, and a frame makes at most 16, so the bus
+and the scrubber always progress. A scrub read-modify-write locks out the bus from its read to its
+write-back. Bus and write-back words are encoded when they are registered, so the RAM's write port sees
+finished codewords. A bus read of a table word returns the corrected data with no error response, bin word 1
+keeps bits 7:0, and an address in the window that maps to nothing gets an error.
+
+The unit counts each bank's frames between their first track or done in and their done out. The
+assertions ``WriteBusyTable`` and ``WriteBusyBins`` fail on a bus write to a bank that such a frame reads.
+The register block's bank rule keeps them silent, because it refuses writes to the active bank and, while a
+swap is pending, to both, and the swap completes only at this unit's done.
+
 Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
 
 .. list-table::
