@@ -216,8 +216,9 @@ def test_newer_pending_code_replaces_older():
 
 
 @pytest.mark.parametrize("timeout, late, unspecified", [
-    (60, False, False), (61, True, True), (S.LATENCY + 16, True, True),
-    (S.LATENCY + 17, True, False)])
+    (60, False, False), (61, True, True),
+    (S.LATENCY + 18 - R.FRAME_OVERHEAD, True, True),
+    (S.LATENCY + 19 - R.FRAME_OVERHEAD, True, False)])
 def test_late_release_is_marked_unspecified(timeout, late, unspecified):
     # Stall lanes 2 to 5 inside frame 1 until they time out
     rng = np.random.default_rng(10)
@@ -228,7 +229,7 @@ def test_late_release_is_marked_unspecified(timeout, late, unspecified):
     released, stats = S.run_lanes(lanes, P.LARGE, F.Tables(P.LARGE),
                                   P.default_config(), timeout)
     frame, _, result = released[1]
-    entry = S.entry_cycle(frame.anchor, 2 + len(result.tracks))
+    entry = S.entry_cycle(frame.anchor, R.packet_beats(len(result.tracks)))
     print(f"release {frame.release - frame.anchor} cycles after the anchor, "
           f"entry cycle {entry - frame.anchor}, late {frame.late}, "
           f"unspecified {frame.late_unspecified}")
@@ -354,8 +355,8 @@ def lone_lane_stream(offset, number=2):
 
 
 @pytest.mark.parametrize("offset, number, late", [
-    (-1, 2, True), (0, 2, True), (1, 2, True), (2, 2, False),
-    (2, 3, True), (3, 3, False)])
+    (-1, 2, True), (0, 2, True), (1, 2, True), (2, 2, True), (3, 2, False),
+    (3, 3, True), (4, 3, False)])
 def test_lone_lane_after_close_enters_behind_previous_frame(offset, number,
                                                             late):
     lanes, close = lone_lane_stream(offset, number)
@@ -365,7 +366,8 @@ def test_lone_lane_after_close_enters_behind_previous_frame(offset, number,
     previous, alone, last = frames[1:]
     gap = int(alone.gap is not None)
     print(f"anchors {previous.anchor} and {alone.anchor}, release "
-          f"{alone.release}, packet of {2 + gap} beats with any gap record, "
+          f"{alone.release}, packet of {R.packet_beats(0) + gap} beats with any "
+          f"gap record, "
           f"late {alone.late}")
 
     # Check the windows, the lane codes and the late flags
@@ -385,15 +387,16 @@ def test_lone_lane_after_close_enters_behind_previous_frame(offset, number,
              + [R.KIND_STATUS] * 2)
     assert [kind for kind, _ in order] == kinds
     packets = {p.frame: p for p in fifo.sent if p.kind == R.KIND_STATUS}
-    on_time = S.entry_cycle(alone.anchor, 2) - gap
-    follows = packets[1].offered + 2
+    beats = R.packet_beats(0)
+    on_time = S.entry_cycle(alone.anchor, beats) - gap
+    follows = packets[1].offered + beats
     assert packets[number].offered - gap == max(on_time, follows)
     assert packets[1].cycles[-1] == previous.anchor + S.LATENCY
     assert packets[number + 1].cycles[-1] == last.anchor + S.LATENCY
     if late:
-        beats = O.stream_beats(fifo.sent)
-        cycles = [cycle for cycle, _ in beats[2:6 + gap]]
-        assert cycles == list(range(cycles[0], cycles[0] + 4 + gap))
+        sent = O.stream_beats(fifo.sent)
+        cycles = [cycle for cycle, _ in sent[beats:3 * beats + gap]]
+        assert cycles == list(range(cycles[0], cycles[0] + 2 * beats + gap))
     else:
         assert packets[number].cycles[-1] == alone.anchor + S.LATENCY
 
@@ -490,16 +493,16 @@ def test_register_reset_values_and_access():
                 RG.SCRUB_CTRL: 0x101, RG.IRQ_STATUS: 0, RG.IRQ_ENABLE: 0,
                 RG.SPY_TRIGGER: 0, RG.SPY_FRAME: 0, RG.LOG_STATUS: 0,
                 RG.LOG_HEAD0: 0, RG.LOG_HEAD1: 0, RG.DRIFT_CTRL: 0,
-                RG.SHARE_CTRL: 0, RG.WINDOW_CTRL: 0,
-                RG.sector_counter_address(23): 0,
+                RG.SHARE_CTRL: 0, RG.WINDOW_CTRL: 0, RG.POLAR_CTRL: 0,
+                RG.sector_counter_address(25): 0,
                 RG.lane_counter_address(5, 7): 0}
     for address, value in expected.items():
         assert rf.read(address) == (value, RG.OKAY), hex(address)
     small = RG.RegisterFile(P.SMALL)
     assert small.read(RG.BUILD)[0] == 0x13080080
     assert small.read(RG.SIZES)[0] == 0x04000800
-    for address in (0x05C, 0x0FC, RG.lane_counter_address(6, 0),
-                    0x1FC, RG.sector_counter_address(24), 0x800):
+    for address in (0x060, 0x0FC, RG.lane_counter_address(6, 0),
+                    0x1FC, RG.sector_counter_address(26), 0x800):
         assert rf.read(address) == (0, RG.SLVERR), hex(address)
         assert rf.write(address, 1) == RG.SLVERR
     for address in (RG.ID, RG.STATUS, RG.LOG_HEAD1,
@@ -586,7 +589,7 @@ def test_counters_saturate_and_clear():
     rf.write(RG.CTRL, RG.COUNTER_CLEAR)
     rf.count("released")
     rf.end_cycle()
-    assert rf.sector_counters == [0] * 24
+    assert rf.sector_counters == [0] * len(RG.SECTOR_COUNTERS)
     assert rf.lane_counters == [[0] * 8] * 6
     rf.count("released")
     assert rf.read(RG.sector_counter_address(0))[0] == 1
@@ -1212,7 +1215,9 @@ def test_spy_arm_shows_at_once_and_captures_entries():
                                   observer=observe)
     assert state.frozen == 0
     assert seen[0] == (True, False)
-    assert seen[released[0][0].release] == (False, True)
+    trailer = [p.trailer_entry for p in O.play_output(released).sent
+               if p.source == 0][0]
+    assert seen[trailer] == (False, True)
     assert seen[arm] == (True, False)
     assert state.spy.armed and not state.spy.frozen
     rf = state.registers
@@ -1574,8 +1579,8 @@ def test_share_registers_counters_and_summary():
     rf.write(RG.CTRL, RG.COUNTER_CLEAR)
     rf.end_cycle()
     assert rf.share_counter(1, "replaced") == 0
-    assert rf.write(RG.SPY_TRIGGER, 0xFFFF) == RG.OKAY
-    assert rf.read(RG.SPY_TRIGGER)[0] == 0x7FFF
+    assert rf.write(RG.SPY_TRIGGER, 0x3FFFF) == RG.OKAY
+    assert rf.read(RG.SPY_TRIGGER)[0] == 0x1FFFF
     assert rf.write(RG.IRQ_ENABLE, 0xFFFF) == RG.OKAY
     assert rf.read(RG.IRQ_ENABLE)[0] == 0xFFF
     status = R.Status(3, halo_complete=[True, False])

@@ -7,6 +7,7 @@ import numpy as np
 from . import drift as DR
 from . import frame as F
 from . import params as P
+from . import polar as PL
 from . import regs as RG
 
 SHIFT_BASE = 0x01000
@@ -17,6 +18,10 @@ MASK_BASE = 0x04000
 ROAD_BASE = 0x20000
 MODE_BASE = 0x30000
 COEF_BASE = 0x40000
+POLAR_BASE = 0x60000
+POLAR_BANK_STRIDE = 0x1000
+POLAR_BINS_BASE = 0x62000
+POLAR_BINS_STRIDE = 0x10
 ROAD_WORD_MASK = 0x7FFFFFFF
 COEF_WORD10_MASK = 0xFFFF
 PAIRS = ("table", "mask")
@@ -98,6 +103,13 @@ def decode_window(address, build):
             (offset & 0x3F) >> 2
         return ("table", bank, "coef", (class_id, j)) if j < P.COEF_WORDS \
             else None
+    if POLAR_BASE <= address < POLAR_BASE + 2 * POLAR_BANK_STRIDE:
+        offset = address - POLAR_BASE
+        return ("table", offset // POLAR_BANK_STRIDE, "polar",
+                (offset % POLAR_BANK_STRIDE) >> 2)
+    if POLAR_BINS_BASE <= address < POLAR_BINS_BASE + 2 * POLAR_BINS_STRIDE:
+        bank, j = divmod((address - POLAR_BINS_BASE) >> 2, POLAR_BINS_STRIDE >> 2)
+        return ("table", bank, "polar_bins", j) if j < 2 else None
     return None
 
 
@@ -131,12 +143,25 @@ def coef_address(bank, class_id, j):
     return COEF_BASE + 0x10000 * bank + 0x40 * class_id + 4 * j
 
 
+def polar_address(bank, polar_bin, azimuth_bin):
+    """Refinement table word {polar bin, azimuth bin} of a bank."""
+    return POLAR_BASE + POLAR_BANK_STRIDE * bank + 4 * (PL.BINS * polar_bin
+                                                        + azimuth_bin)
+
+
+def polar_bins_address(bank, j):
+    """Bin word j (0 bases, 1 shifts) of a bank."""
+    return POLAR_BINS_BASE + POLAR_BINS_STRIDE * bank + 4 * j
+
+
 class TableBanks:
     """Both banks of every table, as bus words and as frame tables.
 
     Reset contents: the default shift table in both banks, clear masks, zero
-    roads and coefficients, absolute window mode. Upsets are kept as error levels per stored word
-    (road_errors, coef_errors) since bus reads return corrected data.
+    roads, coefficients, refinement tables and bin words, absolute window
+    mode. Upsets are kept as error levels per stored word (road_errors,
+    coef_errors, polar_errors) since bus reads return corrected data.
+    polar_bins holds each bank's two bin words as written.
     """
 
     def __init__(self, build=P.LARGE):
@@ -157,6 +182,10 @@ class TableBanks:
                             for _ in range(2)]
         self.coef_errors = [np.zeros((P.CLASSES, P.COEF_WORDS), dtype=np.int8)
                             for _ in range(2)]
+        self.polar = [PL.empty_table() for _ in range(2)]
+        self.polar_bins = [[0, 0] for _ in range(2)]
+        self.polar_errors = [np.zeros(PL.WORDS, dtype=np.int8)
+                             for _ in range(2)]
 
     def copy(self):
         return copy.deepcopy(self)
@@ -172,7 +201,11 @@ class TableBanks:
                         coefs=self.coefs[table_bank].copy(),
                         road_errors=self.road_errors[table_bank].copy(),
                         coef_errors=self.coef_errors[table_bank].copy(),
-                        road_mode=self.modes[table_bank])
+                        road_mode=self.modes[table_bank],
+                        polar=self.polar[table_bank].copy(),
+                        polar_bins=PL.Bins.from_words(
+                            *self.polar_bins[table_bank]),
+                        polar_errors=self.polar_errors[table_bank].copy())
 
     def store(self, address, data):
         """Write a window word with no bank check; False when unmapped."""
@@ -197,6 +230,12 @@ class TableBanks:
             self.road_errors[bank][index] = 0
         elif store == "mode":
             self.modes[bank] = data & 1
+        elif store == "polar":
+            self.polar[bank][index] = data
+            self.polar_errors[bank][index] = 0
+        elif store == "polar_bins":
+            self.polar_bins[bank][index] = data if index == 0 \
+                else data & PL.BINS_WORD1_MASK
         else:
             class_id, j = index
             low, high = data & 0xFFFF, data >> 16 & 0xFFFF
@@ -228,6 +267,10 @@ class TableBanks:
             return int(self.roads[bank][index])
         if store == "mode":
             return self.modes[bank]
+        if store == "polar":
+            return int(self.polar[bank][index])
+        if store == "polar_bins":
+            return self.polar_bins[bank][index]
         class_id, j = index
         row = self.coefs[bank][class_id].astype(np.int32) & 0xFFFF
         high = int(row[2 * j + 1]) if 2 * j + 1 < P.COEFS else 0
@@ -249,9 +292,20 @@ class TableBanks:
         return (0, RG.SLVERR) if value is None else (value, RG.OKAY)
 
     def window_writes(self, bank, roads=None, coefs=None, shift=None,
-                      nominal=None, distance=None, mode=None):
-        """Return [(address, word)] that load whole tables into a bank."""
+                      nominal=None, distance=None, mode=None, polar=None,
+                      polar_bins=None):
+        """Return [(address, word)] that load whole tables into a bank.
+
+        polar holds the 1,024 refinement table words and polar_bins a
+        polar.Bins.
+        """
         writes = []
+        if polar_bins is not None:
+            writes += [(polar_bins_address(bank, j), word)
+                       for j, word in enumerate(polar_bins.words())]
+        if polar is not None:
+            writes += [(POLAR_BASE + POLAR_BANK_STRIDE * bank + 4 * index,
+                        int(word)) for index, word in enumerate(polar)]
         if mode is not None:
             writes.append((mode_address(bank), int(mode)))
         if shift is not None:

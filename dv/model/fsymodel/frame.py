@@ -6,6 +6,8 @@ import numpy as np
 
 from . import drift as DR
 from . import params as P
+from . import polar as PL
+from . import records as R
 from . import share as SH
 
 
@@ -477,6 +479,9 @@ class Tables:
     nominal: np.ndarray = None
     distance: np.ndarray = None
     road_mode: int = ABSOLUTE
+    polar: np.ndarray = None
+    polar_bins: PL.Bins = None
+    polar_errors: np.ndarray = None
 
     def __post_init__(self):
         b = self.build
@@ -506,6 +511,12 @@ class Tables:
         if self.coef_errors is None:
             self.coef_errors = np.zeros((P.CLASSES, P.COEF_WORDS),
                                         dtype=np.int8)
+        if self.polar is None:
+            self.polar = PL.empty_table()
+        if self.polar_bins is None:
+            self.polar_bins = PL.Bins()
+        if self.polar_errors is None:
+            self.polar_errors = np.zeros(PL.WORDS, dtype=np.int8)
 
     def road_uncorrectable(self):
         """Road entries that read with a double-bit error."""
@@ -565,6 +576,11 @@ class FrameResult:
     old_segments: list = None
     marks: list = field(default_factory=list)
     repeat_matches: list = field(default_factory=list)
+    polar_on: bool = False
+    fitted_tracks: list = field(default_factory=list)
+    polar_reads: list = field(default_factory=list)
+    polar_sec_words: int = 0
+    polar_ded_words: int = 0
 
     @property
     def repeats(self):
@@ -577,6 +593,18 @@ class FrameResult:
     @property
     def coef_sec(self):
         return self.coef_sec_words > 0
+
+    @property
+    def polar_sec(self):
+        return self.polar_sec_words > 0
+
+    @property
+    def polar_ded(self):
+        return self.polar_ded_words > 0
+
+    @property
+    def trailer(self):
+        return R.Trailer(self.polar_on, self.polar_ded)
 
 
 def count_reads(result, tables, matches):
@@ -601,21 +629,51 @@ def count_reads(result, tables, matches):
         result.coef_sec_words += int((words == 1).sum())
 
 
+def frame_slice(stages, index):
+    """The (Segments, RegionCells) of frame `index` of batched stages."""
+    segments, cells = stages
+    return (Segments(*(getattr(segments, name)[index]
+                       for name in segments.__dataclass_fields__)),
+            RegionCells(*(getattr(cells, name)[index]
+                          for name in cells.__dataclass_fields__)))
+
+
+def run_frames(hits, tables, cfg, entries=None):
+    """run_frame on a batch of frames (frames, superlayers, layers, wires).
+
+    The mask, filter, finder, suppressor and pairer run on the whole batch
+    at once. entries, when given, holds each frame's entry lists.
+    """
+    hits = np.asarray(hits, dtype=bool)
+    segments = segment_stage(hits, tables, cfg)
+    stages = (segments, region_stage(segments, cfg))
+    return [run_frame(frame_hits, tables, cfg,
+                      entries=None if entries is None else entries[index],
+                      stages=frame_slice(stages, index))
+            for index, frame_hits in enumerate(hits)]
+
+
 def run_frame(hits, tables, cfg, tracking=True, entries=None, halos=None,
-              road_mode=None, previous=None):
+              road_mode=None, previous=None, stages=None):
     """Run one frame (superlayers, layers, wires) through the whole datapath.
 
     entries holds the six lanes' entry lists handed over at release; the
     frame is refined when cfg["refine_on"] is set. halos holds the frame's
     lower and upper share.Halo, and road_mode overrides the table bank's
     window mode. previous, the FrameResult of frame F-1, is given when F's
-    union was formed, and hits is then the union.
+    union was formed, and hits is then the union. With cfg["polar_on"] set
+    the fitted tracks (kept in result.fitted_tracks) are refined with the
+    tables' polar table and bin word. stages, the (Segments, RegionCells)
+    of these hits, skips the stages up to the pairer.
     """
     window = None if previous is None else union_window(previous, cfg)
     wires = tables.build.wires
-    segments = segment_stage(hits, tables, cfg)
+    if stages is None:
+        segments = segment_stage(hits, tables, cfg)
+        cells = region_stage(segments, cfg)
+    else:
+        segments, cells = stages
     sl_count = [min(int(n), 127) for n in segments.valid.sum(axis=-1)]
-    cells = region_stage(segments, cfg)
     lists, counts, overflows = [], [], []
     for region in range(P.REGIONS):
         region_cells = RegionCells(*(getattr(cells, name)[region] for name in
@@ -630,6 +688,7 @@ def run_frame(hits, tables, cfg, tracking=True, entries=None, halos=None,
                          union=window is not None)
     result.old_segments = [[bool(window and window.old(r, s)) for s in kept]
                            for r, kept in enumerate(lists)]
+    result.polar_on = bool(cfg.get("polar_on", False))
     result.corrections = DR.refine_lists(
         lists, entries, tables.shift, tables.nominal, tables.distance,
         bool(cfg.get("refine_on", False)) and entries is not None)
@@ -645,7 +704,16 @@ def run_frame(hits, tables, cfg, tracking=True, entries=None, halos=None,
     result.track_overflow, result.road_ded = linking.overflow, linking.road_ded
     result.marks, result.repeat_matches = linking.marks, linking.repeats
     coef_ded = tables.coef_uncorrectable()
-    result.tracks = [fit(m, tables.coefs, coef_ded) for m in matches]
-    result.coef_ded = any(t.coef_error for t in result.tracks)
+    result.fitted_tracks = [fit(m, tables.coefs, coef_ded) for m in matches]
+    result.coef_ded = any(t.coef_error for t in result.fitted_tracks)
     count_reads(result, tables, matches)
+
+    # Refine the polar codes; coef_ded stays the coefficient store's own flag
+    refinement = PL.refine(result.fitted_tracks, tables.polar,
+                           tables.polar_bins, tables.polar_errors,
+                           result.polar_on)
+    result.tracks = refinement.tracks
+    result.polar_reads = refinement.reads
+    result.polar_sec_words = refinement.sec_words
+    result.polar_ded_words = refinement.ded_words
     return result

@@ -26,6 +26,14 @@ class Packet:
     offered: int = None
     source: int = None
 
+    @property
+    def trailer_entry(self):
+        """Cycle the last beat enters, or would have entered, the FIFO.
+
+        A frame's summary, log entry and spy decision are formed then.
+        """
+        return self.offered + len(self.beats) - 1
+
     def finish(self):
         """Rebuild a gap beat after a merge."""
         if self.kind != R.KIND_STATUS:
@@ -154,7 +162,7 @@ def play_output(frames, ready=None, until=None):
     arrivals = []
     order = EntryOrder()
     for index, (released, status, result) in enumerate(frames):
-        beats = R.frame_packet(status, result.tracks)
+        beats = R.frame_packet(status, result.tracks, result.trailer)
         entry, _ = order.place(released, len(beats))
         earliest = entry + ENTRY_LEAD
         packet = Packet(R.KIND_STATUS, beats, earliest, frame=released.frame,

@@ -97,6 +97,7 @@ def default_config():
         "slope_tol": 7,
         "track_on": False,
         "refine_on": False,
+        "polar_on": False,
         "share_ctrl": 0,
         "window_ctrl": 0,
     }
@@ -121,11 +122,14 @@ def unpack_shift_pattern(word):
 
 REGISTER_DEFAULTS = {"SL_MIN": 0x24924, "REGION_MIN": 0x888, "DEAD_CREDIT": 2,
                      "FILTER": 0x22, "SLOPE_TOL": 7, "CTRL": 0, "DRIFT_CTRL": 0,
-                     "SHARE_CTRL": 0, "WINDOW_CTRL": 0}
+                     "SHARE_CTRL": 0, "WINDOW_CTRL": 0, "POLAR_CTRL": 0}
 
 # DRIFT_CTRL bits
 TIME_EN = 1 << 0
 REFINE_EN = 1 << 1
+
+# POLAR_CTRL bits
+POLAR_EN = 1 << 0
 
 # SHARE_CTRL: SEND_EN, RECV_LOWER_EN, RECV_UPPER_EN
 SHARE_CTRL_MASK = 0x7
@@ -164,6 +168,7 @@ def config_from_registers(registers, init_done=True):
         "slope_tol": values["SLOPE_TOL"] & 15,
         "track_on": bool(values["CTRL"] & 1) and init_done,
         "refine_on": bool(values["DRIFT_CTRL"] & REFINE_EN),
+        "polar_on": bool(values["POLAR_CTRL"] & POLAR_EN),
         "share_ctrl": values["SHARE_CTRL"] & SHARE_CTRL_MASK,
         "window_ctrl": values["WINDOW_CTRL"] & WINDOW_CTRL_MASK,
     }

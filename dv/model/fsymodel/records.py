@@ -133,14 +133,40 @@ class Beat:
     last: bool
 
 
-def frame_packet(status, tracks):
-    """Return the beats of a frame packet."""
+@dataclass
+class Trailer:
+    """Trailer beat of a frame packet."""
+
+    polar_on: bool = False
+    polar_ded: bool = False
+
+    def pack(self):
+        return int(self.polar_on) | int(self.polar_ded) << 1
+
+    @classmethod
+    def unpack(cls, beat):
+        return cls(bool(beat & 1), bool(beat >> 1 & 1))
+
+
+# Beats of a frame packet besides its tracks: two status beats and the trailer
+FRAME_OVERHEAD = 3
+MAX_PACKET_BEATS = FRAME_OVERHEAD + P.TRACK_CAP
+
+
+def packet_beats(tracks):
+    """Beats of a frame packet with `tracks` track records."""
+    return FRAME_OVERHEAD + tracks
+
+
+def frame_packet(status, tracks, trailer=None):
+    """Return the beats of a frame packet; trailer defaults to Trailer()."""
     beat0, beat1 = status.pack()
+    trailer = trailer if trailer is not None else Trailer()
     beats = [Beat(beat0, tuser(KIND_STATUS), False),
-             Beat(beat1, tuser(KIND_STATUS), not tracks)]
-    for index, track in enumerate(tracks):
-        beats.append(Beat(pack_track(track), tuser(KIND_TRACK),
-                          index == len(tracks) - 1))
+             Beat(beat1, tuser(KIND_STATUS), False)]
+    beats += [Beat(pack_track(track), tuser(KIND_TRACK), False)
+              for track in tracks]
+    beats.append(Beat(trailer.pack(), tuser(KIND_STATUS), True))
     return beats
 
 

@@ -37,6 +37,7 @@ LOG_POP = 0x04C
 DRIFT_CTRL = 0x050
 SHARE_CTRL = SH.CTRL_ADDRESS
 WINDOW_CTRL = 0x058
+POLAR_CTRL = 0x05C
 LANE_COUNTER_BASE = 0x100
 LANE_COUNTER_STRIDE = 0x20
 SECTOR_COUNTER_BASE = 0x200
@@ -67,6 +68,9 @@ RECV_UPPER_EN = SH.RECV_UPPER_EN
 TWO_FRAME_EN = P.TWO_FRAME_EN
 POS_TOL_SHIFT = P.POS_TOL_SHIFT
 PHI_TOL_SHIFT = P.PHI_TOL_SHIFT
+
+# POLAR_CTRL bits
+POLAR_EN = P.POLAR_EN
 
 # STATUS bits
 INIT_DONE = 1 << 0
@@ -108,7 +112,10 @@ SUM_LATE = 10
 SUM_LOWER_HALO = 11
 SUM_UPPER_HALO = 13
 SUM_HALO_MASK = 0xF << SUM_LOWER_HALO
-SUMMARY_MASK = (1 << 15) - 1
+SUM_POLAR_SEC = 15
+SUM_POLAR_DED = 16
+SUMMARY_BITS = 17
+SUMMARY_MASK = (1 << SUMMARY_BITS) - 1
 
 # Error log
 LOG_DEPTH = 32
@@ -117,6 +124,7 @@ LOG_SCRUB_ROAD = 1
 LOG_SCRUB_COEF = 2
 LOG_FIFO = 3
 LOG_SPY = 4
+LOG_SCRUB_POLAR = 5
 LOG_LOST_MAX = 0xFFFF
 
 SECTOR_COUNTERS = (
@@ -124,7 +132,8 @@ SECTOR_COUNTERS = (
     "gap_merges", "region_overflows", "track_overflows", "road_sec",
     "road_ded", "coef_sec", "coef_ded", "fifo_sec", "fifo_ded", "spy_sec",
     "spy_ded", "scrub_sec", "scrub_ded", "late_frames", "frames_sent",
-    "tracks_sent", "union_frames", "union_misses", "repeats")
+    "tracks_sent", "union_frames", "union_misses", "repeats", "polar_sec",
+    "polar_ded")
 
 LANE_ERROR_CODES = (R.LANE_CRC, R.LANE_TIMEOUT, R.LANE_LATE, R.LANE_SKEWED,
                     R.LANE_MISALIGNED, R.LANE_OVERRUN)
@@ -202,6 +211,7 @@ REGISTERS = (
     Register("DRIFT_CTRL", DRIFT_CTRL, "RW", 0, TIME_EN | REFINE_EN),
     Register("SHARE_CTRL", SHARE_CTRL, "RW", 0, P.SHARE_CTRL_MASK),
     Register("WINDOW_CTRL", WINDOW_CTRL, "RW", 0, P.WINDOW_CTRL_MASK),
+    Register("POLAR_CTRL", POLAR_CTRL, "RW", 0, POLAR_EN),
 )
 BY_OFFSET = {r.offset: r for r in REGISTERS}
 BY_NAME = {r.name: r for r in REGISTERS}
@@ -254,6 +264,8 @@ def frame_summary(released, result, late=None):
         SUM_COEF_SEC: result.coef_sec,
         SUM_COEF_DED: result.coef_ded,
         SUM_LATE: late,
+        SUM_POLAR_SEC: getattr(result, "polar_sec", False),
+        SUM_POLAR_DED: getattr(result, "polar_ded", False),
     }
     summary = sum(int(bool(value)) << bit for bit, value in flags.items())
     halos = getattr(released, "halos", None) or ()
@@ -277,9 +289,13 @@ class LogEntry:
         return self.word
 
 
+SCRUB_KINDS = {"road": LOG_SCRUB_ROAD, "coef": LOG_SCRUB_COEF,
+               "polar": LOG_SCRUB_POLAR}
+
+
 def scrub_entry(store, ram, row, double):
-    """Log entry of a scrub error in the road or coefficient store."""
-    kind = LOG_SCRUB_ROAD if store == "road" else LOG_SCRUB_COEF
+    """Log entry of a scrub error in the road, coefficient or refinement table store."""
+    kind = SCRUB_KINDS[store]
     return LogEntry(kind, ram << 16 | row, 2 if double else 1)
 
 

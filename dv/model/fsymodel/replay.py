@@ -18,8 +18,8 @@ EVENT_PHASE = 1
 class Event:
     """A bus write or a hardware event that the frame models do not produce.
 
-    kind is "write" (address, data, strobe), "scrub" (store "road" or
-    "coef", ram, row, double), "fifo_ecc" (address of the beat, double) or
+    kind is "write" (address, data, strobe), "scrub" (store "road", "coef"
+    or "polar", ram, row, double), "fifo_ecc" (address of the beat, double) or
     "spy_ecc" (address of the word, double). cycle is the response cycle of
     a write or the cycle of the event.
     """
@@ -82,7 +82,7 @@ def frame_lateness(frames):
     order = S.EntryOrder()
     lateness = []
     for released, _, result in frames:
-        entry, _ = order.place(released, 2 + len(result.tracks))
+        entry, _ = order.place(released, R.packet_beats(len(result.tracks)))
         if not released.late:
             lateness.append((False, None))
         elif released.release - released.anchor > S.RELEASE_RESERVE:
@@ -174,7 +174,8 @@ class Replay:
                 rf.count("region_overflows")
             if result.track_overflow:
                 rf.count("track_overflows")
-            for name in ("road_sec", "road_ded", "coef_sec", "coef_ded"):
+            for name in ("road_sec", "road_ded", "coef_sec", "coef_ded",
+                         "polar_sec", "polar_ded"):
                 words = getattr(result, name + "_words")
                 if words:
                     rf.count(name, amount=words)
@@ -183,17 +184,24 @@ class Replay:
                       (RG.SUM_TRACK_OVERFLOW, RG.IRQ_OVERFLOW),
                       (RG.SUM_ROAD_SEC, RG.IRQ_CORRECTED),
                       (RG.SUM_COEF_SEC, RG.IRQ_CORRECTED),
+                      (RG.SUM_POLAR_SEC, RG.IRQ_CORRECTED),
                       (RG.SUM_ROAD_DED, RG.IRQ_UNCORRECTABLE),
-                      (RG.SUM_COEF_DED, RG.IRQ_UNCORRECTABLE))
+                      (RG.SUM_COEF_DED, RG.IRQ_UNCORRECTABLE),
+                      (RG.SUM_POLAR_DED, RG.IRQ_UNCORRECTABLE))
             for bit, cause in causes:
                 if summary >> bit & 1:
                     rf.irq_event(cause)
             if summary & RG.SUM_HALO_MASK:
                 rf.irq_event(RG.IRQ_HALO)
+        return action
+
+    def judge(self, index, released, status, result, summary):
+        """The spy decision, when the frame's trailer beat enters the FIFO."""
+        def action(cycle):
             trigger = self.in_force(released.close)
             if self.spy.offer(released, status, result, summary, trigger):
                 self.frozen = index
-                rf.irq_event(RG.IRQ_SPY_FROZEN)
+                self.registers.irq_event(RG.IRQ_SPY_FROZEN)
         return action
 
     def late_frame(self, cycle):
@@ -268,22 +276,25 @@ def expected_registers(frames, stats, fifo=None, events=(), build=P.LARGE,
     for cycle, edge, name in stats.get("share_events", ()):
         replay.at(cycle, EVENT_PHASE, replay.share_counter(edge, name))
 
-    # Frame results, lateness and log entries
+    # Frame results and lateness; the summary's log entry and spy decision at the trailer
     formed = {}
     for packet in list(fifo.sent) + list(fifo.dropped):
         if packet.kind == R.KIND_STATUS and packet.source is not None:
-            formed[packet.source] = packet.offered
+            formed[packet.source] = packet.trailer_entry
     for index, (released, status, result) in enumerate(frames):
         replay.at(released.release, EVENT_PHASE,
                   replay.frame(index, released, status, result,
                                summaries[index]))
         if late[index][0]:
             replay.at(late[index][1], EVENT_PHASE, replay.late_frame)
+        trailer = formed.get(index, released.release)
         if summaries[index]:
             entry = RG.LogEntry(RG.LOG_FRAME, released.frame,
                                 summaries[index])
-            replay.at(formed.get(index, released.release), EVENT_PHASE,
-                      replay.log_entry(entry))
+            replay.at(trailer, EVENT_PHASE, replay.log_entry(entry))
+        replay.at(trailer, EVENT_PHASE,
+                  replay.judge(index, released, status, result,
+                               summaries[index]))
 
     # Output events
     for cycle, _, name in fifo.events:

@@ -1,15 +1,16 @@
-"""Background scrub of the road and coefficient stores."""
+"""Background scrub of the road, coefficient and refinement table stores."""
 
 from . import params as P
+from . import polar as PL
 from . import regs as RG
 from . import secded as SD
 
 PERIOD_UNIT = 16
 DATA_BITS = 32
-STORES = ("road", "coef")
+STORES = ("road", "coef", "polar")
 
 # Stored words of one store row, one per RAM
-RAMS = {"road": P.ROAD_ENTRIES, "coef": P.COEF_WORDS}
+RAMS = {"road": P.ROAD_ENTRIES, "coef": P.COEF_WORDS, "polar": 1}
 
 
 def row_period(interval):
@@ -23,6 +24,8 @@ def store_rows(build, store):
     """Rows of one store over both banks."""
     if store == "road":
         return 2 * build.positions * build.slope_bins
+    if store == "polar":
+        return 2 * PL.WORDS
     return 2 * P.CLASSES
 
 
@@ -36,11 +39,16 @@ def coef_row(bank, class_id):
     return bank * P.CLASSES + class_id
 
 
+def polar_row(bank, polar_bin, azimuth_bin):
+    """Row of a refinement table word, {bank, polar bin, azimuth bin}; its RAM index is 0."""
+    return (bank * PL.BINS + polar_bin) * PL.BINS + azimuth_bin
+
+
 def pass_cycles(build, interval, store=None):
     """Cycles of one pass over both banks: one stored word of each store per period.
 
-    Both stores are walked at the same time, so a pass over both takes as long as
-    the store with more words.
+    The stores are walked at the same time, so a pass over all of them takes as
+    long as the store with the most words.
     """
     stores = STORES if store is None else (store,)
     return max(store_rows(build, name) * RAMS[name] for name in stores) * row_period(interval)

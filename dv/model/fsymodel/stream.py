@@ -21,10 +21,12 @@ HANDOVER_DELAY = 5
 CADENCE_MIN = 26
 # UNION_FRAMES and UNION_MISSES count a frame this many edges after its release
 UNION_COUNT_DELAY = 11
-LATENCY = 155
+LATENCY = 156
 RELEASE_RESERVE = 40
 FIFO_FRAMES = 64
 GAP_PLACES = 128
+# Beats of the FIFO store: 64 packets of the largest size besides the gap places
+FIFO_BEATS = FIFO_FRAMES * R.MAX_PACKET_BEATS + GAP_PLACES
 GAP_QUEUE = 4
 # Cycles between a packet entering the output FIFO and its first beat
 ENTRY_LEAD = 3
@@ -511,7 +513,8 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
         status, result = frame_records(released, snapshot,
                                        previous=previous_result(frames))
         aligner.count_repeats(released, result)
-        judge_late(order, aligner, released, 2 + len(result.tracks))
+        judge_late(order, aligner, released,
+                   R.packet_beats(len(result.tracks)))
         frames.append((released, status, result))
     stats = run_stats(aligner, receivers)
     return frames, stats
@@ -569,7 +572,8 @@ def run_shared(lanes, build, tables, cfg, timeout, until, time_en, share):
             if send:
                 released.packets = send_packets(released, result)
 
-            judge_late(order, aligner, released, 2 + len(result.tracks))
+            judge_late(order, aligner, released,
+                       R.packet_beats(len(result.tracks)))
             frames.append((released, status, result))
         cycle += 1
     stats = run_stats(aligner, receivers)

@@ -73,11 +73,28 @@ class RegionTrack:
     stereo: np.ndarray
     slope: np.ndarray
     stereo_slope: np.ndarray
+    projected: bool = False
 
     def codes(self):
         """Return the true momentum (MeV), polar and azimuth (0.01 degree)."""
         return (int(round(self.charge * self.momentum * 1000)),
                 int(round(self.polar * 100)), int(round(self.azimuth * 100)))
+
+    @property
+    def axial_polar(self):
+        """Polar angle in degrees that the axial images follow."""
+        return axial_polar(self.polar, self.azimuth) if self.projected \
+            else self.polar
+
+
+def axial_polar(polar, azimuth):
+    """Polar angle of a track's projection onto the sector midplane, in degrees.
+
+    The axial superlayers see a track at polar angle theta and azimuth phi as
+    a track at atan(tan theta cos phi).
+    """
+    return math.degrees(math.atan(math.tan(math.radians(polar))
+                                  * math.cos(math.radians(azimuth))))
 
 
 def stereo_image(build, x0, slope, along, along_slope):
@@ -99,14 +116,18 @@ def stereo_image(build, x0, slope, along, along_slope):
             cos * np.asarray(slope) + sin * np.asarray(along_slope))
 
 
-def region_geometry(build, charge, momentum, polar, azimuth):
+def region_geometry(build, charge, momentum, polar, azimuth, projected=False):
     """Map track parameters to axial and stereo x0 and slope per region.
 
     Axial positions follow the polar angle and bend with curvature. The track
     runs along the axial wires by its azimuth, which the skewed stereo wires
-    turn into a fractional offset and a small change of slope.
+    turn into a fractional offset and a small change of slope. In the
+    projected geometry the axial images follow the projected polar angle
+    (axial_polar) and the stereo images are formed from them as before.
     """
     curvature = charge / momentum
+    if projected:
+        polar = axial_polar(polar, azimuth)
     spread = (polar - 24.0) / 16.0
     scale = build.wires / 256.0
     centre = 0.5 * (build.slope_min + build.slope_max)
@@ -129,14 +150,25 @@ def region_geometry(build, charge, momentum, polar, azimuth):
             np.array(stereo_slope))
 
 
-def draw_region_track(rng, build):
-    """Draw one track through the three regions."""
+def region_track(build, charge, momentum, polar, azimuth, projected=False):
+    """A region track of the given parameters (momentum in GeV, angles in degrees)."""
+    images = region_geometry(build, charge, momentum, polar, azimuth, projected)
+    return RegionTrack(charge, momentum, polar, azimuth, *images, projected)
+
+
+def draw_region_track(rng, build, projected=False, azimuth=None):
+    """Draw one track through the three regions.
+
+    Polar angles are uniform over 8 to 40 degrees and azimuths over -20 to
+    +20 degrees. A given azimuth replaces the drawn one, and the draws are
+    the same either way, so a seed gives the same tracks at that azimuth.
+    """
     charge = int(rng.choice((-1, 1)))
     momentum = 1.0 / rng.uniform(1.0 / 3.0, 1.0)
     polar = rng.uniform(8.0, 40.0)
-    azimuth = rng.uniform(-20.0, 20.0)
-    images = region_geometry(build, charge, momentum, polar, azimuth)
-    return RegionTrack(charge, momentum, polar, azimuth, *images)
+    drawn = rng.uniform(-20.0, 20.0)
+    azimuth = drawn if azimuth is None else float(azimuth)
+    return region_track(build, charge, momentum, polar, azimuth, projected)
 
 
 def region_track_hits(build, track, rng=None, inefficiency=0.0, hits=None):
@@ -152,9 +184,10 @@ def region_track_hits(build, track, rng=None, inefficiency=0.0, hits=None):
     return hits
 
 
-def generate_frame(rng, build, tracks=3, occupancy=0.0, inefficiency=0.0):
+def generate_frame(rng, build, tracks=3, occupancy=0.0, inefficiency=0.0,
+                   projected=False):
     """Return (hits, list of RegionTrack) for one random frame."""
-    drawn = [draw_region_track(rng, build) for _ in range(tracks)]
+    drawn = [draw_region_track(rng, build, projected) for _ in range(tracks)]
     hits = np.zeros((P.SUPERLAYERS, P.LAYERS, build.wires), dtype=bool)
     for track in drawn:
         region_track_hits(build, track, rng, inefficiency, hits)
@@ -279,18 +312,20 @@ def fill_entries(track_hits, noise_hits, limit=24):
 
 def generate_timed_frame(rng, build, tracks=3, occupancy=0.0,
                          inefficiency=0.0, distance=None, timed=True,
-                         drawn=None):
+                         drawn=None, projected=False, azimuth=None):
     """Return a TimedFrame of region tracks, noise and drift times.
 
     Every hit of a track gets the bin nearest to its distance from the wire,
     and noise hits get random bins. Each lane's entries hold the track hits
     in track order and layer order, then the noise hits in wire order, and
-    stop at 24. With timed False no lane carries entries.
+    stop at 24. With timed False no lane carries entries. projected and
+    azimuth are passed to draw_region_track.
     """
     if distance is None:
         distance = DR.default_tables(build)[1]
     drawn = drawn if drawn is not None else [
-        draw_region_track(rng, build) for _ in range(tracks)]
+        draw_region_track(rng, build, projected, azimuth)
+        for _ in range(tracks)]
     hits = np.zeros((P.SUPERLAYERS, P.LAYERS, build.wires), dtype=bool)
     images = [[] for _ in range(P.SUPERLAYERS)]
     track_hits = [[] for _ in range(P.SUPERLAYERS)]
