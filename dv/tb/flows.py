@@ -67,6 +67,12 @@ async def set_drift(test, time_en=False, refine_en=False):
     return test.bench.cycle
 
 
+async def set_polar(test, enable=True):
+    """Write POLAR_CTRL; return the cycle of the response."""
+    await test.bus.write_ok(RG.POLAR_CTRL, RG.POLAR_EN if enable else 0)
+    return test.bench.cycle
+
+
 def step_function(changes, initial=False):
     """A function of the cycle from [(first cycle, value)]: the value of the latest change."""
     changes = sorted(changes)
@@ -104,7 +110,9 @@ async def check_sector_counters(test, expected, names=None):
              "FIFO_DROPPED": expected.counters["fifo_dropped"],
              "GAP_MERGES": expected.counters["gap_merges"],
              "UNION_FRAMES": sector["union_frames"], "UNION_MISSES": sector["union_misses"],
-             "REPEATS": sector["repeats"]}
+             "REPEATS": sector["repeats"],
+             "POLAR_SEC": sum(result.polar_sec_words for _, _, result in expected.frames),
+             "POLAR_DED": sum(result.polar_ded_words for _, _, result in expected.frames)}
     # Accept either count for a frame whose lateness the specification leaves open
     open_late = sum(1 for released, _, _ in expected.frames if released.late_unspecified)
     for name in names or model:
@@ -173,12 +181,19 @@ ERROR_CODES = {R.LANE_CRC, R.LANE_TIMEOUT, R.LANE_LATE, R.LANE_SKEWED, R.LANE_MI
                R.LANE_OVERRUN}
 
 
-def summary(released, status):
-    """Frame summary word of the error log and spy trigger."""
+def summary(released, status, result=None):
+    """Frame summary word of the error log and spy trigger.
+
+    The refinement table's bits come from `result` when it is given.
+    """
     bits = [any(code in ERROR_CODES for code in status.lane_code), released.gap is not None,
             status.restart, any(status.lane_seq), any(status.region_overflow),
             status.track_overflow, False, status.road_ded, False, status.coef_ded, released.late]
-    return sum(int(bit) << index for index, bit in enumerate(bits))
+    word = sum(int(bit) << index for index, bit in enumerate(bits))
+    if result is not None:
+        word |= (RG.SUMMARY_POLAR_SEC if result.polar_sec else 0) | \
+            (RG.SUMMARY_POLAR_DED if result.polar_ded else 0)
+    return word
 
 
 def irq_causes(expected):

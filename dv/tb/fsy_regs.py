@@ -95,12 +95,14 @@ class Registers:
 
     NAMES = ("ID", "BUILD", "SIZES", "CTRL", "STATUS", "SL_MIN", "REGION_MIN", "DEAD_CREDIT",
              "FILTER", "SLOPE_TOL", "LANE_TIMEOUT", "SCRUB_CTRL", "IRQ_STATUS", "IRQ_ENABLE",
-             "SPY_TRIGGER", "SPY_FRAME", "LOG_STATUS", "LOG_HEAD0", "LOG_HEAD1", "LOG_POP")
+             "SPY_TRIGGER", "SPY_FRAME", "LOG_STATUS", "LOG_HEAD0", "LOG_HEAD1", "LOG_POP",
+             "POLAR_CTRL")
     MACROS = {"lane_counter": "LANE_COUNTER", "sector_counter": "SECTOR_COUNTER",
               "shift_word": "SHIFT_WORD", "mask_word": "MASK_WORD", "road_word": "ROAD_WORD",
               "coef_word": "COEF_WORD", "spy_hit_word": "SPY_HIT_WORD",
               "spy_segment_word": "SPY_SEGMENT_WORD", "spy_list_word": "SPY_LIST_WORD",
-              "spy_status_word": "SPY_STATUS_WORD"}
+              "spy_status_word": "SPY_STATUS_WORD", "polar_word": "POLAR_WORD",
+              "polar_bin_word": "POLAR_BIN_WORD"}
 
     def __init__(self, header=None):
         self.header = header or RegisterHeader()
@@ -118,7 +120,8 @@ SECTOR_COUNTERS = ("FRAMES_RELEASED", "FRAMES_DISCARDED", "INPUT_GAPS", "RESTART
                    "FIFO_DROPPED", "GAP_MERGES", "REGION_OVERFLOWS", "TRACK_OVERFLOWS",
                    "ROAD_SEC", "ROAD_DED", "COEF_SEC", "COEF_DED", "FIFO_SEC", "FIFO_DED",
                    "SPY_SEC", "SPY_DED", "SCRUB_SEC", "SCRUB_DED", "LATE_FRAMES", "FRAMES_SENT",
-                   "TRACKS_SENT", "UNION_FRAMES", "UNION_MISSES", "REPEATS")
+                   "TRACKS_SENT", "UNION_FRAMES", "UNION_MISSES", "REPEATS", "POLAR_SEC",
+                   "POLAR_DED")
 
 # Interrupt causes in bit order
 IRQ_CAUSES = ("lane error", "input-loss gap", "FIFO drop", "overflow", "corrected ECC",
@@ -149,6 +152,12 @@ LANE_INDEX = [_HEADER.find(f"LANE_{name}") for name in LANE_COUNTER_NAMES]
 DRIFT_CTRL = _HEADER.find("DRIFT_CTRL")
 TIME_EN = _HEADER.find("DRIFT_CTRL_TIME_EN")
 REFINE_EN = _HEADER.find("DRIFT_CTRL_REFINE_EN")
+
+POLAR_CTRL = _HEADER.find("POLAR_CTRL")
+POLAR_EN = _HEADER.find("POLAR_CTRL_EN")
+SUMMARY_POLAR_SEC = _HEADER.find("SUMMARY_POLAR_SEC")
+SUMMARY_POLAR_DED = _HEADER.find("SUMMARY_POLAR_DED")
+LOG_KIND_SCRUB_POLAR = _HEADER.find("LOG_KIND_SCRUB_POLAR")
 
 WINDOW_CTRL = _HEADER.find("WINDOW_CTRL")
 TWO_FRAME_EN = _HEADER.find("WINDOW_CTRL_TWO_FRAME_EN")

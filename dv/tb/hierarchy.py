@@ -10,6 +10,7 @@ holds a bit of a stored word and inverts it, whatever the tiling.
 STORES = {
     "road": ("u_road_linker.u_store.u_store.g_ram[{ram}].u_ram", 8),
     "coef": ("u_track_fitter.u_store.u_store.g_ram[{ram}].u_ram", 11),
+    "polar": ("u_polar_refine.u_store.u_ram", 1),
     "fifo": ("u_out_fifo.u_store.g_bank[{ram}].u_ram", 2),
     "spy_hits": ("u_spy.u_hit_ram", 1),
     "spy_segments": ("u_spy.u_seg_ram", 1),
@@ -19,6 +20,7 @@ STORES = {
 # Stored word layouts: data bits sit at the bottom of every codeword
 ROAD_DATA_BITS = 32
 COEF_DATA_BITS = 32
+POLAR_DATA_BITS = 32
 FIFO_DATA_BITS = 64
 
 
@@ -31,6 +33,11 @@ def road_row(build, bank, position, slope_bin):
 def coef_row(bank, class_id):
     """Row of a coefficient class: {bank, class}."""
     return bank * 1024 + class_id
+
+
+def polar_row(bank, polar_bin, azimuth_bin):
+    """Row of a refinement table word: {bank, polar bin, azimuth bin}."""
+    return (bank * 32 + polar_bin) * 32 + azimuth_bin
 
 
 def fifo_location(beat_address):

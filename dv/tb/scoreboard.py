@@ -69,7 +69,10 @@ class Scoreboard:
 
     # Checks
     def check_packets_formed(self, packets):
-        """Every packet has the beat kinds and TLAST of its record type."""
+        """Every packet has the beat kinds and TLAST of its record type.
+
+        A frame packet is two status beats, its track beats and the trailer beat.
+        """
         for index, packet in enumerate(packets):
             kinds = [R.split_tuser(b.user)[0] for b in packet]
             where = f"packet {index} (cycle {packet[0].cycle})"
@@ -77,14 +80,18 @@ class Scoreboard:
                 if len(packet) != 1:
                     self.fail(f"{where}: gap packet of {len(packet)} beats")
                 continue
-            if kinds[0] != R.KIND_STATUS or len(packet) < 2 or kinds[1] != R.KIND_STATUS:
+            if kinds[0] != R.KIND_STATUS or len(packet) < R.FRAME_OVERHEAD \
+                    or kinds[1] != R.KIND_STATUS:
                 self.fail(f"{where}: frame packet does not start with two status beats: {kinds}")
                 continue
-            if any(k != R.KIND_TRACK for k in kinds[2:]):
-                self.fail(f"{where}: non-track beat after the status beats: {kinds}")
+            if any(k != R.KIND_TRACK for k in kinds[2:-1]) or kinds[-1] != R.KIND_STATUS:
+                self.fail(f"{where}: frame packet is not status, status, tracks, trailer: {kinds}")
+            tracks = len(packet) - R.FRAME_OVERHEAD
             status = R.Status.unpack(packet[0].data, packet[1].data)
-            if status.track_count != len(packet) - 2:
-                self.fail(f"{where}: track count {status.track_count} but {len(packet) - 2} track beats")
+            if status.track_count != tracks:
+                self.fail(f"{where}: track count {status.track_count} but {tracks} track beats")
+            if packet[-1].data >> 2:
+                self.fail(f"{where}: trailer {packet[-1].data:#x} has reserved bits set")
             if any(b.user >> 2 & 1 for b in packet):
                 self.fail(f"{where}: merged bit set in a frame packet")
 
@@ -139,7 +146,7 @@ class Scoreboard:
         model_beats = []
         for released, status, result in frames:
             model_beats.append([(b.data, b.user, int(b.last))
-                                for b in R.frame_packet(status, result.tracks)])
+                                for b in R.frame_packet(status, result.tracks, result.trailer)])
 
         # Match frame packets to released frames in order
         position = 0

@@ -6,6 +6,7 @@ from cocotb.triggers import Timer
 from fsymodel import drift as DR
 from fsymodel import frame as F
 from fsymodel import params as P
+from fsymodel import polar as PL
 from fsymodel import tables as TB
 
 import fsy_regs as RG
@@ -59,6 +60,13 @@ class TableLoader:
     def mask_address(self, bank, kind, superlayer, layer, word):
         return self.macro("FSY_MASK_WORD", bank, kind, superlayer, layer, word)
 
+    def polar_address(self, bank, index):
+        """Window address of refinement table word `index` (32 polar bin + azimuth bin)."""
+        return self.macro("FSY_POLAR_WORD", bank, index // PL.BINS, index % PL.BINS)
+
+    def polar_bin_address(self, bank, word):
+        return self.macro("FSY_POLAR_BIN_WORD", bank, word)
+
     async def write(self, address, value):
         await self.bus.write_ok(address, int(value))
         self.writes += 1
@@ -77,6 +85,29 @@ class TableLoader:
         old_words = TB.coef_words(old_coefs)
         for class_id, word in zip(*np.nonzero(new_words != old_words)):
             await self.write(self.coef_address(bank, class_id, word), new_words[class_id, word])
+
+    async def load_polar(self, bank, words=None, bins=None, previous=None):
+        """Write a bank's refinement table words and its two bin words.
+
+        words holds the 1,024 table words and bins a polar.Bins. Only the words that differ from
+        `previous` (the words the bank holds, zero after the initializer) are written.
+        """
+        if bins is not None:
+            for word, value in enumerate(bins.words()):
+                await self.write(self.polar_bin_address(bank, word), value)
+        if words is not None:
+            words = np.asarray(words, dtype=np.uint32)
+            old = PL.empty_table() if previous is None else np.asarray(previous, dtype=np.uint32)
+            for index in np.flatnonzero(words != old):
+                await self.write(self.polar_address(bank, int(index)), words[index])
+
+    async def read_polar(self, bank, indexes=range(PL.WORDS)):
+        """Read back a bank's bin word and the given table words; return (Bins, {index: word})."""
+        values = [await self.bus.read_ok(self.polar_bin_address(bank, word))
+                  for word in range(2)]
+        words = {index: await self.bus.read_ok(self.polar_address(bank, index))
+                 for index in indexes}
+        return PL.Bins.from_words(*values), words
 
     async def load_masks(self, bank, dead=None, hot=None):
         """Write the dead and hot mask words of every layer that has a set bit."""
@@ -146,7 +177,7 @@ def bank_schedule(changes):
 # Upsets in the table stores
 
 class Upsets:
-    """Flips bits of road and coefficient codewords and undoes them."""
+    """Flips bits of road, coefficient and refinement table codewords and undoes them."""
 
     def __init__(self, test):
         self.dut = test.dut if hasattr(test, "dut") else test.bench.dut
@@ -158,6 +189,10 @@ class Upsets:
 
     def coef(self, bank, class_id, word):
         return "coef", word, HY.coef_row(bank, class_id)
+
+    def polar(self, bank, index):
+        """Refinement table word `index` (32 polar bin + azimuth bin) of a bank."""
+        return "polar", 0, HY.polar_row(bank, index // PL.BINS, index % PL.BINS)
 
     def read(self, location):
         return HY.stored_word(self.dut, *location)
