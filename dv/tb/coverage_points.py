@@ -68,9 +68,11 @@ def lane_seq(flag):
     pass
 
 
-ECC_STORES = ("road", "coefficient", "FIFO", "spy", "scrubber")
+ECC_STORES = ("road", "coefficient", "refinement table", "FIFO", "spy", "scrubber")
 ECC_COUNTERS = {"ROAD_SEC": ("road", "single"), "ROAD_DED": ("road", "double"),
                 "COEF_SEC": ("coefficient", "single"), "COEF_DED": ("coefficient", "double"),
+                "POLAR_SEC": ("refinement table", "single"),
+                "POLAR_DED": ("refinement table", "double"),
                 "FIFO_SEC": ("FIFO", "single"), "FIFO_DED": ("FIFO", "double"),
                 "SPY_SEC": ("spy", "single"), "SPY_DED": ("spy", "double"),
                 "SCRUB_SEC": ("scrubber", "single"), "SCRUB_DED": ("scrubber", "double")}
@@ -79,6 +81,13 @@ ECC_COUNTERS = {"ROAD_SEC": ("road", "single"), "ROAD_DED": ("road", "double"),
 @CoverPoint("top.ecc.store", xf=lambda store, kind: f"{store} {kind}",
             bins=[f"{store} {kind}" for store in ECC_STORES for kind in ("single", "double")])
 def ecc_event(store, kind):
+    pass
+
+
+@CoverPoint("top.frame.trailer", xf=lambda trailer: (trailer.polar_on, trailer.polar_ded),
+            bins=[(False, False), (True, False), (True, True)],
+            bins_labels=["refinement off", "refinement on", "refinement double-bit error"])
+def trailer_kind(trailer):
     pass
 
 
@@ -104,7 +113,9 @@ def sample_frames(frames):
             lane_seq(True)
         for name, store, kind in (("road_sec_words", "road", "single"), ("road_ded_words", "road", "double"),
                                   ("coef_sec_words", "coefficient", "single"),
-                                  ("coef_ded_words", "coefficient", "double")):
+                                  ("coef_ded_words", "coefficient", "double"),
+                                  ("polar_sec_words", "refinement table", "single"),
+                                  ("polar_ded_words", "refinement table", "double")):
             if getattr(result, name, 0):
                 ecc_event(store, kind)
         if released.release > released.close:
@@ -133,8 +144,11 @@ def sample_packets(packets):
                 merged(True)
             if is_ecc:
                 ecc_error(True)
-        if R.split_tuser(packet[0].user)[0] == R.KIND_GAP_FIFO:
+        kind = R.split_tuser(packet[0].user)[0]
+        if kind == R.KIND_GAP_FIFO:
             fifo_drop(True)
+        elif kind == R.KIND_STATUS and len(packet) >= R.FRAME_OVERHEAD:
+            trailer_kind(R.Trailer.unpack(packet[-1].data))
 
 
 def sample_irq(status):

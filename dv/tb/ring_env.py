@@ -326,7 +326,7 @@ class RingCheck:
                     continue
                 matches = frame_matches(self.build, self.tables, result)
                 by_frame[released.frame] = [
-                    match for beat, track, match in zip(packet[2:], result.tracks, matches)
+                    match for beat, track, match in zip(packet[2:-1], result.tracks, matches)
                     if beat.data == R.pack_track(track)]
             reported.append(by_frame)
         return reported

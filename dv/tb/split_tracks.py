@@ -8,6 +8,7 @@ from fsymodel import drift as DR
 from fsymodel import frame as F
 from fsymodel import lanes as LN
 from fsymodel import params as P
+from fsymodel import polar as PL
 from fsymodel import records as R
 from fsymodel import share as SH
 from fsymodel import tracks as T
@@ -285,7 +286,10 @@ def record_segments(build, tables, result, beat):
                 match = F.Match(offsets, road["class_id"], inner.position, fields["bin"],
                                 fields["entry"], indexes, DR.fit_corrections(pairs),
                                 all(a.refined and s.refined for a, s in pairs), marks)
-                if R.pack_track(F.fit(match, tables.coefs, coef_ded)) == beat:
+                track = F.fit(match, tables.coefs, coef_ded)
+                track = PL.refine([track], tables.polar, tables.polar_bins, tables.polar_errors,
+                                  result.polar_on).tracks[0]
+                if R.pack_track(track) == beat:
                     found.append((inner, middle, outer))
     return found
 

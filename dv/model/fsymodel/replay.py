@@ -303,9 +303,9 @@ def expected_registers(frames, stats, fifo=None, events=(), build=P.LARGE,
     for packet in fifo.sent:
         if packet.kind != R.KIND_STATUS:
             continue
-        replay.at(packet.cycles[1], EVENT_PHASE,
+        replay.at(packet.cycles[-1], EVENT_PHASE,
                   replay.counter("frames_sent"))
-        for cycle in packet.cycles[2:]:
+        for cycle in packet.cycles[2:-1]:
             replay.at(cycle, EVENT_PHASE, replay.counter("tracks_sent"))
 
     # Test events
