@@ -37,11 +37,11 @@ MATCH_INDEX_LSB = 23
 MATCH_HALO_LSB = 32
 MATCH_OFFSET_LSB = 35
 OFFSET_W = 10
-CFG_W = 52
+CFG_W = 53
 CTL_TABLE_BANK_LSB = CFG_W
 CTL_UNION_BIT = CFG_W + 2
 CTL_SLOT_LSB = CFG_W + 3
-TRACK_ON_BIT = 4
+TRACK_ON_BIT = 5
 WINDOW_LSB = CFG_W - 5
 # The receive ports give a frame's halo this many cycles after the compactor's done
 HALO_DELAY = 14
