@@ -3,7 +3,9 @@
 
 Every unit strobe is driven as the units at the top give it: one cycle high, with its control word
 and flags held until the unit's next strobe. The halo is held the same way, as the receive ports
-hold it. Packets are checked beat by beat against the cycle that the output latency gives.
+hold it. The refinement unit's tracks and done follow the fitter's by POLAR_DELAY cycles, with
+changed polar codes, saturation bits and double-bit error tracks. Packets are checked beat by beat
+against the cycle that the output latency gives.
 """
 
 import os
@@ -39,6 +41,7 @@ RELEASE_TO_SEG = unit_schedule.suppressors_done(BUILD)
 RELEASE_TO_COMPACT = unit_schedule.compactor_done(BUILD)
 RELEASE_TO_HALO = unit_schedule.halo(BUILD)
 LATE_FIT_DELAY = 30
+POLAR_DELAY = PACKAGE["POLAR_DELAY"]
 
 # Halo states of one edge: receive enable, present, complete, cause
 HALO_STATES = {
@@ -57,6 +60,8 @@ BAND_BITS = PACKAGE["BAND_BITS"]
 UNION_BIT = 63
 BEAT_LAST = 68
 BEAT_USER = 64
+POLAR_ON_BIT = (PACKAGE.layout("frame_ctl_t").field("cfg").low
+                + PACKAGE.layout("cfg_t").field("polar_on").low)
 
 
 def read(signal):
@@ -93,6 +98,8 @@ class Frame:
     coef_sec: bool = False
     lane_code: list = field(default_factory=lambda: [R.LANE_OK] * P.LANES)
     lane_seq: list = field(default_factory=lambda: [False] * P.LANES)
+    polar_on: bool = False
+    polar_sec: bool = False
     slot: int = 0
     table_bank: int = 0
     mask_bank: int = 0
@@ -100,6 +107,7 @@ class Frame:
     region_count: list = None
     region_overflow: list = None
     track_list: list = None
+    refined_list: list = None
     bands: tuple = (0, 0)
     anchor: int = 0
     release: int = 0
@@ -107,6 +115,11 @@ class Frame:
     @property
     def coef_ded(self):
         return any(track.coef_error for track in self.track_list)
+
+    @property
+    def polar_ded(self):
+        return any(refined.coef_error and not fitted.coef_error
+                   for fitted, refined in zip(self.track_list, self.refined_list))
 
     @property
     def compact(self):
@@ -130,13 +143,21 @@ class Frame:
         return self.halo_cycle + 1 if self.fit == "next" else self.halo_cycle + LATE_FIT_DELAY
 
     @property
+    def polar_cycle(self):
+        return self.fit_cycle + POLAR_DELAY
+
+    @property
     def beats(self):
-        return 2 + (self.tracks if self.track_on else 0)
+        return R.packet_beats(self.tracks if self.track_on else 0)
 
     @property
     def entry(self):
         """Cycle of the status beat 0 on beat_o, three cycles before the port would want it."""
         return self.anchor + LATENCY - self.beats - 2
+
+    @property
+    def trailer_entry(self):
+        return self.entry + self.beats - 1
 
 
 def random_track(rng, coef_error=False):
@@ -150,6 +171,18 @@ def random_track(rng, coef_error=False):
         momentum=codes[0], polar=codes[1], azimuth=codes[2],
         road_address=int(rng.integers(0, 1 << 13)), saturated=saturated, coef_error=coef_error,
         refined=bool(rng.integers(2)))
+
+
+def refined_track(rng, track, ded=False):
+    """The track as the refinement unit gives it: another polar code, or a double-bit error."""
+    if track.coef_error:
+        return track
+    if ded:
+        return SimpleNamespace(**dict(vars(track), momentum=0, polar=0, azimuth=0, saturated=False,
+                                      coef_error=True))
+    saturated = track.saturated or bool(rng.random() < 0.25)
+    return SimpleNamespace(**dict(vars(track), polar=int(rng.integers(0, 1 << 16)),
+                                  saturated=saturated))
 
 
 def random_band(rng):
@@ -173,18 +206,20 @@ def plan_frames(rng, invert_union=False):
               lane_code=[0, 0, 1, 0, 7, 0], lane_seq=[False, True] + [False] * 4),
         Frame(0x0001_2344, ("degraded", "missing"), "late", tracks=16, wait=12,
               gap=(0x0001_2341, 0x0001_2343), link_overflow=True, road_sec=True, road_ded=True,
-              coef_sec=True, table_bank=1),
+              coef_sec=True, table_bank=1, polar_on=True, polar_sec=True),
         Frame(0x0000_0007, ("complete", "off"), "next", track_on=False, restart=True, mask_bank=1,
-              lane_code=[3, 0, 0, 4, 0, 6]),
+              lane_code=[3, 0, 0, 4, 0, 6], polar_on=True),
         Frame(0x0000_0008, ("bad", "complete"), "next", tracks=1, wait=32, table_bank=1,
               mask_bank=1),
-        Frame(0x0000_0009, ("complete", "complete"), "late", tracks=5, lane_code=[2, 5, 0, 0, 0, 0]),
+        Frame(0x0000_0009, ("complete", "complete"), "late", tracks=5, lane_code=[2, 5, 0, 0, 0, 0],
+              polar_on=True),
         Frame(0x0000_000C, ("missing", "degraded"), "next", tracks=12, wait=6,
               gap=(0x0000_000A, 0x0000_000B), road_sec=True),
-        Frame(0x0000_000D, ("off", "off"), "late", tracks=0, lane_seq=[True] * 6),
-        Frame(0x0000_000E, ("complete", "bad"), "next", tracks=8, wait=20),
+        Frame(0x0000_000D, ("off", "off"), "late", tracks=0, lane_seq=[True] * 6, polar_on=True),
+        Frame(0x0000_000E, ("complete", "bad"), "next", tracks=8, wait=20, polar_on=True),
         Frame(0x0000_000F, ("missing", "missing"), "next", tracks=2),
-        Frame(0x0000_0010, ("complete", "complete"), "late", tracks=16, wait=3, mask_bank=1),
+        Frame(0x0000_0010, ("complete", "complete"), "late", tracks=16, wait=3, mask_bank=1,
+              polar_on=True, polar_sec=True),
     ]
 
     # Form the union where a frame follows the one before in two-frame mode
@@ -205,6 +240,10 @@ def plan_frames(rng, invert_union=False):
         if frame.tracks > 4 and index % 2:
             coef_error[2] = True
         frame.track_list = [random_track(rng, error) for error in coef_error]
+        ded = [frame.polar_on and index == frame.tracks - 1 and frame.number & 2
+               for index in range(frame.tracks)]
+        frame.refined_list = [refined_track(rng, track, error) if frame.polar_on else track
+                              for track, error in zip(frame.track_list, ded)]
         frame.bands = tuple(random_band(rng) if HALO_STATES[state][1] else 0 for state in frame.halos)
 
     # Place anchors and releases so that every unit port strobes in release order
@@ -219,7 +258,10 @@ def plan_frames(rng, invert_union=False):
             frame.anchor += 1
             frame.release += 1
         launch = frame.entry - (1 if frame.gap else 0)
+        total = frame.beats + (1 if frame.gap else 0)
         assert frame.fit_cycle < launch - 1, f"frame {frame.number:#x} is fitted too late"
+        assert frame.polar_cycle + 2 - total <= launch, \
+            f"frame {frame.number:#x} is refined too late for its launch"
         previous = frame
         anchor = frame.anchor
     return frames
@@ -233,8 +275,10 @@ def ctl_word(frame, union=None):
     cfg["track_on"] = frame.track_on
     if frame.two_frame:
         cfg["window_ctrl"] = P.window_ctrl()
-    return pkg_layout.frame_ctl(PACKAGE, cfg, frame.slot, frame.mask_bank, frame.table_bank,
+    cfg["polar_on"] = frame.polar_on
+    word = pkg_layout.frame_ctl(PACKAGE, cfg, frame.slot, frame.mask_bank, frame.table_bank,
                                 union_formed=frame.union if union is None else union)
+    return word | int(frame.polar_on) << POLAR_ON_BIT
 
 
 def info_word(frame):
@@ -283,7 +327,12 @@ def expected_summary(frame):
     word = sum(int(bool(bit)) << place for place, bit in enumerate(bits))
     for edge, state in enumerate(frame.halos):
         word |= HALO_STATES[state][3] << (11 + 2 * edge)
+    word |= int(tracking and frame.polar_sec) << 15 | int(tracking and frame.polar_ded) << 16
     return word
+
+
+def expected_trailer(frame):
+    return R.Trailer(frame.polar_on, frame.track_on and frame.polar_ded)
 
 
 def expected_beats(frame):
@@ -292,8 +341,9 @@ def expected_beats(frame):
     if frame.gap:
         gap = R.gap_packet(R.KIND_GAP_INPUT, *frame.gap)[0]
         beats[frame.entry - 1] = (gap.data, gap.user, gap.last)
-    tracks = frame.track_list if frame.track_on else []
-    for offset, beat in enumerate(R.frame_packet(expected_status(frame), tracks)):
+    tracks = frame.refined_list if frame.track_on else []
+    for offset, beat in enumerate(R.frame_packet(expected_status(frame), tracks,
+                                                 expected_trailer(frame))):
         beats[frame.entry + offset] = (beat.data, beat.user, beat.last)
     return beats
 
@@ -312,6 +362,9 @@ def schedule(frames):
         link_flags = pack([(frame.tracks, 5), (frame.link_overflow, 1), (frame.road_sec, 1),
                            (frame.road_ded, 1)]) if frame.track_on else 0
         fit_flags = pack([(frame.coef_sec, 1), (frame.coef_ded, 1)]) if frame.track_on else 0
+        polar_flags = PACKAGE.pack("polar_flags_t", {
+            "polar_sec": int(frame.track_on and frame.polar_sec),
+            "polar_ded": int(frame.track_on and frame.polar_ded)})
         put(frame.release, "release", (ctl_word(frame, union=False), info_word(frame)))
         put(frame.release + RELEASE_TO_SEG, "seg",
             (ctl, pack([(count, 7) for count in frame.sl_count])))
@@ -323,7 +376,11 @@ def schedule(frames):
         tracks = frame.track_list if frame.track_on else []
         for index, (cycle, track) in enumerate(zip(frame.track_cycles, tracks)):
             put(cycle, "track", (ctl, index, track_word(track)))
+        refined = frame.refined_list if frame.track_on else []
+        for index, (cycle, track) in enumerate(zip(frame.track_cycles, refined)):
+            put(cycle + POLAR_DELAY, "polar_track", (ctl, index, track_word(track)))
         put(frame.fit_cycle, "fit", (ctl, fit_flags))
+        put(frame.polar_cycle, "polar", (ctl, polar_flags))
     return events
 
 
@@ -345,7 +402,8 @@ class Bench:
                      "region_done_i", "region_ctl_i", "region_flags_i", "halo_valid_i", "halo_ctl_i",
                      "halo_i", "link_done_i", "link_ctl_i", "link_flags_i", "track_valid_i",
                      "track_index_i", "track_i", "track_ctl_i", "fit_done_i", "fit_ctl_i",
-                     "fit_flags_i"):
+                     "fit_flags_i", "polar_track_valid_i", "polar_track_index_i", "polar_track_i",
+                     "polar_track_ctl_i", "polar_done_i", "polar_ctl_i", "polar_flags_i"):
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
@@ -374,7 +432,8 @@ class Bench:
         dut.now_i.value = (NOW_START + self.cycle) & TIME_MASK
         strobes = {"release": dut.release_i, "seg": dut.seg_done_i, "region": dut.region_done_i,
                    "halo": dut.halo_valid_i, "link": dut.link_done_i, "track": dut.track_valid_i,
-                   "fit": dut.fit_done_i}
+                   "fit": dut.fit_done_i, "polar_track": dut.polar_track_valid_i,
+                   "polar": dut.polar_done_i}
         given = dict(events.get(self.cycle, []))
         for port, signal in strobes.items():
             signal.value = int(port in given)
@@ -395,6 +454,11 @@ class Bench:
             dut.track_ctl_i.value, dut.track_index_i.value, dut.track_i.value = given["track"]
         if "fit" in given:
             dut.fit_ctl_i.value, dut.fit_flags_i.value = given["fit"]
+        if "polar_track" in given:
+            dut.polar_track_ctl_i.value, dut.polar_track_index_i.value, dut.polar_track_i.value = \
+                given["polar_track"]
+        if "polar" in given:
+            dut.polar_ctl_i.value, dut.polar_flags_i.value = given["polar"]
 
     async def run(self, events, cycles):
         for _ in range(cycles):
@@ -450,10 +514,13 @@ def compare_summaries(frames, summaries):
         beat0, beat1 = expected_status(frame).pack()
         want = (frame.number, frame.slot, expected_summary(frame), beat0, beat1)
         got = (number, slot, summary, status0, status1)
+        if cycle != frame.trailer_entry:
+            errors.append(f"summary of frame {number:#x} in cycle {cycle}, its trailer enters in "
+                          f"cycle {frame.trailer_entry}")
         if got != want:
-            errors.append(f"cycle {cycle}: summary of frame {number:#x} slot {slot} is {summary:#06x} "
+            errors.append(f"cycle {cycle}: summary of frame {number:#x} slot {slot} is {summary:#07x} "
                           f"with status {status0:#018x} {status1:#018x}, expected frame "
-                          f"{want[0]:#x} slot {want[1]} summary {want[2]:#06x} status {beat0:#018x} "
+                          f"{want[0]:#x} slot {want[1]} summary {want[2]:#07x} status {beat0:#018x} "
                           f"{beat1:#018x}")
     return errors
 
@@ -504,8 +571,10 @@ async def test_halo_then_fit_next_cycle(dut):
     Frames alternate between a fitter done in the cycle after the halo strobe and one many cycles
     later, across every halo state, tracking off, input-loss gap records, track overflow, error
     flags and two-frame mode with and without the union, with the cycle counter wrapping and two
-    slots reused. Every beat on beat_o must be the one
-    the record layouts give, in the cycle the latency gives, and no frame may be late.
+    slots reused. Some frames have the polar-angle refinement on, with changed polar codes, new
+    saturation bits, one track with a double-bit table error and the corrected-error flag. Every
+    beat on beat_o must be the one the record layouts give, trailer included, in the cycle the
+    latency gives, each summary must come with its frame's trailer, and no frame may be late.
     """
     await check_frames(dut)
 
