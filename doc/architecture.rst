@@ -22,8 +22,8 @@ row, and the linker holds a frame's first match until the frame's corrections ar
 
 The polar-angle refinement sits between the fitter and the formatter. It passes every track and every
 fitter done exactly ``POLAR_DELAY`` cycles later, with the refined polar code and the frame's refinement
-flags. The formatter takes its track beats and the trailer from the refinement unit and its launch time
-and track count from the fitter, so the refinement runs while the status beats leave.
+flags. The formatter takes its track beats and the trailer flags from ``fsy_polar_refine`` and its launch
+time and track count from the fitter, so the polar refinement runs while the status beats leave.
 
 Frame flow
 ----------
