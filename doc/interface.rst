@@ -1637,7 +1637,8 @@ formed in the same cycle are logged in the order frame, scrub, FIFO, spy. A scru
 kind 2 coefficients, kind 5 refinement table, LOG_HEAD0 holds the RAM index in bits 19:16 and the row in bits
 11:0, summary bit 0 single, bit 1 double). The RAM index is the road entry, the coefficient word or 0 for the
 refinement table, and the row is ``{bank, position, slope bin}`` for roads, ``{bank, class}`` for
-coefficients and ``{bank, polar bin, azimuth bin}`` for the refinement table. An uncorrectable FIFO beat adds
+coefficients and ``{bank, polar bin, azimuth bin}`` for the refinement table. Scrub errors of several stores found in one
+cycle are logged, and counted, one a cycle: roads, then coefficients, then the refinement table. An uncorrectable FIFO beat adds
 kind 3 and an uncorrectable spy word kind 4, both with summary bit 1 set. LOG_HEAD0 holds the FIFO beat address
 or the spy word's bus byte address. A kind-3 entry is formed when its beat is read from the FIFO store, which can be
 some cycles before the beat is transferred, so its place among the frame entries of later frames is not
