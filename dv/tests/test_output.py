@@ -164,7 +164,7 @@ def entry_cycles(frames):
     """Cycle each released frame packet enters the output FIFO, by frame number."""
     entries, beats = {}, {}
     for released, _, result in frames:
-        count = 2 + len(result.tracks)
+        count = R.packet_beats(len(result.tracks))
         entries[released.frame] = O.due_cycle(released) - count + 1 - S.ENTRY_LEAD
         beats[released.frame] = count
     return entries, beats
@@ -240,8 +240,8 @@ class test_gap_places_full(FsyTest):
                                                      "FRAMES_RELEASED"])
 
 
-# Output FIFO beats: 64 frame slots of 20 beats
-FIFO_BEATS = 64 * 20
+# Output FIFO beats: 64 packets of the largest size and the gap places
+FIFO_BEATS = S.FIFO_BEATS
 
 
 async def flip_all(dut, bits):

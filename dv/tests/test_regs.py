@@ -17,7 +17,6 @@ from scoreboard import Scoreboard, split_packets
 
 STALL_SPACING = 35
 STALL_BEATS = 5
-STATUS_BEATS = 2
 SUMMARY_LATE = 1 << 10
 
 
@@ -30,7 +29,7 @@ def reset_values(build, regs):
         regs.FILTER: 0x22, regs.SLOPE_TOL: 7, regs.LANE_TIMEOUT: 32, regs.SCRUB_CTRL: 0x101,
         regs.IRQ_STATUS: 0, regs.IRQ_ENABLE: 0, regs.SPY_TRIGGER: 0, regs.SPY_FRAME: 0,
         regs.LOG_STATUS: 0, regs.LOG_HEAD0: 0, regs.LOG_HEAD1: 0,
-        RG.DRIFT_CTRL: 0, RG.WINDOW_CTRL: 0,
+        RG.DRIFT_CTRL: 0, RG.WINDOW_CTRL: 0, RG.POLAR_CTRL: 0,
     }
 
 
@@ -75,7 +74,9 @@ class test_reset_values(FsyTest):
         for address in (regs.mask_word(0, 0, 0, 0, 0), regs.mask_word(1, 1, 5, 5, 1),
                         regs.road_word(0, 0, 0, 0), regs.coef_word(1, 1023, 10),
                         regs.coef_word(0, 5, 3), regs.spy_hit_word(0, 0, 0),
-                        regs.spy_status_word(3)):
+                        regs.spy_status_word(3), regs.polar_word(0, 0, 0),
+                        regs.polar_word(1, 31, 31), regs.polar_bin_word(0, 0),
+                        regs.polar_bin_word(1, 1)):
             assert await bus.read_ok(address) == 0, f"{address:#x} not zero after reset"
         self.logger.info("reset values, counters, default tables and cleared windows checked")
 
@@ -89,8 +90,9 @@ class test_error_responses(FsyTest):
         build = self.build
 
         # Unmapped reads
-        unmapped = [0x05C, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(24), 0x314,
-                    0x334, 0x340, 0x30008, 0x010C0, 0x01088, regs.shift_word(2, 0), 0xFFFFC]
+        unmapped = [0x060, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(26), 0x314,
+                    0x334, 0x340, 0x30008, 0x010C0, 0x01088, regs.shift_word(2, 0), 0x62008,
+                    0x6201C, 0x62020, 0x63000, 0xFFFFC]
         if build.slopes < 16:
             unmapped.append(regs.shift_word(0, build.slopes))
         for address in unmapped:
@@ -135,7 +137,8 @@ class test_error_responses(FsyTest):
                                      (regs.SCRUB_CTRL, 0xFF1, 0xFF1),
                                      (RG.WINDOW_CTRL, 0xFFFFFFFF, RG.WINDOW_CTRL_MASK),
                                      (RG.WINDOW_CTRL, RG.window_ctrl(True, 1, 2), 0x211),
-                                     (RG.WINDOW_CTRL, 0, 0)):
+                                     (RG.WINDOW_CTRL, 0, 0), (RG.POLAR_CTRL, 0xFFFFFFFF, RG.POLAR_EN),
+                                     (RG.POLAR_CTRL, 0, 0)):
             assert await bus.write(address, value) == OKAY, f"in-range write to {address:#x}"
             assert await bus.read_ok(address) == want, f"{address:#x} does not read {want:#x}"
 
@@ -143,7 +146,10 @@ class test_error_responses(FsyTest):
         windows = [lambda bank: regs.shift_word(bank, 2),
                    lambda bank: regs.mask_word(bank, 0, 1, 2, 3),
                    lambda bank: regs.road_word(bank, 5, 1, 4),
-                   lambda bank: regs.coef_word(bank, 77, 6)]
+                   lambda bank: regs.coef_word(bank, 77, 6),
+                   lambda bank: regs.polar_word(bank, 3, 17),
+                   lambda bank: regs.polar_bin_word(bank, 0),
+                   lambda bank: regs.polar_bin_word(bank, 1)]
         for window in windows:
             await refused(window(0), 0x15, reason="active bank")
             assert await bus.write(window(1), 0x15) == OKAY, f"shadow write to {window(1):#x}"
@@ -170,9 +176,10 @@ class test_w1c_and_irq(FsyTest):
     Frame 30 is made late by the specification's definition. Lanes 0 and 1 complete it on time,
     while lanes 2 to 5 send its header and five hit beats 35 cycles apart and then stop, so
     they stay locked and time out (LANE_TIMEOUT 40) about 190 cycles after the anchor. The
-    window opens only then, so the frame closes after its FIFO entry cycle (anchor + L - 4 for
-    its two status beats) and its packet can only enter the FIFO late, whatever the pipeline's
-    own depth. It must raise cause 8, count once in LATE_FRAMES and log summary bit 10.
+    window opens only then, so the frame closes after its FIFO entry cycle (anchor + L - 5 for
+    its status beats and trailer) and its packet can only enter the FIFO late, whatever the
+    pipeline's own depth. It must raise cause 8, count once in LATE_FRAMES and log summary bit
+    10.
     """
 
     async def body(self):
@@ -213,7 +220,7 @@ class test_w1c_and_irq(FsyTest):
 
         # Frame 30 closes after its FIFO entry cycle, so it is late whatever the pipeline depth
         stalled = next(r for r, _, _ in frames if r.frame == plan.frames[30][0].number)
-        entry = stalled.anchor + S.LATENCY - STATUS_BEATS - 2
+        entry = S.entry_cycle(stalled.anchor, R.packet_beats(0))
         self.logger.info(f"frame {stalled.frame:#x}: anchor {stalled.anchor}, close {stalled.close}, "
                          f"FIFO entry cycle {entry}, lane codes {stalled.lane_code}")
         assert stalled.close > entry and stalled.late, "the stalled frame is not late in the model"

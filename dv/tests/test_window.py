@@ -26,7 +26,6 @@ from test_share_latency import WorstCase, upper_neighbour
 
 BUILDS = ["large", "small"]
 
-LATENCY = 155
 LEAD = 24
 PAUSE = 200
 BAND_SHIFT = 8
@@ -289,7 +288,7 @@ class test_window_latency_caps(WindowTest):
     new ones. Each kept inner segment matches its own middle and outer segments twice and the
     first entry of every row reaches the upper halo, so every frame has 16 tracks. Both
     neighbours' packets arrive exactly K = 12 cycles after the block's send cycle. The last beat
-    of every frame packet must leave exactly L = 155 cycles after the frame's anchor.
+    of every frame packet must leave exactly L cycles after the frame's anchor.
     """
 
     SEED = 63
@@ -342,12 +341,12 @@ class test_window_latency_caps(WindowTest):
         counts = sorted({statuses[n].track_count for n in numbers if n in statuses})
         kept = sorted({min(statuses[n].region_count) for n in numbers if n in statuses})
         self.logger.info(f"latency over {len(found)} frames: {sorted(set(found.values()))} "
-                         f"(L = {LATENCY}), tracks per frame {counts}, fewest region segments "
+                         f"(L = {S.LATENCY}), tracks per frame {counts}, fewest region segments "
                          f"found {kept}, unions {self.unions(packets, numbers)}")
         assert self.unions(packets, numbers) == self.FRAMES - 1
         assert counts == [P.TRACK_CAP], f"tracks per frame {counts}"
         assert kept[0] >= P.SEG_CAP, f"fewest region segments found {kept[0]}"
-        assert set(found.values()) == {LATENCY}, f"latencies {sorted(set(found.values()))}"
+        assert set(found.values()) == {S.LATENCY}, f"latencies {sorted(set(found.values()))}"
 
 
 @pyuvm.test()
@@ -358,7 +357,7 @@ class test_window_latency_worst(WorstCase):
     its anchor by a time-out close and one held 38 cycles by the release floor, both behind an
     input-loss gap, between ordinary frames at caps, with both neighbours' packets at the
     deadline. WINDOW_CTRL enables the mode, so every frame but those behind a gap forms a
-    union. Every frame must leave at L = 155 with no late frame.
+    union. Every frame must leave at L with no late frame.
     """
 
     SEED = 84
@@ -399,11 +398,11 @@ class test_window_latency_worst(WorstCase):
         unions = sum(statuses[n].union_formed for n in numbers if n in statuses)
         counters = await self.bus.sector_counters()
         self.logger.info(f"LATE_FRAMES {counters['LATE_FRAMES']}, latencies "
-                         f"{sorted(set(found.values()))} (L = {LATENCY}), unions {unions} of "
+                         f"{sorted(set(found.values()))} (L = {S.LATENCY}), unions {unions} of "
                          f"{len(numbers)} frames")
         assert unions == len(numbers) - 1 - 2 * len(self.GROUPS), f"{unions} unions"
         assert counters["LATE_FRAMES"] == 0, counters["LATE_FRAMES"]
-        assert set(found.values()) == {LATENCY}, f"latencies {sorted(set(found.values()))}"
+        assert set(found.values()) == {S.LATENCY}, f"latencies {sorted(set(found.values()))}"
 
 
 def group_layouts(build, rng, groups):
