@@ -257,9 +257,8 @@ def test_fifo_drops_and_gap_records():
 
 
 def frame_at(number):
-    """A two-beat frame packet that is due at once."""
-    beats = [R.Beat(number, R.tuser(R.KIND_STATUS), False),
-             R.Beat(0, R.tuser(R.KIND_STATUS), True)]
+    """A frame packet without tracks that is due at once."""
+    beats = R.frame_packet(R.Status(number), [])
     return O.Packet(R.KIND_STATUS, beats, 0, frame=number)
 
 

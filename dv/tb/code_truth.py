@@ -13,10 +13,14 @@ from fsymodel import tracks as T
 CODE_NAMES = ("momentum", "polar", "azimuth")
 
 
-def single_track_frames(build, seed, count, distance):
-    """TimedFrames of one generated track each, with a drift time on every hit."""
+def single_track_frames(build, seed, count, distance, projected=False, azimuth=None):
+    """TimedFrames of one generated track each, with a drift time on every hit.
+
+    projected and azimuth are passed to the track generator.
+    """
     rng = np.random.default_rng(seed)
-    return [T.generate_timed_frame(rng, build, tracks=1, distance=distance)
+    return [T.generate_timed_frame(rng, build, tracks=1, distance=distance, projected=projected,
+                                   azimuth=azimuth)
             for _ in range(count)]
 
 

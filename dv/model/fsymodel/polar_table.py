@@ -57,20 +57,21 @@ class Samples:
         return len(self.truth)
 
 
-def collect_samples(build, tables, count, seed, refine=True):
+def collect_samples(build, tables, count, seed, refine=True, azimuth=None):
     """Fit `count` single projected tracks, each with a drift time on every hit.
 
     tables holds the roads and coefficients. The first record of each frame
     is kept unless it has a coefficient error or saturated. refine sets
-    REFINE_EN as the measured run does.
+    REFINE_EN as the measured run does, and azimuth, when given, replaces
+    every drawn azimuth.
     """
     rng = np.random.default_rng(seed)
     cfg = dict(P.default_config(), track_on=True, refine_on=refine)
-    polar, azimuth, truth = [], [], []
+    codes = []
     for start in range(0, count, CHUNK):
         frames = [T.generate_timed_frame(rng, build, tracks=1,
                                          distance=tables.distance,
-                                         projected=True)
+                                         projected=True, azimuth=azimuth)
                   for _ in range(min(CHUNK, count - start))]
         results = F.run_frames([frame.hits for frame in frames], tables, cfg,
                                [frame.entries for frame in frames])
@@ -80,10 +81,12 @@ def collect_samples(build, tables, count, seed, refine=True):
             track = result.tracks[0]
             if track.coef_error or track.saturated:
                 continue
-            polar.append(track.polar)
-            azimuth.append(track.azimuth)
-            truth.append(frame.tracks[0].codes()[1] // POLAR_UNIT)
-    return Samples(np.array(polar), np.array(azimuth), np.array(truth))
+            codes.append((track.polar, track.azimuth,
+                          frame.tracks[0].codes()[1] // POLAR_UNIT))
+    polar, fitted_azimuth, truth = (np.array(column, dtype=int).reshape(-1)
+                                    for column in zip(*codes)) if codes \
+        else (np.zeros(0, dtype=int),) * 3
+    return Samples(polar, fitted_azimuth, truth)
 
 
 def fit_table(samples, bins=DEFAULT_BINS):
@@ -147,3 +150,46 @@ def residuals(samples, words, bins=DEFAULT_BINS):
         total = int(p) + PL.correction(value, slope, where.fraction, bins.azimuth_shift)
         refined.append(min(max(total, PL.CODE_MIN), PL.CODE_MAX))
     return samples.truth - np.array(refined)
+
+
+@dataclass
+class Resolution:
+    """RMS polar errors in the polar code's unit over one set of tracks."""
+
+    unrefined: float
+    refined: float
+    level: float
+    ideal: float
+    tracks: int
+
+    @property
+    def met(self):
+        """The refined error is at most half the unrefined one and 1.5 times the level one."""
+        return self.refined <= self.unrefined / 2 and self.refined <= 1.5 * self.level
+
+
+def rms(values):
+    return float(np.sqrt(np.mean(np.square(np.asarray(values, dtype=float)))))
+
+
+def resolution(build, count=1500, seed=57, samples=20000):
+    """Polar resolution of projected tracks with the refinement off and on.
+
+    The roads and coefficients are fitted to `samples` flat tracks of
+    `seed`, the refinement table to `samples` projected tracks of seed +
+    1000, and `count` projected tracks of seed + 1 are measured, then the
+    same tracks at azimuth 0 (`level`). `ideal` is the error left by the
+    exact correction computed from the fitted codes.
+    """
+    roads, coefs, _ = TB.generate(build, samples, seed)
+    tables = F.Tables(build, roads=roads, coefs=coefs)
+    bins, words, _ = generate(build, tables, samples, seed + 1000)
+    measured = collect_samples(build, tables, count, seed + 1)
+    level = collect_samples(build, tables, count, seed + 1, azimuth=0.0)
+    polar = np.radians(measured.polar * POLAR_UNIT / 100.0)
+    azimuth = np.radians(measured.azimuth * AZIMUTH_UNIT / 100.0)
+    exact = np.degrees(np.arctan(np.tan(polar) / np.cos(azimuth))) * 100.0 / POLAR_UNIT
+    return Resolution(rms(measured.truth - measured.polar),
+                      rms(residuals(measured, words, bins)),
+                      rms(level.truth - level.polar),
+                      rms(measured.truth - np.round(exact)), len(measured))

@@ -11,6 +11,7 @@ import numpy as np
 
 from . import frame as F
 from . import params as P
+from . import polar_table as PT
 from . import tracks as T
 
 EXPECTED_MISSES = 11.15
@@ -286,9 +287,23 @@ def print_pairing(args):
     return 0 if met else 1
 
 
+def print_polar(args):
+    build = P.BUILDS[args.build]
+    print(f"polar resolution run: {build.name} build, {args.tracks} projected tracks, "
+          f"seed {args.seed}, tables from {args.samples} tracks")
+    run = PT.resolution(build, args.tracks, args.seed, args.samples)
+    print(f"RMS polar error in 0.01 degree over {run.tracks} tracks: refinement off "
+          f"{run.unrefined:.2f}, on {run.refined:.2f}, azimuth 0 with the refinement off "
+          f"{run.level:.2f}, exact correction from the fitted codes {run.ideal:.2f}")
+    print(f"refined against unrefined {run.refined / run.unrefined:.3f} (at most 0.5), "
+          f"against azimuth 0 {run.refined / run.level:.3f} (at most 1.5): "
+          f"{'met' if run.met else 'NOT met'}")
+    return 0 if run.met else 1
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python -m fsymodel.runs")
-    parser.add_argument("run", choices=("efficiency", "dead-wire", "pairing"))
+    parser.add_argument("run", choices=("efficiency", "dead-wire", "pairing", "polar"))
     parser.add_argument("--build", choices=sorted(P.BUILDS), default="large")
     parser.add_argument("--tracks", type=int, default=5000)
     parser.add_argument("--seed", type=int, default=1)
@@ -298,6 +313,7 @@ def main(argv=None):
     parser.add_argument("--frames", type=int, default=400)
     parser.add_argument("--per-region", type=int, default=4)
     parser.add_argument("--tolerance", type=int)
+    parser.add_argument("--samples", type=int, default=20000)
     args = parser.parse_args(argv)
     if args.occupancy is None:
         args.occupancy = PAIRING_OCCUPANCY if args.run == "pairing" else 0.0
@@ -305,6 +321,8 @@ def main(argv=None):
         return print_efficiency(args)
     if args.run == "pairing":
         return print_pairing(args)
+    if args.run == "polar":
+        return print_polar(args)
     return print_dead_wire(args)
 
 
