@@ -1540,7 +1540,7 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
    * -
      -
      - 19
-     - FRAMES_SENT (status records transferred)
+     - FRAMES_SENT (frame packets transferred, counted at their trailer beat)
    * -
      -
      - 20
@@ -1631,8 +1631,8 @@ Each released frame has a summary word, used by the error log and the spy trigge
 
 The summary is formed when the frame's trailer beat enters the FIFO, because the refinement of the frame's
 last tracks ends after its status beats have entered. The log holds 32 entries, oldest first. A frame whose
-summary is not zero adds an entry (kind 0, LOG_HEAD0 the frame number, summary as above) when its trailer beat
-enters the FIFO, also when the FIFO drops the packet. Entries
+summary is not zero adds an entry (kind 0, LOG_HEAD0 the frame number, summary as above) in the cycle in which
+its trailer beat is presented to the FIFO, whether the FIFO keeps or drops the packet. Entries
 formed in the same cycle are logged in the order frame, scrub, FIFO, spy. A scrub error adds an entry (kind 1 roads,
 kind 2 coefficients, kind 5 refinement table, LOG_HEAD0 holds the RAM index in bits 19:16 and the row in bits
 11:0, summary bit 0 single, bit 1 double). The RAM index is the road entry, the coefficient word or 0 for the
