@@ -120,7 +120,7 @@ MUTANT_UNITS = \
 	linker:linker:rtl/fsy_road_linker.sv,rtl/fsy_link_marks.sv \
 	table_store:linker:rtl/fsy_table_store.sv,rtl/fsy_road_store.sv \
 	fitter:test_tracks:rtl/fsy_track_fitter.sv,rtl/fsy_coef_store.sv \
-	polar:test_polar:rtl/fsy_polar_refine.sv,rtl/fsy_polar_store.sv \
+	polar:polar_refine:rtl/fsy_polar_refine.sv,rtl/fsy_polar_store.sv \
 	record_fmt:test_frames:rtl/fsy_record_fmt.sv \
 	out_fifo:fifo:rtl/fsy_out_fifo.sv,rtl/fsy_gap_queue.sv \
 	fifo_store:fifo:rtl/fsy_fifo_store.sv \

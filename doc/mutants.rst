@@ -138,6 +138,34 @@ union flag, the fields of WINDOW_CTRL and the three new counters) hold no line t
      - ``test_window_cases``
      - M81, M82
 
+Rows M83 to M93 were drawn for the polar-angle refinement and the frame trailer, on the lines new or
+changed since the release 1.3 commit ``16977c9``. The refinement unit (both files) drew two control and two
+datapath rows with ``MUTANT_COUNT=4``, and the four changed units below were drawn together with
+``MUTANT_COUNT=8``, one control and one datapath row each. The spy's changed lines hold no datapath line that
+the draw takes, so it drew one row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - First test
+     - Rows
+   * - polar (``fsy_polar_refine``, ``fsy_polar_store``)
+     - ``polar_refine``
+     - M83 to M86
+   * - record_fmt
+     - ``test_frames``
+     - M87, M88
+   * - regs
+     - ``test_regs``
+     - M89, M90
+   * - scrub_spy (scrubber)
+     - ``test_scrub``
+     - M91, M92
+   * - scrub_spy (spy)
+     - ``test_spy``
+     - M93
+
 Running the rows
 ----------------
 
@@ -814,6 +842,94 @@ Rows
      - ``copy_start_q <= 1'b1;``
      - ``test_window_cases::test_window_pick_follows_inner``
      - killed
+   * - M83
+     - polar
+     - ``rtl/fsy_polar_store.sv``
+     - 182
+     - ``if (grant_init) begin``
+     - ``if (!(grant_init)) begin``
+     - ``polar_refine``
+     -
+   * - M84
+     - polar
+     - ``rtl/fsy_polar_store.sv``
+     - 378
+     - ``scrub_active_q      <= 1'b0;``
+     - ``scrub_active_q      <= 1'b1;``
+     - ``polar_refine``
+     -
+   * - M85
+     - polar
+     - ``rtl/fsy_polar_refine.sv``
+     - 152
+     - ``)) - diff_t'($signed(``
+     - ``)) + diff_t'($signed(``
+     - ``polar_refine``
+     -
+   * - M86
+     - polar
+     - ``rtl/fsy_polar_refine.sv``
+     - 180
+     - ``fraction_bits = fraction_t'(azimuth_diff) << ~azimuth_shift_q;``
+     - ``fraction_bits = fraction_t'(azimuth_diff) << azimuth_shift_q;``
+     - ``polar_refine``
+     -
+   * - M87
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 407
+     - ``summary_valid_o <= 1'b0;``
+     - ``summary_valid_o <= 1'b1;``
+     - ``test_frames``
+     -
+   * - M88
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 479
+     - ``assign track_beat = active_q && !(gap_q && index_q == '0) &&``
+     - ``assign track_beat = active_q || !(gap_q && index_q == '0) &&``
+     - ``test_frames``
+     -
+   * - M89
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 317
+     - ``if (request_addr[AXIL_ADDR_W-1:5] == POLAR_BINS_BASE[AXIL_ADDR_W-1:5]) begin``
+     - ``if (request_addr[AXIL_ADDR_W-1:5] != POLAR_BINS_BASE[AXIL_ADDR_W-1:5]) begin``
+     - ``test_regs``
+     -
+   * - M90
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 807
+     - ``events_q.polar_ded || events_q.fifo_ded || events_q.spy_ded || events_q.scrub_ded;``
+     - ``events_q.polar_ded && events_q.fifo_ded || events_q.spy_ded || events_q.scrub_ded;``
+     - ``test_regs``
+     -
+   * - M91
+     - scrub_spy
+     - ``rtl/fsy_scrubber.sv``
+     - 115
+     - ``waiting_q <= 1'b0;``
+     - ``waiting_q <= 1'b1;``
+     - ``test_scrub``
+     -
+   * - M92
+     - scrub_spy
+     - ``rtl/fsy_scrubber.sv``
+     - 88
+     - ``store == STORE_COEF ? COEF_ROWS : POLAR_ROWS;``
+     - ``store != STORE_COEF ? COEF_ROWS : POLAR_ROWS;``
+     - ``test_scrub``
+     -
+   * - M93
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 380
+     - ``unjudged_q[summary_slot_i] <= 1'b0;``
+     - ``unjudged_q[summary_slot_i] <= 1'b1;``
+     - ``test_spy``
+     -
 
 Rows that are not killed
 ------------------------
