@@ -404,8 +404,8 @@ class test_scrub_full_pass(ScrubTest):
         assert not left, f"{len(left)} words not scrubbed in one pass time, first {left[:4]}"
 
 
-# Output FIFO beats: 64 frame slots of 20 beats
-FIFO_BEATS = 64 * 20
+# Output FIFO beats: 64 packets of the largest size and the gap places
+FIFO_BEATS = S.FIFO_BEATS
 LOG_FIFO_HEAD1 = 1 << 31 | MR.LOG_FIFO << 28 | 2
 
 

@@ -51,8 +51,8 @@ SCRUB_DOUBLE_ROWS = {"road": (5, 7), "coef": (4, 6)}
 SCRUB_SINGLE_ROWS = {"road": (20, 27), "coef": (15, 19)}
 # Cycles from the scrubber's enable to the final reads, with room to spare
 SCRUB_REACH = 48_000
-# Output FIFO rows given a double-bit upset, each beat 0 of a frame slot of 20 beats
-FIFO_DOUBLE_ROWS = (30, 170, 410)
+# Output FIFO beats given a double-bit upset: status beat 0 of this many packets held in the store
+FIFO_DOUBLES = 3
 IRQ_ALL = (1 << MR.IRQ_CAUSES) - 1
 # Cycles after a close in which a frame-visible write is not made, since the release follows
 # the close by up to 6 cycles
@@ -414,18 +414,36 @@ class StressTest(FsyTest):
         self.logger.info(f"cycle {self.bench.cycle}: spy frozen on frame {frame:#x}, bits flipped in "
                          f"each of {flipped} spy rows, two in each hit row, {len(words)} words read")
 
+    def held_status_rows(self, rows):
+        """(bank, row) of FIFO_DOUBLES stored status beats 0 of frames not yet sent, spread out.
+
+        A stored beat's data sits at the bottom of its codeword, and a status beat 0 starts with
+        its frame number.
+        """
+        dut = self.bench.dut
+        packets, _ = split_packets(self.bench.beats)
+        sent = {packet[0].data & 0xFFFFFFFF for packet in packets
+                if R.split_tuser(packet[0].user)[0] == R.KIND_STATUS}
+        waiting = self.plan_numbers - sent
+        found = [(bank, row) for bank in (0, 1) for row in range(rows[bank])
+                 if HY.stored_word(dut, "fifo", bank, row) & 0xFFFFFFFF in waiting]
+        step = max(1, len(found) // FIFO_DOUBLES)
+        return found[::step][:FIFO_DOUBLES]
+
     async def fifo_upset(self):
-        """Flip one bit of every stored beat while TREADY is held low."""
+        """Flip one bit of every stored beat while TREADY is held low, two in some held beats."""
         dut = self.bench.dut
         rows = [store_rows(dut, "fifo", bank) for bank in (0, 1)]
+        self.fifo_double_rows = self.held_status_rows(rows)
         for bank in (0, 1):
             for row in range(rows[bank]):
-                HY.flip_bits(dut, "fifo", bank, row, [0, 1] if bank == 0 and row in FIFO_DOUBLE_ROWS else [0])
+                double = (bank, row) in self.fifo_double_rows
+                HY.flip_bits(dut, "fifo", bank, row, [0, 1] if double else [0])
         await Timer(1, unit="ps")
         self.fifo_flip = self.bench.cycle
         status, _, _ = await self.read(self.regs.STATUS)
         self.logger.info(f"cycle {self.fifo_flip}: bit 0 flipped in all {sum(rows)} output FIFO rows, bit 1 "
-                         f"as well in bank 0 rows {list(FIFO_DOUBLE_ROWS)}, "
+                         f"as well in (bank, row) {self.fifo_double_rows}, "
                          f"STATUS {status:#x} ({status >> RG.FIFO_FRAMES_SHIFT & 0x7F} frame packets held)")
 
     # The run
@@ -443,7 +461,7 @@ class StressTest(FsyTest):
         self.pending = {"table": False, "mask": False}
         self.write_span = 8
         self.closes = []
-        self.spy_words, self.fifo_flip = {}, None
+        self.spy_words, self.fifo_flip, self.fifo_double_rows = {}, None, []
         road_shape = (build.positions, build.slope_bins, P.ROAD_ENTRIES)
         self.road_errors = [np.zeros(road_shape, dtype=np.int8) for _ in range(2)]
         self.coef_errors = [np.zeros((P.CLASSES, P.COEF_WORDS), dtype=np.int8) for _ in range(2)]
@@ -492,6 +510,7 @@ class StressTest(FsyTest):
         hold_at = int(FRAMES * 0.68)
         plan = SP.build_plan(self.rng, build, shapes, FRAMES, start, int(self.rng.integers(0, 1 << 32)),
                              skipping=(hold_at, hold_at + HOLD_FRAMES), time_beats=True)
+        self.plan_numbers = set(plan.numbers)
         self.hold_numbers = {(plan.numbers[index] + step) & 0xFFFFFFFF
                              for index in range(hold_at, hold_at + HOLD_FRAMES) for step in (-1, 0)}
         length = start + FRAMES * SP.PERIOD + 2000
@@ -603,7 +622,7 @@ class StressTest(FsyTest):
         transfers = {"FRAMES_SENT": ([], []), "TRACKS_SENT": ([], [])}
         for packet in packets:
             if R.split_tuser(packet[0].user)[0] == R.KIND_STATUS and len(packet) > 1:
-                for name, beats in (("FRAMES_SENT", packet[1:2]), ("TRACKS_SENT", packet[2:])):
+                for name, beats in (("FRAMES_SENT", packet[-1:]), ("TRACKS_SENT", packet[2:-1])):
                     transfers[name][0].extend(beat.cycle for beat in beats)
                     transfers[name][1].extend(packet[-1].cycle for _ in beats)
         transfers = {name: (sorted(beats), sorted(ends)) for name, (beats, ends) in transfers.items()}
@@ -717,7 +736,7 @@ class StressTest(FsyTest):
 
         # Bound the single-bit FIFO and spy counts
         low, high = self.fifo_bounds(fifo)
-        low = max(low - len(FIFO_DOUBLE_ROWS), 1)
+        low = max(low - len(self.fifo_double_rows), 1)
         self.logger.info(f"FIFO_SEC {sector['FIFO_SEC']}, bounds {low} to {high}; SPY_SEC {sector['SPY_SEC']} "
                          f"for {self.spy_reads} spy words read; ROAD_SEC {sector['ROAD_SEC']}, "
                          f"COEF_SEC {sector['COEF_SEC']}")
