@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 from fsymodel import frame as F
 from fsymodel import params as P
+from fsymodel import polar as PL
 from fsymodel import tables as TB
 from fsymodel import tracks as T
 
@@ -26,6 +27,10 @@ SETTLE_CYCLES = 64
 RESET_LEAD_NS = 10
 DRAIN_IDLE = 200
 WINDOW_SETTLE = 16
+# Refinement bins that cover every code, and the range of the table words the tracks read
+POLAR_BINS = PL.Bins(PL.CODE_MIN, PL.CODE_MIN, 11, 11)
+POLAR_VALUE = 600
+POLAR_SLOPE = 1500
 
 
 def unknown_outputs(dut):
@@ -98,9 +103,11 @@ class test_tracks_gate_level(RunTest):
     """Frames of generated tracks, every record bit-exact with the model at the latency.
 
     Roads and coefficients come from the model's own generator. The rows that the frames and
-    their unions read are written into bank 1 and swapped in with tracking on. Four frames
-    follow at one per 32 cycles with two-frame mode off, then WINDOW_CTRL turns the mode on
-    and a pair of frames follows, each of which must form a union with the frame before it.
+    their unions read are written into bank 1, with a random refinement word in every bin that
+    their tracks read, and swapped in with tracking and the polar-angle refinement on. Four
+    frames follow at one per 32 cycles with two-frame mode off, then WINDOW_CTRL turns the mode
+    on and a pair of frames follows, each of which must form a union with the frame before it.
+    Every frame packet ends with its trailer, and the refinement must change some polar code.
     """
 
     SEED = 31
@@ -122,20 +129,35 @@ class test_tracks_gate_level(RunTest):
             frames_hits.append(T.add_noise(noise, hits, 0.001))
         return F.Tables(self.build, roads=roads, coefs=coefs), frames_hits
 
+    def polar_words(self, tables, frames, cfg):
+        """Random refinement words in the bins that the frames' fitted tracks read."""
+        rng = np.random.default_rng(self.SEED + 2)
+        words = PL.empty_table()
+        for hits in frames:
+            for track in F.run_frame(hits, tables, dict(cfg, polar_on=False)).tracks:
+                index = PL.locate(track.polar, track.azimuth, POLAR_BINS).index
+                words[index] = PL.pack_word(int(rng.integers(-POLAR_VALUE, POLAR_VALUE + 1)),
+                                            int(rng.integers(-POLAR_SLOPE, POLAR_SLOPE + 1)))
+        return words
+
     async def body(self):
         self.start_run()
-        cfg = dict(P.default_config(), track_on=True)
+        cfg = dict(P.default_config(), track_on=True, polar_on=True)
         window_cfg = dict(cfg, window_ctrl=RG.window_ctrl())
         full, frames = self.frames()
         single, pair = frames[:self.FRAMES], frames[self.FRAMES:]
         unions = [pair[0] | single[-1], pair[1] | pair[0]]
         tables = subset_tables(self.build, full.roads, full.coefs,
                                rows_read(frames + unions, full, cfg))
+        tables.polar = self.polar_words(tables, frames + unions, cfg)
+        tables.polar_bins = POLAR_BINS
 
-        # Load bank 1 and swap it in
+        # Load bank 1 and swap it in with the refinement on
         loader = TableLoader(self)
         waited = await self.wait_init()
         await loader.load_tables(1, tables)
+        await loader.load_polar(1, tables.polar, POLAR_BINS)
+        await self.bus.write_ok(RG.POLAR_CTRL, RG.POLAR_EN)
         await loader.swap(RG.TABLE_SWAP, RG.TRACK_EN)
         self.logger.info(f"initializer done after {waited} cycles, {loader.writes} table words "
                          f"written, swap at cycle {self.bench.cycle}")
@@ -161,8 +183,11 @@ class test_tracks_gate_level(RunTest):
             frames=self.FRAMES + self.PAIR)
         counts = [status.track_count for _, status, _ in expected.frames]
         formed = [int(status.union_formed) for _, status, _ in expected.frames]
+        changed = sum(track.polar != fitted.polar for _, _, result in expected.frames
+                      for track, fitted in zip(result.tracks, result.fitted_tracks))
         self.logger.info(f"{len(expected.frames)} frames, tracks per frame {counts}, "
-                         f"unions {formed}")
+                         f"unions {formed}, {changed} polar codes changed by the refinement")
         assert sum(counts) >= self.FRAMES, f"only {sum(counts)} tracks in {len(counts)} frames"
+        assert changed, "the refinement changed no polar code"
         assert formed == [0] * self.FRAMES + [1] * self.PAIR, \
             f"union bits {formed}, only the pair must form unions"
