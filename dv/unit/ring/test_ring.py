@@ -6,11 +6,40 @@ import cocotb
 import numpy as np
 import pyuvm
 
+from fsymodel import polar as PL
+from fsymodel import records as R
 from fsymodel import ring as RING
 
+import fsy_regs as RG
 import ring_env as RE
+from table_loader import TableLoader
 
 BUILDS = ["small"]
+
+# Refinement bins that cover every code, and the range of the random table words
+POLAR_BINS = PL.Bins(PL.CODE_MIN, PL.CODE_MIN, 11, 11)
+POLAR_VALUE = 600
+POLAR_SLOPE = 1500
+
+
+async def load_polar_block(block, tables, words):
+    """Load the refinement table and bin word with the roads, swap them in and set POLAR_CTRL.EN."""
+    await TableLoader(block).load_polar(1, words, POLAR_BINS)
+    await RE.load_block(block, tables)
+    await block.bus.write_ok(RG.POLAR_CTRL, RG.POLAR_EN)
+
+
+def trailer_problems(packets, index):
+    """Frame packets of a block whose last beat is not a trailer with EN set."""
+    problems = []
+    for packet in packets:
+        if R.split_tuser(packet[0].user)[0] != R.KIND_STATUS:
+            continue
+        last = packet[-1]
+        if R.split_tuser(last.user)[0] != R.KIND_STATUS or last.data != R.Trailer(True).pack():
+            problems.append(f"block {index}: frame {packet[0].data & 0xFFFFFFFF:#x} ends with "
+                            f"{last}")
+    return problems
 
 
 @pyuvm.test()
@@ -19,11 +48,13 @@ class test_ring_crossing(RE.RingTest):
 
     Every event holds three tracks that cross an edge, drawn by the ring generator with their
     images at least 12 wires apart. Each block gets its own sector's lane frames at one frame
-    per 32 cycles, relative roads with halo windows in bank 1 and sharing on both edges. The
-    blocks' anchors are 0, 3 and 6 cycles apart and every link adds the wrapper's delay, so each
-    packet arrives within the specification's K. The records, the send ports and the share
-    counters of every block must equal the model's, and at least 99% of the eligible crossing
-    tracks must be reported by the block that owns their inner segment.
+    per 32 cycles, relative roads with halo windows in bank 1 and sharing on both edges, and the
+    polar-angle refinement on with a random word in every bin. The blocks' anchors are 0, 3 and
+    6 cycles apart and every link adds the wrapper's delay, so each packet arrives within the
+    specification's K. The records, trailers included, the send ports and the share counters
+    of every block must equal the model's, every frame packet must end with a trailer carrying
+    the enable, and at least 99% of the eligible crossing tracks must be reported by the block
+    that owns their inner segment.
     """
 
     SEED = 31
@@ -45,14 +76,18 @@ class test_ring_crossing(RE.RingTest):
         # Draw the events and the relative roads
         events = RE.spaced_events(rng, build, self.FRAMES, self.TRACKS, self.CROSSING, self.APART)
         tables = RING.relative_tables(build, self.ROAD_SAMPLES, self.SEED)
-        cfg = RE.sharing_config()
+        tables.polar = PL.table_words(rng.integers(-POLAR_VALUE, POLAR_VALUE + 1, PL.WORDS),
+                                      rng.integers(-POLAR_SLOPE, POLAR_SLOPE + 1, PL.WORDS))
+        tables.polar_bins = POLAR_BINS
+        cfg = dict(RE.sharing_config(), polar_on=True)
         words = int((tables.roads != 0).sum())
         drawn = time.process_time() - started
         self.logger.info(f"{self.FRAMES} events of {self.TRACKS} tracks, {words} road words, link delay "
                          f"{link}, block skew {self.SKEW}, stimulus in {drawn:.0f} s of CPU")
 
-        # Load every block and enable sharing
-        loads = [cocotb.start_soon(RE.load_block(block, tables)) for block in self.blocks]
+        # Load every block and enable sharing and the refinement
+        loads = [cocotb.start_soon(load_polar_block(block, tables, tables.polar))
+                 for block in self.blocks]
         for load in loads:
             await load
         loaded = time.process_time()
@@ -76,6 +111,9 @@ class test_ring_crossing(RE.RingTest):
         checker.check_records(frames=self.FRAMES)
         checker.check_packets()
         await checker.check_counters()
+        for block, packets in zip(self.blocks, checker.packets):
+            for text in trailer_problems(packets, block.index)[:5]:
+                checker.fail(text)
         results = [{released.frame: result for released, _, result in frames}
                    for frames, _ in checker.runs]
         figure = RE.crossing_figure(build, events, numbers, results, checker.reported_matches(), cfg)
