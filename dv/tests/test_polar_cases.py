@@ -293,13 +293,16 @@ class test_polar_p1_write_after_swap(PR.SpreadTest):
     and the test then writes a new word over the one that F's last track reads, back to back
     until the block stops refusing it, followed by new words for every other track of F. No
     track of F may see a new word: every record must be the model's, which refines F entirely
-    with the old words. The round is made twice, the second time from bank 0 back to bank 1.
+    with the old words. The round is made six times, between banks 1 and 0 in turn, with the
+    first attempt delayed by 0 to 5 cycles, so that the accepted write lands in each cycle
+    phase of the retries.
     """
 
     SEED = 72
     BEFORE = 3
     AFTER = 3
     RETRY_LIMIT = 400
+    ROUNDS = 6
 
     async def body(self):
         await self.setup_spread()
@@ -308,8 +311,8 @@ class test_polar_p1_write_after_swap(PR.SpreadTest):
         await self.load_bank(0, self.tables, spare, self.BINS)
         bank_words[0] = spare
         rounds = []
-        for old in (1, 0):
-            rounds.append(await self.one_round(old, bank_words))
+        for delay in range(self.ROUNDS):
+            rounds.append(await self.one_round(1 - delay % 2, bank_words, delay))
             await self.drain()
 
         expected, packets = await self.check()
@@ -340,7 +343,7 @@ class test_polar_p1_write_after_swap(PR.SpreadTest):
                                 f"{len(fitted)} tracks")
         self.fail_on(problems)
 
-    async def one_round(self, old, bank_words):
+    async def one_round(self, old, bank_words, delay):
         """Send frames with F last on bank `old`, swap after F's close and write F's words."""
         frames = [self.layout.hits] * (self.BEFORE + 1 + self.AFTER)
         numbers, _ = self.run.send(frames, start=self.bench.cycle + LEAD)
@@ -358,6 +361,7 @@ class test_polar_p1_write_after_swap(PR.SpreadTest):
                 new_words[index] = PR.random_table(self.rng)[index]
         address = PR.table_address(old, self.reads[-1])
         attempts = 0
+        await self.bench.wait_cycles(delay)
         while True:
             response = await self.bus.write(address, int(new_words[self.reads[-1]]))
             cycle = self.bench.cycle
