@@ -1,5 +1,7 @@
 """Directed cases of drift-time refinement at the ports."""
 
+import copy
+
 import numpy as np
 import pyuvm
 
@@ -655,10 +657,15 @@ class test_reset_with_time_beats(DriftTest):
         await self.drift_ctrl(DRIFT_ON)
         await bench.wait_cycles(CLEAR)
 
-        # Plan the reset in the time beats of the last frame
+        # Plan the reset in the time beats of the last frame, in a cycle without an output beat,
+        # because the bench reads the quiet outputs in the cycle in which rst_ni falls
         frames = [self.timed(self.hits, self.places(lanes, fill=24)) for _ in range(self.BEFORE)]
         numbers, _, plan = self.run.send_timed(frames)
-        reset_at = plan[-1][0].cycles[self.build.hit_beats + 3]
+        schedule = copy.deepcopy(self.schedule)
+        model, _ = S.run_lanes(self.run.lanes, self.build, None, schedule, time_en=schedule.time_en)
+        busy = {cycle for packet in O.run_output(model)[0] for cycle in packet.cycles}
+        time_beats = plan[-1][0].cycles[self.build.hit_beats + 3:-1]
+        reset_at = next(cycle for cycle in time_beats if cycle not in busy)
         out = bench.plan_reset(reset_at, 5)
         release = out - 2
         self.logger.info(f"reset from cycle {reset_at} to {release}, out of reset at {out}")
