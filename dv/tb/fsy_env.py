@@ -230,9 +230,10 @@ class Bench(pyuvm.uvm_component):
                 dut.m_axis_tready_i.value = ready
                 self.ready_now = ready
 
-            # Check the quiet outputs in reset
+            # Check the quiet outputs in reset. Skip the cycle in which rst_ni falls, because the
+            # outputs read here still hold their values from before the write of rst_ni.
             in_reset = self.reset_at is not None and self.reset_at <= cycle <= self.quiet_until
-            if in_reset:
+            if in_reset and cycle != self.reset_at:
                 for name in RESET_QUIET:
                     if int(getattr(dut, name).value):
                         self.error(f"cycle {cycle}: {name} high while the block is in reset")
