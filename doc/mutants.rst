@@ -904,7 +904,7 @@ Rows
      - 807
      - ``events_q.polar_ded || events_q.fifo_ded || events_q.spy_ded || events_q.scrub_ded;``
      - ``events_q.polar_ded && events_q.fifo_ded || events_q.spy_ded || events_q.scrub_ded;``
-     - ``test_regs``
+     - ``test_polar_cases::test_polar_p5_ded_last_track``
      -
    * - M91
      - scrub_spy
@@ -921,7 +921,7 @@ Rows
      - ``store == STORE_COEF ? COEF_ROWS : POLAR_ROWS;``
      - ``store != STORE_COEF ? COEF_ROWS : POLAR_ROWS;``
      - ``test_scrub``
-     -
+     - equivalent
    * - M93
      - scrub_spy
      - ``rtl/fsy_spy.sv``

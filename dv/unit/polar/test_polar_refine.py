@@ -161,12 +161,19 @@ class Bench:
         for _ in range(cycles):
             await self.step()
 
+    def busy(self):
+        return bool(self.inputs or self.bus_queue or self.bus_state or self.scrub_queue
+                    or self.scrub_state or self.expected_tracks or self.expected_dones)
+
     async def drain(self, limit=2000):
         for _ in range(limit):
-            if not (self.inputs or self.bus_queue or self.bus_state or self.scrub_queue or self.scrub_state
-                    or self.expected_tracks or self.expected_dones):
+            if not self.busy():
                 break
             await self.step()
+
+        # Fail a hang here, so that a stuck port costs at most the limit's cycles
+        assert not (self.inputs or self.bus_queue or self.bus_state or self.scrub_queue
+                    or self.scrub_state), f"watchdog: accesses still pending after {limit} cycles"
         await self.run(POLAR_DELAY + 2)
         assert not self.expected_tracks and not self.expected_dones, "outputs missing at the end"
 
