@@ -314,3 +314,58 @@ with the fix now in the design and the tests that cover it.
      - With a union the lane-OK bit sent for a superlayer is set only when its lane was OK in both frames.
        The hit window keeps the kept frame's lane codes.
      - ``test_window_cases::test_window_share_lane_ok``, ``hit_window`` unit tests
+
+The plan for the polar-angle refinement from the stereo view was reviewed in the same way by one reader, who
+had the requirements and the specification as built. Rows P1 to P5 are the failing cases that the reader
+showed, each with the fix now in the design and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - F is the last frame on bank 0. Its fitter done comes with track 15 and completes the table swap, and
+       software's retried write to a bank-0 refinement word lands two cycles later. Track 15's table read,
+       some stages after the fitter, reads the new word, so F finishes on data written after the swap with
+       no flag.
+     - High
+     - The table swap completes at the refinement unit's done, which it gives for every frame, with zero
+       tracks and with the refinement off too. The unit asserts that no bus write reaches a bank while a
+       frame on that bank is inside it.
+     - ``test_polar_cases::test_polar_p1_write_after_swap``
+   * - P2
+     - Bank 1 is loaded for reversed field with other bin bases and shifts. Software writes the bin registers
+       in two writes and then swaps, and a frame closing between the writes bins with the new bases against
+       bank 0's table, so it gets a wrong correction with no flag.
+     - High
+     - Each table bank holds its own bin word in the table window, written and swapped with its table.
+       ``POLAR_CTRL`` keeps only the enable.
+     - ``test_polar_cases::test_polar_p2_bins_swap``
+   * - P3
+     - With TREADY low and every other frame number missing, 64 packets of 19 beats and their gap records
+       fill a store of 1,280 beats, and an input-loss gap record that the 128 gap places promise finds no
+       beat.
+     - High
+     - The output FIFO's store holds 64 x 19 + 128 = 1,344 beats.
+     - ``test_polar_cases::test_polar_p3_full_packets_and_gaps``, ``fifo`` unit test ``test_full_store``
+   * - P4
+     - The refinement table has no reset contents and the scrubber runs from reset, so random words decode as
+       uncorrectable about two times in three, flooding the error log and holding the interrupt for users who
+       never enable the refinement.
+     - Medium
+     - The memory initializer writes the zero codeword to every word of both banks, and reset zeroes both
+       bin words. An all-zero word gives no correction.
+     - ``test_polar_cases::test_polar_p4_unloaded_table``
+   * - P5
+     - A frame whose only error is a double-bit error in its last track's refinement word: the frame's
+       summary, log entry and spy decision are formed at the launch, before that read, so the error is never
+       logged and cannot freeze the spy.
+     - Medium
+     - The summary, the log entry and the spy decision are formed when the trailer beat enters the FIFO, and
+       the summary gains the refinement's corrected and uncorrectable bits (15 and 16).
+     - ``test_polar_cases::test_polar_p5_ded_last_track``

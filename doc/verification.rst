@@ -843,6 +843,93 @@ release with an access in the first cycle after each.
      - A reset between two frames clears the marks, so a frame with its union flag set after it reports the
        previous frame's track again
 
+Polar-angle refinement tests
+----------------------------
+
+Every module below runs on both builds, sets the refinement through ``POLAR_CTRL`` and loads the refinement
+table and bin words over the bus, and checks every record, the trailer beat included, bit-exactly against
+the model. The refinement tables come from the model's generator, which fits ``V`` and ``S`` of each bin to
+20,000 tracks of the projected geometry on a seed of its own. The unit bench ``polar_refine``
+(``dv/unit/polar``) checks the refinement unit and its store against a computation of the specification's
+arithmetic written in the bench. Review findings P1 to P5 are named where a test covers them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - What it checks
+   * - ``test_polar``
+     - ``test_polar_resolution``
+     - 1,002 tracks of the projected geometry, polar 8 to 40 degrees and azimuth uniform within 20 degrees,
+       with a drift time on every hit and drift refinement on, sent with ``POLAR_CTRL.EN`` clear, then set,
+       then the same tracks at azimuth 0 with it clear. The polar code's RMS error against the truth with
+       the refinement on must be at most half of the figure with it off and at most 1.5 times the figure at
+       azimuth 0, and the momentum and azimuth codes must be the same on and off. The test prints the three
+       figures
+   * -
+     - ``test_polar_latency_all_modes``
+     - Drift refinement with six time beats, sharing with packets at K = 12, two-frame mode and the
+       refinement all on, caps reached, one frame per 32 cycles: every frame leaves at L
+   * -
+     - ``test_polar_latency_share_worst``, ``test_polar_latency_window_worst``
+     - The tightest frames of ``test_share_latency_worst`` and ``test_window_latency_worst`` with the
+       refinement on: no frame is late and every frame leaves at L
+   * -
+     - ``test_polar_enable_in_flight``
+     - ``POLAR_CTRL.EN`` toggled just after chosen closes: each trailer gives its frame's snapshot, and tracks
+       are refined exactly when it is set
+   * -
+     - ``test_polar_reset_in_traffic``
+     - A reset in traffic with the refinement on, with a ``POLAR_CTRL`` read presented in reset and accepted
+       in the first cycle after it. The bin words and the table read zero after it
+   * - ``test_polar_cases``
+     - ``test_polar_arithmetic_edges``
+     - Three bank settings (shifts 6 and 5, 0, and 15) that reach codes below and above both bin ranges, the
+       largest fraction, ``S`` at both extremes, saturation both ways, a coefficient error passing unrefined,
+       zero tracks and all-zero words. The test asserts that each edge was reached
+   * -
+     - ``test_polar_p1_write_after_swap``
+     - The last frame on the old bank carries 16 tracks, and a write to its last track's word is retried
+       until the swap lets it through, in six rounds with the first retry 0 to 5 cycles after the pending bit
+       clears. No track of that frame sees the new word (P1)
+   * -
+     - ``test_polar_p2_bins_swap``
+     - Swaps between banks whose bin words differ with frames in flight, and a bin word written in two
+       writes between closes (P2)
+   * -
+     - ``test_polar_p3_full_packets_and_gaps``
+     - TREADY held low over 112 frames of 16 tracks with every other number missing, then released: 64
+       packets of 19 beats are held and every frame and gap record follows the model (P3)
+   * -
+     - ``test_polar_p4_unloaded_table``
+     - The scrubber on from reset at interval 1 for a full pass of the refinement store that software never
+       loaded: no log entry and no interrupt (P4)
+   * -
+     - ``test_polar_p5_ded_last_track``
+     - A double-bit error in the last track's word of an otherwise clean frame: the track, the trailer,
+       ``coef_ded`` clear, ``POLAR_DED``, the log entry with summary bit 16 alone, the spy freeze on that
+       frame and interrupt causes 5 and 7 (P5)
+   * -
+     - ``test_polar_single_bit``
+     - Single-bit errors corrected in the records, counted in ``POLAR_SEC``, logged with summary bit 15 and
+       raising cause 4, with bus reads returning corrected data
+   * -
+     - ``test_polar_bus_during_traffic``
+     - Reads and writes of table and bin words during traffic, with refused writes to the active bank and
+       while a swap is pending
+   * -
+     - ``test_polar_scrub_upsets``
+     - One scrub pass at interval 1 with upsets at the ends of both banks and in random rows: single-bit
+       words written back once, the double-bit word left in place, and kind-5 log entries as the model gives
+   * - ``polar_refine`` (unit)
+     - five tests
+     - Bus and bin-word window, random frames on random tables, the arithmetic edges, single- and double-bit
+       upsets with the frame flags and counter pulses, and a scrub write-back against bus writes
+
+The ring test (``make test TESTS=ring BUILD=small``) and the gate-level tests run with the refinement on,
+and every frame packet must end with its trailer.
+
 Netlist checks
 --------------
 
