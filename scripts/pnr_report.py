@@ -220,7 +220,8 @@ def equivalence_word(equivalence):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--pnr-dir", required=True, type=Path, help="folder of the unit folders")
+    parser.add_argument("--pnr-dir", required=True, type=Path, help="folder of the build folders")
+    parser.add_argument("--build", choices=("small", "large"), default="small", help="build whose units to read")
     parser.add_argument("--flow-variant", default="base")
     parser.add_argument(
         "--proved-apart",
@@ -236,12 +237,13 @@ def main():
         f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} "
         f"{'DRC':>4} {'unrouted':>8} {'equiv':>6} {'time s':>7} {'peak GB':>7}"
     )
+    print(f"pnr: {args.build} build")
     print(header)
     failed = []
     for unit in args.units:
         try:
             figures, paths, unit_holds, ports, drc, run_time, peak_memory, equivalence, faults = unit_result(
-                args.pnr_dir / unit, unit, args.flow_variant, unit in proved_apart
+                args.pnr_dir / args.build / unit, unit, args.flow_variant, unit in proved_apart
             )
         except ReportError as error:
             print(f"{unit:<20} error: {error}")
@@ -268,9 +270,9 @@ def main():
             failed.append(unit)
 
     if failed:
-        print(f"pnr: {len(failed)} of {len(args.units)} units fail: {' '.join(failed)}")
+        print(f"pnr: {args.build} build: {len(failed)} of {len(args.units)} units fail: {' '.join(failed)}")
         return 1
-    print(f"pnr: all {len(args.units)} units pass")
+    print(f"pnr: {args.build} build: all {len(args.units)} units pass")
     return 0
 
 
