@@ -313,10 +313,11 @@ gatelevel:
 		--out $(BUILD_DIR)/gatelevel
 
 # Layout
-# Lay out each unit of the small build from its synthesized netlist with the
-# stock flow, then prove the routed netlist equal to the RTL. PNR_UNIT picks
-# one unit. Units past 40,000 cells are laid out whole, since none of them has
-# sub-units or size parameters that would take it below that.
+# Lay out each unit of one build (small unless BUILD=large) from its
+# synthesized netlist with the stock flow, then prove the routed netlist equal
+# to the RTL. PNR_UNIT picks one unit, and the results of each build go to
+# their own folder. Units past 40,000 cells are laid out whole, since none of
+# them has sub-units or size parameters that would take it below that.
 PNR_UNITS ?= fsy_lane_rx fsy_out_fifo fsy_track_fitter fsy_axil_slave fsy_scrubber \
 	fsy_shift_table fsy_spy fsy_seg_finder fsy_suppressor fsy_drift_refine fsy_road_linker \
 	fsy_regs fsy_record_fmt fsy_compactor fsy_aligner fsy_noise_filter fsy_region_pairer \
@@ -327,33 +328,37 @@ PNR_CORES ?= 4
 # netlist is not proved, because a flat proof of the build gives no answer
 # within its budget. make equiv-units covers it unit by unit.
 PNR_PROVED_APART ?= fsy_top
+PNR_BUILD = $(if $(filter all,$(BUILD)),small,$(BUILD))
 PNR_DIR = $(abspath $(BUILD_DIR))/pnr
-PNR_WORK = $(PNR_DIR)/$(PNR_UNIT)
+PNR_WORK = $(PNR_DIR)/$(PNR_BUILD)/$(PNR_UNIT)
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base
 
 .PHONY: pnr-unit
 
 pnr:
+	@test -n "$(filter $(PNR_BUILD),$(BUILDS))" || \
+		{ echo "pnr: BUILD must be large or small, not $(BUILD)"; exit 1; }
 	@for unit in $(or $(PNR_UNIT),$(PNR_UNITS)); do \
 		$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || echo "pnr: $$unit: stopped"; \
 	done; \
-	$(PYTHON) scripts/pnr_report.py --pnr-dir $(PNR_DIR) --proved-apart "$(PNR_PROVED_APART)" \
-		$(or $(PNR_UNIT),$(PNR_UNITS))
+	$(PYTHON) scripts/pnr_report.py --pnr-dir $(PNR_DIR) --build $(PNR_BUILD) \
+		--proved-apart "$(PNR_PROVED_APART)" $(or $(PNR_UNIT),$(PNR_UNITS))
 
 pnr-unit:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the layout flow"; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "pnr: the place and route tool is not on PATH"; exit 1; }
 	@echo "pnr: $(PNR_UNIT): synthesis"
 	@rm -rf $(PNR_WORK)
-	@$(MAKE) --no-print-directory synth BUILD=small SYNTH_TOP=$(PNR_UNIT)
+	@$(MAKE) --no-print-directory synth BUILD=$(PNR_BUILD) SYNTH_TOP=$(PNR_UNIT)
 	@mkdir -p $(PNR_RESULTS)
-	@cp $(BUILD_DIR)/synth/small/$(PNR_UNIT)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(BUILD_DIR)/synth/$(PNR_BUILD)/$(PNR_UNIT)/netlist.v $(PNR_RESULTS)/1_2_yosys.v
 	@cp syn/fsy.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "pnr: $(PNR_UNIT): layout in $(PNR_WORK)"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
 		DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) PNR_UNIT=$(PNR_UNIT) \
-		PNR_NETLIST=$(PNR_RESULTS)/1_2_yosys.v NUM_CORES=$(PNR_CORES) $(PNR_FLOW_TOOL) \
+		PNR_BUILD=$(PNR_BUILD) PNR_NETLIST=$(PNR_RESULTS)/1_2_yosys.v NUM_CORES=$(PNR_CORES) \
+		$(PNR_FLOW_TOOL) \
 		-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish \
 		> $(PNR_WORK)/flow.log 2>&1; rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); echo $$seconds > $(PNR_WORK)/flow.seconds; \
@@ -361,7 +366,7 @@ pnr-unit:
 	test $$rc -eq 0 || { tail -n 20 $(PNR_WORK)/flow.log; exit 1; }
 ifeq ($(filter $(PNR_UNIT),$(PNR_PROVED_APART)),)
 	@echo "pnr: $(PNR_UNIT): equivalence of the routed netlist"
-	@$(MAKE) --no-print-directory equiv BUILD=small SYNTH_TOP=$(PNR_UNIT) \
+	@$(MAKE) --no-print-directory equiv BUILD=$(PNR_BUILD) SYNTH_TOP=$(PNR_UNIT) \
 		EQUIV_NETLIST=$(PNR_RESULTS)/6_final.v; echo $$? > $(PNR_WORK)/equiv.rc
 else
 	@echo "pnr: $(PNR_UNIT): routed netlist not proved, see make equiv-units"
