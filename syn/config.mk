@@ -34,7 +34,13 @@ export GDS_ALLOW_EMPTY = fake.*
 # lower utilization, so that every port finds a track.
 UTILIZATION_fsy_noise_filter = 15
 UTILIZATION_fsy_compactor = 25
-export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_UNIT)),40)
+# The large build's 36,984 noise filter ports need a 1,775 um die perimeter
+UTILIZATION_large_fsy_noise_filter = 8
+# The large build's 18,699 hit window ports need a 898 um die perimeter
+UTILIZATION_large_fsy_hit_window = 18
+# The large build's 27,859 wire mask ports need a 1,337 um die perimeter
+UTILIZATION_large_fsy_wire_mask = 30
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_BUILD)_$(PNR_UNIT)),$(UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
