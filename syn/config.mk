@@ -45,6 +45,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Hold repair margin
+# The large noise filter's port paths lost 1.5 ps of hold in detailed routing
+# after the repair had stopped at 0 ps, so its repair aims 10 ps past zero.
+HOLD_MARGIN_large_fsy_noise_filter = 10
+ifneq ($(HOLD_MARGIN_$(PNR_BUILD)_$(PNR_UNIT)),)
+export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(PNR_BUILD)_$(PNR_UNIT))
+endif
+
 # Put the ports on every track of their layers, since many units have thousands
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
