@@ -30,6 +30,7 @@ module fsy_compactor
 
   localparam logic [RANK_W-1:0] CAP = RANK_W'(SEG_CAP);
   localparam logic [REGION_COUNT_W-1:0] REGION_COUNT_MAX = '1;
+  localparam logic [RANK_W-1:0] BASE_MAX = REGION_COUNT_MAX;
 
   // Windows of the previous kept list
   logic          [REGIONS-1:0][  SEG_CAP-1:0][  POSITIONS-1:0]                    entry_position;
@@ -47,8 +48,8 @@ module fsy_compactor
   logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
   logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][       RANK_W-1:0] base_d;
   logic          [  KINDS-1:0][  REGIONS-1:0][     GROUPS-1:0][       RANK_W-1:0] base_q;
-  logic          [  KINDS-1:0][  REGIONS-1:0][    TOTAL_W-1:0]                    kind_total_d;
-  logic          [  KINDS-1:0][  REGIONS-1:0][    TOTAL_W-1:0]                    kind_total_q;
+  logic          [  KINDS-1:0][  REGIONS-1:0][     RANK_W-1:0]                    kind_total_d;
+  logic          [  KINDS-1:0][  REGIONS-1:0][     RANK_W-1:0]                    kind_total_q;
 
   // Kept segments and their slots
   logic          [REGIONS-1:0][POSITIONS-1:0]                                     keep_d;
@@ -149,35 +150,44 @@ module fsy_compactor
           for (int i = 0; i < GROUP; i++) begin
             local_d[kind][r][g*GROUP+i] = i == 0 ? '0 : inclusive[i-1];
           end
-          group_count[kind][r][g] = GROUP_COUNT_W'(inclusive[GROUP-2]) +
-              GROUP_COUNT_W'(marks_q[kind][r][g*GROUP+GROUP-1]);
+
+          // Take a full group from its marks, since the last prefix count wraps to zero there
+          group_count[kind][r][g] = {&marks_q[kind][r][g*GROUP+:GROUP], inclusive[GROUP-1]};
         end
       end
     end
   end
 
-  // Count the marks below each group, saturating at the cap, and the marks of each kind
+  // Count the marks below each group and of each kind, saturating at the largest region count.
+  // The counts keep four bits and a flag for 16 or more, so no carry runs past the fourth bit.
   always_comb begin
-    logic [GROUPS-1:0][TOTAL_W-1:0] inclusive;
-    logic [GROUPS-1:0][TOTAL_W-1:0] previous;
+    logic [GROUPS-1:0][RANK_W:0] sum;
+    logic [GROUPS-1:0][RANK_W-1:0] inclusive;
+    logic [GROUPS-1:0][RANK_W-1:0] previous;
+    logic [GROUPS-1:0] full;
+    logic [GROUPS-1:0] previous_full;
     for (int r = 0; r < REGIONS; r++) begin
       for (int kind = 0; kind < KINDS; kind++) begin
         for (int g = 0; g < GROUPS; g++) begin
-          inclusive[g] = TOTAL_W'(group_count[kind][r][g]);
+          inclusive[g] = RANK_W'(group_count[kind][r][g]);
+          full[g] = group_count[kind][r][g][GROUP_COUNT_W-1];
         end
         for (int step = 1; step < GROUPS; step = step * 2) begin
           previous = inclusive;
+          previous_full = full;
           for (int g = step; g < GROUPS; g++) begin
-            inclusive[g] = previous[g] + previous[g-step];
+            sum[g] = (RANK_W + 1)'(previous[g]) + (RANK_W + 1)'(previous[g-step]);
+            inclusive[g] = sum[g][RANK_W-1:0];
+            full[g] = previous_full[g] || previous_full[g-step] || sum[g][RANK_W];
           end
         end
         for (int g = 0; g < GROUPS; g++) begin
           base_d[kind][r][g] = '0;
           if (g > 0) begin
-            base_d[kind][r][g] = inclusive[g-1] > TOTAL_W'(SEG_CAP) ? CAP : RANK_W'(inclusive[g-1]);
+            base_d[kind][r][g] = full[g-1] ? BASE_MAX : inclusive[g-1];
           end
         end
-        kind_total_d[kind][r] = inclusive[GROUPS-1];
+        kind_total_d[kind][r] = full[GROUPS-1] ? BASE_MAX : inclusive[GROUPS-1];
       end
     end
   end
@@ -197,8 +207,8 @@ module fsy_compactor
     logic [RANK_W-1:0] room;
     logic [RANK_W-1:0] old_before;
     for (int r = 0; r < REGIONS; r++) begin
-      total_d[r] = kind_total_q[NEW][r] + kind_total_q[OLD][r];
-      room = kind_total_q[NEW][r] > TOTAL_W'(SEG_CAP) ? '0 : CAP - RANK_W'(kind_total_q[NEW][r]);
+      total_d[r] = TOTAL_W'(kind_total_q[NEW][r]) + TOTAL_W'(kind_total_q[OLD][r]);
+      room = kind_total_q[NEW][r] > CAP ? '0 : CAP - kind_total_q[NEW][r];
       for (int k = 0; k < POSITIONS; k++) begin
         for (int kind = 0; kind < KINDS; kind++) begin
           sum[kind]  = (RANK_W + 1)'(base_q[kind][r][k/GROUP]) + (RANK_W + 1)'(local_q[kind][r][k]);
