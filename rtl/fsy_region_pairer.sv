@@ -48,8 +48,10 @@ module fsy_region_pairer
   logic merge_last_q;
   logic gather_q;
 
-  logic [WIRES-1:0][WIDE_W-1:0] wide_hi_axial;
-  logic [WIRES-1:0][WIDE_W-1:0] wide_hi_stereo;
+  logic [WIRES-1:0][WIDE_W-1:0] wide_hi_axial_d;
+  logic [WIRES-1:0][WIDE_W-1:0] wide_hi_stereo_d;
+  logic [WIRES-1:0][WIDE_W-1:0] wide_hi_axial_q;
+  logic [WIRES-1:0][WIDE_W-1:0] wide_hi_stereo_q;
   candidate_t [WIRES-1:0][LANES_PER_PHASE-1:0] lane_best;
   candidate_t [WIRES-1:0] candidate_d;
   candidate_t [WIRES-1:0] candidate_q;
@@ -61,7 +63,6 @@ module fsy_region_pairer
   frame_ctl_t ctl_q;
   rseg_cell_t [WIRES-1:0] rseg_q;
 
-  logic [SLOPE_W-1:0] tolerance;
   logic [SUM_W-1:0] minimum;
   logic [WIRES-1:0][SUM_W-1:0] best_sum;
   logic [WIRES-1:0] paired;
@@ -69,6 +70,7 @@ module fsy_region_pairer
   logic [WIRES-1:0] axial_valid;
   logic [WIRES-1:0] paired_out;
   logic [WIRES-1:0] above_minimum;
+  logic [WIRES-1:0] wide_stale;
 
   // Step through the phi offsets, four a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -96,14 +98,21 @@ module fsy_region_pairer
     end
   end
 
-  assign tolerance = frame_ctl_q.cfg.slope_tol;
-  assign minimum   = frame_ctl_q.cfg.region_min[REGION];
+  assign minimum = frame_ctl_q.cfg.region_min[REGION];
 
-  // Widen the slope ranges by the tolerance
+  // Widen the slope ranges by the tolerance at the start. Both superlayers are held from the
+  // start on, and the tolerance reaches every cell, so its buffer tree stays out of the compares.
   always_comb begin
     for (int w = 0; w < WIRES; w++) begin
-      wide_hi_axial[w]  = WIDE_W'(axial_i[w].hi) + WIDE_W'(tolerance);
-      wide_hi_stereo[w] = WIDE_W'(stereo_i[w].hi) + WIDE_W'(tolerance);
+      wide_hi_axial_d[w]  = WIDE_W'(axial_i[w].hi) + WIDE_W'(ctl_i.cfg.slope_tol);
+      wide_hi_stereo_d[w] = WIDE_W'(stereo_i[w].hi) + WIDE_W'(ctl_i.cfg.slope_tol);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      wide_hi_axial_q  <= wide_hi_axial_d;
+      wide_hi_stereo_q <= wide_hi_stereo_d;
     end
   end
 
@@ -133,11 +142,11 @@ module fsy_region_pairer
             stereo_valid = stereo_i[stereo_wire].valid;
             stereo_count = stereo_i[stereo_wire].count;
             stereo_lo = stereo_i[stereo_wire].lo;
-            stereo_wide_hi = wide_hi_stereo[stereo_wire];
+            stereo_wide_hi = wide_hi_stereo_q[stereo_wire];
           end
         end
         lane_best[w][j].ok = stereo_valid && WIDE_W'(axial_i[w].lo) <= stereo_wide_hi &&
-            WIDE_W'(stereo_lo) <= wide_hi_axial[w];
+            WIDE_W'(stereo_lo) <= wide_hi_axial_q[w];
         lane_best[w][j].count = stereo_count;
         lane_best[w][j].lane = PHASE_LANE_W'(j);
       end
@@ -238,11 +247,15 @@ module fsy_region_pairer
       axial_valid[w] = axial_i[w].valid;
       paired_out[w] = rseg_q[w].valid;
       above_minimum[w] = rseg_q[w].sum >= ctl_q.cfg.region_min[REGION];
+      wide_stale[w] =
+          wide_hi_axial_q[w] != WIDE_W'(axial_i[w].hi) + WIDE_W'(frame_ctl_q.cfg.slope_tol) ||
+          wide_hi_stereo_q[w] != WIDE_W'(stereo_i[w].hi) + WIDE_W'(frame_ctl_q.cfg.slope_tol);
     end
   end
 
   `FSY_ASSERT_KNOWN(StartKnown, start_i, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(StartWhileBusy, start_i && (busy_q || merge_q || gather_q), clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(WideRangeStale, busy_q && |wide_stale, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(PairWithoutAxial, gather_q && |(paired & ~axial_valid), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(PairWithoutStereo, gather_q && |(paired & ~stereo_found), clk_i, rst_ni)
   `FSY_ASSERT_NEVER(PairBelowMinimum, done_q && |(paired_out & ~above_minimum), clk_i, rst_ni)
