@@ -361,19 +361,33 @@ module fsy_road_linker
   assign middle_side = row_seen ? seen_q[MIDDLE-1] : ~seen_q[MIDDLE-1];
   assign outer_side = row_seen ? seen_q[OUTER-1] : ~seen_q[OUTER-1];
 
+  // Form every candidate's offsets beside the picks, which come late
+  logic [REGIONS-1:1][CANDIDATES-1:0][OFFSET_W-1:0] candidate_wire_offset;
+  logic [REGIONS-1:1][CANDIDATES-1:0][OFFSET_W-1:0] candidate_phi_offset;
+
+  always_comb begin
+    ext_wire_t inner_wire;
+    inner_wire = ext_wire_t'({1'b0, select_token_q.axial_wire});
+    for (int unsigned r = MIDDLE; r <= OUTER; r++) begin
+      for (int unsigned c = 0; c < CANDIDATES; c++) begin
+        candidate_wire_offset[r][c] = OFFSET_W'(candidate_wire[r][c] - inner_wire);
+        candidate_phi_offset[r][c]  = phi_offset(candidate_phi[r][c]);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned e = 0; e < ROAD_ENTRIES; e++) begin
-      logic      [CANDIDATES-1:0] middle_prefer;
-      logic      [CANDIDATES-1:0] outer_prefer;
-      logic      [  NUMBER_W-1:0] middle_number;
-      logic      [  NUMBER_W-1:0] outer_number;
-      ext_wire_t                  inner_wire;
-      ext_wire_t                  middle_wire;
-      logic      [     PHI_W-1:0] middle_phi;
-      ext_wire_t                  outer_wire;
-      logic      [     PHI_W-1:0] outer_phi;
-      logic      [   INDEX_W-1:0] middle_index;
-      logic      [   INDEX_W-1:0] outer_index;
+      logic [CANDIDATES-1:0] middle_prefer;
+      logic [CANDIDATES-1:0] outer_prefer;
+      logic [  NUMBER_W-1:0] middle_number;
+      logic [  NUMBER_W-1:0] outer_number;
+      logic [  OFFSET_W-1:0] middle_wire;
+      logic [  OFFSET_W-1:0] middle_phi;
+      logic [  OFFSET_W-1:0] outer_wire;
+      logic [  OFFSET_W-1:0] outer_phi;
+      logic [   INDEX_W-1:0] middle_index;
+      logic [   INDEX_W-1:0] outer_index;
 
       entry_match[e] = usable_q[e] && |middle_hit_q[e] && |outer_hit_q[e];
 
@@ -397,10 +411,10 @@ module fsy_road_linker
       middle_number = '0;
       outer_number = '0;
       for (int unsigned c = 0; c < CANDIDATES; c++) begin
-        middle_wire |= candidate_wire[MIDDLE][c] & {EXT_WIRE_W{middle_pick[e][c]}};
-        middle_phi |= candidate_phi[MIDDLE][c] & {PHI_W{middle_pick[e][c]}};
-        outer_wire |= candidate_wire[OUTER][c] & {EXT_WIRE_W{outer_pick[e][c]}};
-        outer_phi |= candidate_phi[OUTER][c] & {PHI_W{outer_pick[e][c]}};
+        middle_wire |= candidate_wire_offset[MIDDLE][c] & {OFFSET_W{middle_pick[e][c]}};
+        middle_phi |= candidate_phi_offset[MIDDLE][c] & {OFFSET_W{middle_pick[e][c]}};
+        outer_wire |= candidate_wire_offset[OUTER][c] & {OFFSET_W{outer_pick[e][c]}};
+        outer_phi |= candidate_phi_offset[OUTER][c] & {OFFSET_W{outer_pick[e][c]}};
         middle_number |= NUMBER_W'(c) & {NUMBER_W{middle_pick[e][c]}};
         outer_number |= NUMBER_W'(c) & {NUMBER_W{outer_pick[e][c]}};
       end
@@ -409,12 +423,10 @@ module fsy_road_linker
         outer_index |= INDEX_W'(j) & {INDEX_W{outer_pick[e][KEPT_FIRST+j]}};
       end
 
-      // Form the offsets from the common references
-      inner_wire = ext_wire_t'({1'b0, select_token_q.axial_wire});
-      entry_fit[e].middle_wire = OFFSET_W'(middle_wire - inner_wire);
-      entry_fit[e].middle_phi = phi_offset(middle_phi);
-      entry_fit[e].outer_wire = OFFSET_W'(outer_wire - inner_wire);
-      entry_fit[e].outer_phi = phi_offset(outer_phi);
+      entry_fit[e].middle_wire = middle_wire;
+      entry_fit[e].middle_phi = middle_phi;
+      entry_fit[e].outer_wire = outer_wire;
+      entry_fit[e].outer_phi = outer_phi;
       entry_fit[e].middle_halo = |middle_pick[e][KEPT_FIRST-1:0] ||
           |middle_pick[e][CANDIDATES-1:UPPER_FIRST];
       entry_fit[e].outer_halo = |outer_pick[e][KEPT_FIRST-1:0] ||
