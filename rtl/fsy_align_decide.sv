@@ -50,8 +50,6 @@ module fsy_align_decide
   pairs_t                                       far_d;
   pairs_t                                       same_d;
   logic        [  LANES-1:0]                    match_d;
-  logic        [  LANES-1:0][      FRAME_W-1:0] difference_d;
-  logic        [  LANES-1:0][      FRAME_W-1:0] last_d;
 
   // Stage 1 registers
   logic        [ STAGES-1:0]                    stage_q;
@@ -59,8 +57,6 @@ module fsy_align_decide
   pairs_t                                       far_q;
   pairs_t                                       same_q;
   logic        [  LANES-1:0]                    match_q;
-  logic        [  LANES-1:0][      FRAME_W-1:0] difference_q;
-  logic        [  LANES-1:0][      FRAME_W-1:0] last_q;
   logic        [  LANES-1:0]                    taken_q;
   logic        [  LANES-1:0]                    crc_ok_q;
   logic        [  LANES-1:0]                    seq_q;
@@ -78,9 +74,13 @@ module fsy_align_decide
   logic        [  LANES-1:0]                    skewed_d;
   logic        [  LANES-1:0]                    good_d;
   logic        [  LANES-1:0][       VOTE_W-1:0] votes_d;
+  logic        [  LANES-1:0][      FRAME_W-1:0] difference_d;
+  logic        [  LANES-1:0][      FRAME_W-1:0] last_d;
   logic        [  LANES-1:0]                    skewed_q;
   logic        [  LANES-1:0]                    good_q;
   logic        [  LANES-1:0][       VOTE_W-1:0] votes_q;
+  logic        [  LANES-1:0][      FRAME_W-1:0] difference_q;
+  logic        [  LANES-1:0][      FRAME_W-1:0] last_q;
 
   // Stage 3
   logic        [  LANES-1:0]                    best;
@@ -123,8 +123,6 @@ module fsy_align_decide
         same_d[j][i] = same_d[i][j];
       end
       match_d[i] = expected_known_i && entry_i[i].frame == expected_i;
-      difference_d[i] = entry_i[i].frame - expected_i;
-      last_d[i] = entry_i[i].frame - 1'b1;
     end
   end
 
@@ -136,8 +134,6 @@ module fsy_align_decide
       far_q <= '0;
       same_q <= '0;
       match_q <= '0;
-      difference_q <= '0;
-      last_q <= '0;
       taken_q <= '0;
       crc_ok_q <= '0;
       seq_q <= '0;
@@ -156,8 +152,6 @@ module fsy_align_decide
         far_q <= far_d;
         same_q <= same_d;
         match_q <= match_d;
-        difference_q <= difference_d;
-        last_q <= last_d;
         taken_q <= taken_i;
         for (int lane = 0; lane < LANES; lane++) begin
           crc_ok_q[lane] <= entry_i[lane].crc_ok;
@@ -193,15 +187,27 @@ module fsy_align_decide
     end
   end
 
+  // Subtract from the held numbers, so the wide head register only feeds compares at the close
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      difference_d[i] = frame_q[i] - expected_i;
+      last_d[i] = frame_q[i] - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skewed_q <= '0;
-      good_q   <= '0;
-      votes_q  <= '0;
+      skewed_q     <= '0;
+      good_q       <= '0;
+      votes_q      <= '0;
+      difference_q <= '0;
+      last_q       <= '0;
     end else if (stage_q[0]) begin
-      skewed_q <= skewed_d;
-      good_q   <= good_d;
-      votes_q  <= votes_d;
+      skewed_q     <= skewed_d;
+      good_q       <= good_d;
+      votes_q      <= votes_d;
+      difference_q <= difference_d;
+      last_q       <= last_d;
     end
   end
 
@@ -344,5 +350,6 @@ module fsy_align_decide
   `FSY_ASSERT(OneWinner, stage_q[1] |-> $onehot0(winner_d), clk_i, rst_ni)
   `FSY_ASSERT(OneAnchor, stage_q[1] |-> $onehot(latest_d), clk_i, rst_ni)
   `FSY_ASSERT(TakenHasCompletion, close_i |-> taken_i != '0, clk_i, rst_ni)
+  `FSY_ASSERT(ExpectedHeldAfterClose, stage_q[0] |-> $stable(expected_i), clk_i, rst_ni)
 
 endmodule
