@@ -103,8 +103,8 @@ module fsy_aligner
   logic        [       LANES-1:0]                    waited;
   logic        [       LANES-1:0]                    open_held;
   logic        [LANE_COUNT_W-1:0]                    rank;
-  logic                                              active;
-  logic                                              all_in;
+  logic                                              close_at_open;
+  logic                                              close_in_window;
   logic                                              close;
   logic        [       LANES-1:0]                    late_code;
   logic        [       LANES-1:0]                    late_now;
@@ -188,13 +188,17 @@ module fsy_aligner
   assign open_held = open ? held : open_held_q;
   assign rank = open ? ((present_count + 1'b1) >> 1) - 1'b1 : rank_q;
 
-  // Close when every waited lane holds or has unlocked, or at the end of the window
-  assign active = open || window_q == WINDOW_OPEN;
-  assign all_in = (waited & ~held & locked_q) == '0;
-  assign close = active && (all_in || (window_q == WINDOW_OPEN && age_q == AGE_W'(SKEW_WINDOW)));
+  // Close when every waited lane holds or has unlocked, or at the end of the window. A window
+  // that closes as it opens waits on every locked lane, and all of them then hold, so that case
+  // needs neither lane count and leaves no lane late.
+  assign close_at_open = window_q == WINDOW_IDLE && !queued_q && held != '0 &&
+      (locked_q & ~held) == '0;
+  assign close_in_window = window_q == WINDOW_OPEN &&
+      ((waited_q & ~held & locked_q) == '0 || age_q == AGE_W'(SKEW_WINDOW));
+  assign close = close_at_open || close_in_window;
 
   // Mark waited lanes still inside their frame as late
-  assign late_code = close ? waited & locked_q & ~held : '0;
+  assign late_code = close_in_window ? waited_q & locked_q & ~held : '0;
   assign late_now = late_q | late_code;
 
   // Report a pending code at a close that takes nothing from the lane and finds it not late
@@ -553,8 +557,18 @@ module fsy_aligner
   `FSY_COVER(QueuedLaneCompletesAgain, queued_q && |(queued_taken_q & tail_valid_q), clk_i, rst_ni)
   `FSY_COVER(HeldBesideQueued, queued_q && |(head_valid_q & ~queued_taken_q), clk_i, rst_ni)
 
+  // Form the close and late rules from the lane counts, for their checks
+  logic             close_rule;
+  logic [LANES-1:0] late_rule;
+
+  assign close_rule = (open || window_q == WINDOW_OPEN) && ((waited & ~held & locked_q) == '0 ||
+      window_q == WINDOW_OPEN && age_q == AGE_W'(SKEW_WINDOW));
+  assign late_rule = close_rule ? waited & locked_q & ~held : '0;
+
   `FSY_ASSERT(OneWindowOpen, open |-> window_q == WINDOW_IDLE && !queued_q, clk_i, rst_ni)
   `FSY_ASSERT(CloseAtMostOnce, close |-> !queued_q, clk_i, rst_ni)
+  `FSY_ASSERT(CloseByRule, close == close_rule, clk_i, rst_ni)
+  `FSY_ASSERT(LateByRule, late_code == late_rule, clk_i, rst_ni)
   `FSY_ASSERT(DecisionWhileClosed, decided |-> busy_q, clk_i, rst_ni)
   `FSY_ASSERT(QueuedWithoutWindow, queued_q |-> window_q == WINDOW_IDLE, clk_i, rst_ni)
   `FSY_ASSERT(QueuedStartsOnceFree, queued_q && !busy_q |-> start, clk_i, rst_ni)
