@@ -232,27 +232,32 @@ module fsy_drift_refine
     end
   end
 
-  // Find the lowest entry place naming each hit
+  // Find the lowest entry place naming each hit. Every set is searched and the frame's set is
+  // chosen after the search, since its index reaches every entry place through a wide tree.
   always_comb begin
-    time_entry_t entry;
-    logic        hit;
-    logic        lower;
+    time_entry_t                             entry;
+    logic                                    hit;
+    logic        [SETS-1:0]                  lower;
+    logic        [SETS-1:0][DRIFT_BIN_W-1:0] bin;
     for (int r = 0; r < REGIONS; r++) begin
       for (int kind = 0; kind < KINDS; kind++) begin
         match_d[r][kind].slope = wire_q[r][kind].slope;
         for (int layer = 0; layer < LAYERS; layer++) begin
-          lower = 1'b0;
-          match_d[r][kind].bin[layer] = '0;
-          for (int place = 0; place < ENTRY_PLACES; place++) begin
-            entry = entries_q[frame_set_q][2*r+kind][place];
-            hit = entry.valid && entry.layer == 3'(layer) &&
-                entry.wire_number == wire_q[r][kind].hit_wire[layer];
-            if (hit && !lower) begin
-              match_d[r][kind].bin[layer] = entry.bin;
+          for (int set = 0; set < SETS; set++) begin
+            lower[set] = 1'b0;
+            bin[set]   = '0;
+            for (int place = 0; place < ENTRY_PLACES; place++) begin
+              entry = entries_q[set][2*r+kind][place];
+              hit = entry.valid && entry.layer == 3'(layer) &&
+                  entry.wire_number == wire_q[r][kind].hit_wire[layer];
+              if (hit && !lower[set]) begin
+                bin[set] = entry.bin;
+              end
+              lower[set] = lower[set] || hit;
             end
-            lower = lower || hit;
           end
-          match_d[r][kind].timed[layer] = lower && wire_q[r][kind].eligible[layer];
+          match_d[r][kind].bin[layer]   = bin[frame_set_q];
+          match_d[r][kind].timed[layer] = lower[frame_set_q] && wire_q[r][kind].eligible[layer];
         end
       end
     end
