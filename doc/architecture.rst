@@ -270,7 +270,10 @@ Region pairer (``fsy_region_pairer``, three instances, parameter ``REGION``) and
 The pairer compares the axial and stereo slope ranges widened by the frame's slope tolerance. The
 tolerance resets to 7, because a stereo image lies a fraction of a wire off its axial image and the two
 superlayers often pick patterns several indexes apart. In the small build this value accepts every pair of
-slopes, so only a lower ``SLOPE_TOL`` makes the comparison reject a pair there.
+slopes, so only a lower ``SLOPE_TOL`` makes the comparison reject a pair there. The widened upper bounds of
+both superlayers are formed once and registered at ``start_i``, when the suppressors already hold their
+segments, so the tolerance's fan-out to every cell stays out of the offset compares. The assertion
+``WideRangeStale`` fails if a held bound no longer matches its input during the offset phases.
 
 The compactor gives ``done_o`` four cycles after ``start_i`` (``COMPACT_STEPS``). In the first cycle it
 marks each occupied position as new or old. With ``union_formed`` set, a segment is old when its region's
@@ -278,8 +281,11 @@ entry in ``list_o`` holds a valid segment within ``pos_tol`` positions and ``phi
 That register still holds the previous frame's kept list, because the frame's own done is what rewrites it.
 Each list entry is decoded into a position window and a phi window widened by the tolerances, so a position
 only looks up its phi in eight windows and needs no subtraction. The second cycle counts the new and the old
-marks below each position within groups of 16. The third adds the group bases, saturated at 8, to give each
-segment its rank among the segments of its kind. A new segment is kept when its rank is below 8. An old one
+marks below each position within groups of 16, the marks below each group (its base) and the marks of each
+kind. The bases and the kind totals saturate at 15, the largest region count. They are summed on four bits
+with a flag for 16 or more, so no carry runs past the fourth bit, and a full group is taken from its marks
+rather than from its last prefix count. The third cycle adds the group bases to give each segment its rank
+among the segments of its kind, saturated at 8. A new segment is kept when its rank is below 8. An old one
 is kept when its rank is below the room that the new segments leave, which is 8 minus their number, or 0
 when there are 8 or more. A kept segment's slot is its rank among the new segments plus its rank among the
 old ones, the latter clipped to the room, so the list stays in ascending position with no second pass. The
@@ -330,8 +336,8 @@ each index passes five stages, one cycle each:
      - Adds the six offsets. A layer takes part only when its hit bit is set and its wire lies in the
        layer
    * - Lookup
-     - Compares each hit wire and layer with the 24 places of the superlayer's set and keeps the time bin
-       of the lowest match
+     - Compares each hit wire and layer with the 24 places of the superlayer's list in every set, finds
+       the lowest match of each set and keeps the time bin of the frame's set
    * - Reference
      - Picks the first timed layer in the order 2, 3, 1, 4, 0, 5 and reads ``N[k][l]``, ``N[k][0]`` and
        ``Dist[t]``
@@ -435,10 +441,12 @@ cycles after F-1's, so the marks are complete 15 cycles before they are read. Th
 
 In the select stage, each window's hits are masked to the candidates on the inner segment's side (the seen
 ones for a seen inner segment, the others otherwise), and the lowest remaining hit is picked, or the lowest
-hit when the mask leaves none. A match is a repeat when its inner segment is seen and both of its windows
-hold a seen candidate, because the pick is then seen as well. Repeats are left out of the rank, so they take
-no track place and count toward neither the cap nor the overflow. With ``union_formed`` clear every seen bit
-is zero, the mask passes every hit, and the linker gives the same outputs in the same cycles as before.
+hit when the mask leaves none. The wire and phi offsets of every candidate from the inner segment are
+formed beside the picks, which then only choose among them. A match is a repeat when its inner segment is
+seen and both of its windows hold a seen candidate, because the pick is then seen as well. Repeats are left
+out of the rank, so they take no track place and count toward neither the cap nor the overflow. With
+``union_formed`` clear every seen bit is zero, the mask passes every hit, and the linker gives the same
+outputs in the same cycles as before.
 
 The seen stage runs beside the frame's first window test and adds no cycle, since the select stage with the
 pick rule meets 480 MHz in synthesis. Counted from the halo, the linker takes as many cycles as before. Counted
