@@ -622,8 +622,11 @@ async def test_upsets(dut):
             bench.queue_scrub(bank, word)
         for _ in range(4):
             bench.add_frame([track_near(rng, bins) for _ in range(16)], bank, True)
-        while bench.scrub_queue or bench.scrub_state:
+        for _ in range(20 * WORDS):
+            if not (bench.scrub_queue or bench.scrub_state):
+                break
             await bench.step()
+        assert not (bench.scrub_queue or bench.scrub_state), "watchdog: scrub accesses still pending"
         await bench.drain()
         # The single upsets are written back clean, the double upsets stay
         for word in targets[:12]:
