@@ -808,7 +808,7 @@ release with an access in the first cycle after each.
      - Full region lists, T = 6 on every lane, refinement and two-frame mode on. A time-out close followed
        by a window one cycle later puts frames 1 to 4 (1 to 7 in the small build) on the 24-cycle floor, so
        each entry-list set is written again 48 cycles after its release. Every record is bit-exact with the
-       model and leaves at L = 155, and the refinement unit's ``SetOverwritten`` and ``ListOnSchedule``
+       model and leaves at L, and the refinement unit's ``SetOverwritten`` and ``ListOnSchedule``
        hold
    * - ``linker`` (unit)
      - ``union_pick_rule``
