@@ -100,7 +100,7 @@ Weaknesses
        ``test_window_latency_worst`` run this frame on both builds, without and with two-frame mode, and it
        is on time, also with the polar-angle refinement on (``test_polar_latency_share_worst`` and
        ``test_polar_latency_window_worst``). A second cycle added between the compactor and the formatter
-       would make it late. The refinement's bound on the launch comes 14 cycles after the budget's launch
+       would make it late. The refinement's bound on the launch lies 14 cycles before the budget's launch
        for this frame. The small build has 9 cycles to spare.
    * - The crossing figure holds for sparse events
      - The ring test's 99.63% is measured on events whose tracks lie at least 12 wires apart. With denser
