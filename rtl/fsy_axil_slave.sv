@@ -66,6 +66,8 @@ module fsy_axil_slave
 
   logic                   inflight_q;
   logic                   inflight_write_q;
+  logic [AXIL_ADDR_W-1:0] req_addr_d;
+  logic [AXIL_ADDR_W-1:0] req_addr_q;
 
   logic                   write_accept;
   logic                   read_accept;
@@ -89,7 +91,7 @@ module fsy_axil_slave
 
   assign req_valid_o = issue_write || issue_read;
   assign req_write_o = write_pending_q;
-  assign req_addr_o = write_pending_q ? write_addr_q : read_addr_q;
+  assign req_addr_o = req_addr_q;
   assign req_wdata_o = write_data_q;
   assign req_wstrb_o = write_strb_q;
 
@@ -151,6 +153,26 @@ module fsy_axil_slave
     end
   end
 
+  // Hold the address of the next request in a register of its own, chosen from the next states
+  // of the channels, since the register file decodes it over a long path
+  always_comb begin
+    logic                   write_pending;
+    logic [AXIL_ADDR_W-1:0] write_addr;
+    logic [AXIL_ADDR_W-1:0] read_addr;
+    write_pending = write_accept || write_pending_q && !issue_write;
+    write_addr = write_accept ? s_axil_awaddr_i : write_addr_q;
+    read_addr = read_accept ? s_axil_araddr_i : read_addr_q;
+    req_addr_d = write_pending ? write_addr : read_addr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_addr_q <= '0;
+    end else begin
+      req_addr_q <= req_addr_d;
+    end
+  end
+
   // Track the request in the register file
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,6 +215,10 @@ module fsy_axil_slave
                           (s_axil_bresp_o), clk_i, rst_ni)
   `FSY_ASSERT(RValidHeld, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
                           ({s_axil_rdata_o, s_axil_rresp_o}), clk_i, rst_ni)
+
+  // The held address is the one of the pending channel
+  `FSY_ASSERT(AddressOfPending, req_addr_q == (write_pending_q ? write_addr_q : read_addr_q),
+              clk_i, rst_ni)
 
   // One write and one read outstanding
   `FSY_ASSERT(AwWTogether, s_axil_awready_o == s_axil_wready_o, clk_i, rst_ni)
