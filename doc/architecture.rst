@@ -516,14 +516,15 @@ Stored table words are ``{check[6:0], data[31:0]}``.
 Registers, error manager and spy
 --------------------------------
 
-``fsy_axil_slave`` turns the AXI-Lite channels into one request at a time. ``fsy_regs`` decodes it, holds
-the registers, counters, interrupt and swap control, and forwards window accesses on the config bus (one
-``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is not writable before they
-reach the target. The window mode words of the road banks go to the road target, under the roads' rule
-for writable banks. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks both stores, and
-``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The spy writes both halos of a
-captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the frame's status row, so the
-halo rows carry SECDED like every other spy word.
+``fsy_axil_slave`` turns the AXI-Lite channels into one request at a time, a pending write first, and holds
+the address of the next request in a register of its own, so the decode starts at a register. ``fsy_regs``
+decodes the request, holds the registers, counters, interrupt and swap control, and forwards window accesses
+on the config bus (one ``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is
+not writable before they reach the target. The window mode words of the road banks go to the road target,
+under the roads' rule for writable banks. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber``
+walks both stores, and ``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The spy
+writes both halos of a captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the frame's
+status row, so the halo rows carry SECDED like every other spy word.
 
 The spy judges ``CTRL.SPY_ARM``, ``CTRL.SPY_REQUEST`` and SPY_TRIGGER at the aligner's ``close_o``, after
 the same delay that the aligner gives the registers, and hands them to a frame at ``handover_o``. The next
