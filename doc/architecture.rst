@@ -634,18 +634,19 @@ Stored table words are ``{check[6:0], data[31:0]}``.
 Registers, error manager and spy
 --------------------------------
 
-``fsy_axil_slave`` turns the AXI-Lite channels into one request at a time. ``fsy_regs`` decodes it, holds
-the registers, counters, interrupt and swap control, and forwards window accesses on the config bus (one
-``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is not writable before they
-reach the target. The window mode words of the road banks go to the road target, under the roads' rule
-for writable banks. The refinement table and its bin words go to the refinement unit (``CFG_POLAR``) under
-the same rule, because they belong to the table bank pair. The table swap completes at the refinement unit's
-done rather than the fitter's, so a table write that waited for the swap never reaches a track of a frame on
-the old bank. ``STATUS.INIT_DONE`` waits for the road, coefficient, refinement and spy initializers.
-``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks the road, coefficient and refinement
-table stores, and ``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The spy writes both halos of a
-captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the frame's status row, so the
-halo rows carry SECDED like every other spy word.
+``fsy_axil_slave`` turns the AXI-Lite channels into one request at a time, a pending write first, and holds
+the address of the next request in a register of its own, so the decode starts at a register. ``fsy_regs``
+decodes the request, holds the registers, counters, interrupt and swap control, and forwards window accesses
+on the config bus (one ``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is
+not writable before they reach the target. The window mode words of the road banks go to the road target,
+under the roads' rule for writable banks. The refinement table and its bin words go to the refinement unit
+(``CFG_POLAR``) under the same rule, because they belong to the table bank pair. The table swap completes at
+the refinement unit's done rather than the fitter's, so a table write that waited for the swap never reaches
+a track of a frame on the old bank. ``STATUS.INIT_DONE`` waits for the road, coefficient, refinement and spy
+initializers. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks the road, coefficient and
+refinement table stores, and ``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The
+spy writes both halos of a captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the
+frame's status row, so the halo rows carry SECDED like every other spy word.
 
 The scrubber keeps a walk of its own for each store and sends a store its next read only after the last
 result of that store has been logged. Results of several stores that arrive together go to the log and to
