@@ -846,11 +846,14 @@ release with an access in the first cycle after each.
 Polar-angle refinement tests
 ----------------------------
 
-Every module below runs on both builds, sets the refinement through ``POLAR_CTRL`` and loads the refinement
-table and bin words over the bus, and checks every record, the trailer beat included, bit-exactly against
-the model. The refinement tables come from the model's generator, which fits ``V`` and ``S`` of each bin to
-20,000 tracks of the projected geometry on a seed of its own. The unit bench ``polar_refine``
-(``dv/unit/polar``) checks the refinement unit and its store against a computation of the specification's
+Every module below runs on both builds. The top-level modules set the refinement through ``POLAR_CTRL``, load
+the refinement table and bin words over the bus unless a test leaves them unloaded on purpose, and check every
+record, the trailer beat included, bit-exactly against the model. Only ``test_polar_resolution`` takes its
+table from the model's generator, which fits ``V`` and ``S`` of each bin to 20,000 tracks of the projected
+geometry on a seed of its own. The latency tests load random words in every bin with bins that cover every
+code, the other tests random words in the bins that their tracks read and a few more, and
+``test_polar_arithmetic_edges`` directed words. The unit bench ``polar_refine`` (``dv/unit/polar``) drives the
+refinement unit and its store at their ports and checks them against a computation of the specification's
 arithmetic written in the bench. Review findings P1 to P5 are named where a test covers them.
 
 .. list-table::
@@ -866,7 +869,8 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
        then the same tracks at azimuth 0 with it clear. The polar code's RMS error against the truth with
        the refinement on must be at most half of the figure with it off and at most 1.5 times the figure at
        azimuth 0, and the momentum and azimuth codes must be the same on and off. The test prints the three
-       figures
+       figures. It is marked as an expected failure on the large build, whose ratio to the azimuth-0 figure
+       is a listed known issue
    * -
      - ``test_polar_latency_all_modes``
      - Drift refinement with six time beats, sharing with packets at K = 12, two-frame mode and the
@@ -882,12 +886,15 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
    * -
      - ``test_polar_reset_in_traffic``
      - A reset in traffic with the refinement on, with a ``POLAR_CTRL`` read presented in reset and accepted
-       in the first cycle after it. The bin words and the table read zero after it
+       in the first cycle after it. The bin words and the table read zero after it, trailers carry ``EN``
+       clear until it is set again, and with it set and no table words loaded every track keeps its fitted
+       codes
    * - ``test_polar_cases``
      - ``test_polar_arithmetic_edges``
      - Three bank settings (shifts 6 and 5, 0, and 15) that reach codes below and above both bin ranges, the
        largest fraction, ``S`` at both extremes, saturation both ways, a coefficient error passing unrefined,
-       zero tracks and all-zero words. The test asserts that each edge was reached
+       a fit that saturates its momentum keeping its saturation bit, zero tracks, all-zero words and a frame
+       with tracking off. The test asserts that each edge was reached
    * -
      - ``test_polar_p1_write_after_swap``
      - The last frame on the old bank carries 16 tracks, and a write to its last track's word is retried
@@ -951,8 +958,10 @@ random initial state. It runs outside CI, because the netlist simulates at about
      - Every control output (TVALID, TLAST, TUSER, the AXI-Lite valids and readys, ``irq_o``) is known in every
        cycle after reset has been released, with every register and RAM word starting from X
    * - ``test_tracks_gate_level``
-     - Four frames with six tracks, after loading 122 table words over the bus, leave as records bit-exact with
-       the model at the latency
+     - Four frames of two generated tracks each, then a pair of frames in two-frame mode that form unions,
+       after loading the rows that they read and a random refinement word in every bin that their tracks read,
+       with the refinement on. Every record is bit-exact with the model at the latency, every frame packet ends
+       with its trailer, and the refinement changes some polar code
 
 Cover points
 ------------
