@@ -170,7 +170,8 @@ Weaknesses
        compared as a set, because the cycle in which they are formed is not seen at the ports. Table words in
        rows that the scrubber can reach during the run get no upset that frames read, because a frame that
        reads a word around its scrub may or may not count it. The double-bit FIFO and spy upsets assume the
-       data bits at the bottom of a codeword, and the FIFO rows chosen assume 20 beat places a frame slot.
+       data bits at the bottom of a codeword, and the FIFO's double-bit rows are found by that assumption as
+       stored words whose low 32 bits hold the number of a frame not yet sent.
        Invariant findings that name only frames of the hold in which every frame skips a number are left
        out. There a drop run that a frame joins while the gap places are full spans numbers that input-loss
        records also name, and a merged record can cover a frame that a placed record names, so such frames
