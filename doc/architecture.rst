@@ -458,6 +458,41 @@ The seen stage runs beside the frame's first window test and adds no cycle, sinc
 pick rule meets 480 MHz in synthesis. Counted from the halo, the linker takes as many cycles as before. Counted
 from the compactor's done, which now comes one cycle later, it takes one cycle less.
 
+The fitter forms the three codes of the interface specification (Track fitter) in four stages after the
+coefficient store's read, so a match takes 8 cycles to its track. While the class row is still in the store
+pipeline, the offsets are formed and recoded into seven radix-4 Booth digits, which are registered in place
+of the offsets. The stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Work
+   * - Multiply
+     - ``product_q``
+     - The seven digit rows of each product, its row of negation bits and, for the first product, the base
+       with its rounding half are reduced by 3:2 compressors to a sum word and a carry word
+   * - Sum
+     - ``total_q``
+     - The twelve words of each code and a constant bias are reduced to one sum word and one carry word
+   * - Low add
+     - ``low_q``, ``high_q``
+     - The low 17 bits of the two words are added, and their high 16 bits are carried beside the result
+   * - High add
+     - ``acc_q``
+     - The high halves are added with the carry out of the low half
+
+A row holds its sign bit inverted in place of a sign extension, so no row carries copies of its sign into the
+compressors, and the sum stage subtracts the constant that the inverted bits add. No stage holds a carry chain
+longer than 17 bits. Products taken in 4-bit pieces of the offset, each piece with a carry chain of its own, left
+the fitter less than 100 ps of slack at 480 MHz. The assertions ``DigitsGiveOffsets``, ``ProductWords`` and
+``SumsFollow`` compare the digits, each product's two words and each code's sum with values formed directly
+from the offsets and coefficients.
+Synthesized alone at the slow corner (``make synth SYNTH_TOP=fsy_track_fitter``, the same on both builds),
+the fitter's own stages keep at least 788.2 ps of slack, on the path from the corrections to the digits,
+where the 4-bit pieces kept 80.2 ps.
+
 Polar-angle refinement (``fsy_polar_refine``)
 
 .. list-table::
@@ -715,8 +750,8 @@ Planned budget from the anchor trailer at the port:
    * - Linker, halo wait, 8 reads, RAM, SECDED, seen stage beside the window tests, first of 16 matches
        from the last two rows
      - 25
-   * - Fitter, 16 tracks, 8 cycles from a match to its track (each product in four pieces), done with the
-       last track
+   * - Fitter, 16 tracks, 8 cycles from a match to its track (carry-save products), done with the last
+       track
      - 23
    * - Formatter and FIFO, up to 20 beats with the gap record and the trailer
      - 25

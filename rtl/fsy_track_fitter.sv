@@ -43,11 +43,15 @@ module fsy_track_fitter
   localparam int unsigned TERMS_PER_CODE = FIT_TERMS + 1;
   localparam int unsigned WIDE_OFFSET_W = FIT_OFFSET_W + 1;
   localparam int unsigned PRODUCT_W = COEF_W + FIT_OFFSET_W;
-  localparam int unsigned PIECES = 4;
-  localparam int unsigned PIECE_W = 4;
-  localparam int unsigned TOP_PIECE_W = FIT_OFFSET_W - (PIECES - 1) * PIECE_W;
-  localparam int unsigned PIECE_PRODUCT_W = COEF_W + PIECE_W + 1;
   localparam int unsigned ACC_W = PRODUCT_W + 3;
+  localparam int unsigned LOW_W = (ACC_W + 1) / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+  localparam int unsigned BASE_W = COEF_W + FIT_SCALE;
+  localparam int unsigned DIGITS = FIT_OFFSET_W / 2;
+  localparam int unsigned PRODUCT_ROWS = DIGITS + 2;
+  localparam int unsigned PRODUCT_SLOTS = 3 * PRODUCT_ROWS - 4;
+  localparam int unsigned TOTAL_ROWS = 2 * FIT_TERMS + 1;
+  localparam int unsigned TOTAL_SLOTS = 3 * TOTAL_ROWS - 4;
   localparam int unsigned SHIFTED_W = ACC_W - FIT_SCALE;
   localparam logic [FIT_SCALE-1:0] ROUND_HALF = FIT_SCALE'(1) << (FIT_SCALE - 1);
   localparam int unsigned AXIAL = 0;
@@ -73,9 +77,48 @@ module fsy_track_fitter
   typedef logic signed [CORR_W-1:0] corr_value_t;
   typedef logic signed [WIDE_OFFSET_W-1:0] wide_offset_t;
   typedef logic signed [FIT_OFFSET_W-1:0] fit_offset_t;
-  typedef logic signed [PIECE_PRODUCT_W-1:0] piece_product_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef struct packed {
+    logic negative;
+    logic two;
+    logic one;
+  } digit_t;
+
+  typedef digit_t [DIGITS-1:0] digits_t;
+
+  typedef logic [ACC_W-1:0] word_t;
+
+  typedef struct packed {
+    word_t sum_word;
+    word_t carry_word;
+  } carry_save_t;
+
+  typedef struct packed {
+    logic [PRODUCT_W-1:0] sum_word;
+    logic [PRODUCT_W-1:0] carry_word;
+  } product_pair_t;
+
+  typedef logic [LOW_W:0] low_t;
+
+  typedef struct packed {
+    logic [HIGH_W-1:0] sum_word;
+    logic [HIGH_W-1:0] carry_word;
+  } high_pair_t;
+
+  // Sum the weights of the rows' inverted sign bits
+  function automatic logic [PRODUCT_W-1:0] row_bias();
+    logic [PRODUCT_W-1:0] bias;
+    bias = '0;
+    for (int unsigned d = 0; d < DIGITS; d++) begin
+      bias[COEF_W+2*d] = 1'b1;
+    end
+    return bias;
+  endfunction
+
+  localparam logic [PRODUCT_W-1:0] ROW_BIAS = row_bias();
+  localparam logic [BASE_W-1:0] BASE_BIAS = BASE_W'(1) << (BASE_W - 1);
+  localparam acc_t SUM_BIAS = -(acc_t'(FIT_TERMS) * acc_t'(ROW_BIAS) + acc_t'(BASE_BIAS));
 
   // Read the class row of each match
   fit_token_t fit_token;
@@ -186,12 +229,32 @@ module fsy_track_fitter
     end
   end
 
-  fit_offset_t [FIT_TERMS-1:0] fit_offset_q;
+  // Recode the offsets into radix-4 Booth digits
+  // The digits are registered rather than the offsets, so that the multiply stage starts at its
+  // selects. Each select drives one bit of every code's row.
+  function automatic digits_t booth_digits(input fit_offset_t offset);
+    logic    [FIT_OFFSET_W:0] groups;
+    digits_t                  digits;
+
+    groups = {offset, 1'b0};
+    for (int unsigned d = 0; d < DIGITS; d++) begin
+      logic [2:0] group;
+      group = groups[2*d+:3];
+      digits[d].one = group[1] ^ group[0];
+      digits[d].two = (group[2] ^ group[1]) && !(group[1] ^ group[0]);
+      digits[d].negative = group[2] && !(group[1] && group[0]);
+    end
+    return digits;
+  endfunction
+
+  digits_t [FIT_TERMS-1:0] digits_q;
   logic [STAGES:STORE_DELAY-1] refined_q;
 
   always_ff @(posedge clk_i) begin
     if (token_q[1].valid) begin
-      fit_offset_q <= fit_offset;
+      for (int unsigned t = 0; t < FIT_TERMS; t++) begin
+        digits_q[t] <= booth_digits(fit_offset[t]);
+      end
     end
     refined_q <= {refined_q[STAGES-1:STORE_DELAY-1], all_refined};
   end
@@ -208,66 +271,65 @@ module fsy_track_fitter
   end
 
   // Multiply stage
-  // Each 16 x 14 product is taken in four pieces of the offset, three unsigned 4-bit pieces
-  // and the signed top 2 bits, and the pieces are added in the next stage. A whole 16 x 9
-  // product with its carry chain already missed 480 MHz at the slow corner, and 5-bit pieces
-  // missed it by a few ps in the large build.
-  coef_t          [CODES-1:0]                            base_split_q;
-  piece_product_t [CODES-1:0][FIT_TERMS-1:0][PIECES-1:0] piece_q;
-  logic                                                  split_sec_q;
-  logic                                                  split_ded_q;
+  // Each product leaves this stage as a sum word and a carry word from 3:2 compressors alone, so
+  // no carry chain runs here. A digit's row is the coefficient, its double or zero, inverted for a
+  // negative digit, and one more row holds the negation bits. The first product also takes the
+  // base with its rounding half. Every row holds its sign bit inverted instead of sign-extended,
+  // and the sum stage takes the bias that this adds back out.
+  function automatic carry_save_t compress(input word_t first, input word_t second,
+                                           input word_t third);
+    carry_save_t result;
+    result.sum_word   = first ^ second ^ third;
+    result.carry_word = ((first & second) | (first & third) | (second & third)) << 1;
+    return result;
+  endfunction
 
-  always_ff @(posedge clk_i) begin
-    if (coef_valid) begin
-      for (int unsigned c = 0; c < CODES; c++) begin
-        base_split_q[c] <= coef[c][0];
-        for (int unsigned t = 0; t < FIT_TERMS; t++) begin
-          for (int unsigned k = 0; k < PIECES - 1; k++) begin
-            piece_q[c][t][k] <= coef[c][t+1] * $signed({1'b0, fit_offset_q[t][k*PIECE_W+:PIECE_W]});
-          end
-          piece_q[c][t][PIECES-1] <= coef[c][t+1] * $signed(
-              fit_offset_q[t][FIT_OFFSET_W-1-:TOP_PIECE_W]
-          );
-        end
-      end
-    end
-  end
+  function automatic word_t booth_row(input coef_t factor, input digit_t digit);
+    logic [COEF_W:0] magnitude;
+    logic [COEF_W:0] row;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_sec_q <= 1'b0;
-      split_ded_q <= 1'b0;
-    end else begin
-      split_sec_q <= coef_valid && |coef_single;
-      split_ded_q <= coef_valid && |coef_double;
-    end
-  end
+    magnitude = digit.one ? {factor[COEF_W-1], factor} : digit.two ? {factor, 1'b0} : '0;
+    row = digit.negative ? ~magnitude : magnitude;
+    return word_t'({~row[COEF_W], row[COEF_W-1:0]});
+  endfunction
 
-  // Product stage
-  coef_t    [CODES-1:0]                base_q;
-  product_t [CODES-1:0][FIT_TERMS-1:0] product_d;
-  product_t [CODES-1:0][FIT_TERMS-1:0] product_q;
-  logic                                product_sec_q;
-  logic                                product_ded_q;
+  product_pair_t [CODES-1:0][FIT_TERMS-1:0] product_d;
 
-  // Add the pieces at their weights
   always_comb begin
     for (int unsigned c = 0; c < CODES; c++) begin
       for (int unsigned t = 0; t < FIT_TERMS; t++) begin
-        product_d[c][t] = '0;
-        for (int unsigned k = 0; k < PIECES; k++) begin
-          product_d[c][t] += product_t'(piece_q[c][t][k]) <<< (k * PIECE_W);
+        word_t       [PRODUCT_SLOTS-1:0] slots;
+        carry_save_t                     reduced;
+
+        // Form the digit rows, the negation bits and the base
+        slots = '0;
+        for (int unsigned d = 0; d < DIGITS; d++) begin
+          slots[d] = booth_row(coef[c][t+1], digits_q[t][d]) << (2 * d);
+          slots[DIGITS][2*d] = digits_q[t][d].negative;
         end
+        if (t == 0) begin
+          slots[DIGITS+1] = word_t'({~coef[c][0][COEF_W-1], coef[c][0][COEF_W-2:0], ROUND_HALF});
+        end
+
+        // Reduce three rows to two at a time, oldest first, which keeps the tree shallow
+        for (int unsigned step = 0; step < PRODUCT_ROWS - 2; step++) begin
+          reduced = compress(slots[3*step], slots[3*step+1], slots[3*step+2]);
+          slots[PRODUCT_ROWS+2*step] = reduced.sum_word;
+          slots[PRODUCT_ROWS+2*step+1] = reduced.carry_word;
+        end
+        product_d[c][t].sum_word   = PRODUCT_W'(slots[PRODUCT_SLOTS-2]);
+        product_d[c][t].carry_word = PRODUCT_W'(slots[PRODUCT_SLOTS-1]);
       end
     end
   end
 
+  product_pair_t [CODES-1:0][FIT_TERMS-1:0] product_q;
+  logic                                     product_sec_q;
+  logic                                     product_ded_q;
+
   always_ff @(posedge clk_i) begin
-    if (token_q[STORE_DELAY].valid) begin
-      for (int unsigned c = 0; c < CODES; c++) begin
-        base_q[c] <= base_split_q[c];
-        product_q[c] <= product_d[c];
-      end
+    if (coef_valid) begin
+      product_q <= product_d;
     end
   end
 
@@ -276,39 +338,85 @@ module fsy_track_fitter
       product_sec_q <= 1'b0;
       product_ded_q <= 1'b0;
     end else begin
-      product_sec_q <= split_sec_q;
-      product_ded_q <= split_ded_q;
+      product_sec_q <= coef_valid && |coef_single;
+      product_ded_q <= coef_valid && |coef_double;
     end
   end
 
-  // First sum stage, with the rounding half folded into the base
-  acc_t [CODES-1:0][2:0] partial_q;
-  logic                  partial_sec_q;
-  logic                  partial_ded_q;
+  // Sum stage
+  // The products' words and the bias are reduced to one sum word and one carry word per code,
+  // which the two add stages add in a low and a high half.
+  carry_save_t [CODES-1:0] total_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CODES; c++) begin
+      word_t       [TOTAL_SLOTS-1:0] slots;
+      carry_save_t                   reduced;
+
+      slots = '0;
+      for (int unsigned t = 0; t < FIT_TERMS; t++) begin
+        slots[2*t]   = word_t'(product_q[c][t].sum_word);
+        slots[2*t+1] = word_t'(product_q[c][t].carry_word);
+      end
+      slots[2*FIT_TERMS] = SUM_BIAS;
+
+      for (int unsigned step = 0; step < TOTAL_ROWS - 2; step++) begin
+        reduced = compress(slots[3*step], slots[3*step+1], slots[3*step+2]);
+        slots[TOTAL_ROWS+2*step] = reduced.sum_word;
+        slots[TOTAL_ROWS+2*step+1] = reduced.carry_word;
+      end
+      total_d[c].sum_word   = slots[TOTAL_SLOTS-2];
+      total_d[c].carry_word = slots[TOTAL_SLOTS-1];
+    end
+  end
+
+  carry_save_t [CODES-1:0] total_q;
+  logic                    total_sec_q;
+  logic                    total_ded_q;
+
+  always_ff @(posedge clk_i) begin
+    if (token_q[STORE_DELAY].valid) begin
+      total_q <= total_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_sec_q <= 1'b0;
+      total_ded_q <= 1'b0;
+    end else begin
+      total_sec_q <= product_sec_q;
+      total_ded_q <= product_ded_q;
+    end
+  end
+
+  // Low add stage, with the high halves carried beside it
+  low_t       [CODES-1:0] low_q;
+  high_pair_t [CODES-1:0] high_q;
+  logic                   low_sec_q;
+  logic                   low_ded_q;
 
   always_ff @(posedge clk_i) begin
     if (token_q[STORE_DELAY+1].valid) begin
       for (int unsigned c = 0; c < CODES; c++) begin
-        partial_q[c][0] <= acc_t'($signed(
-            {base_q[c], ROUND_HALF}
-        )) + acc_t'(product_q[c][0]) + acc_t'(product_q[c][1]);
-        partial_q[c][1] <= acc_t'(product_q[c][2]) + acc_t'(product_q[c][3]);
-        partial_q[c][2] <= acc_t'(product_q[c][4]) + acc_t'(product_q[c][5]);
+        low_q[c] <= low_t'(total_q[c].sum_word[LOW_W-1:0]) + low_t'(total_q[c].carry_word[LOW_W-1:0]);
+        high_q[c].sum_word <= total_q[c].sum_word[ACC_W-1:LOW_W];
+        high_q[c].carry_word <= total_q[c].carry_word[ACC_W-1:LOW_W];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      partial_sec_q <= 1'b0;
-      partial_ded_q <= 1'b0;
+      low_sec_q <= 1'b0;
+      low_ded_q <= 1'b0;
     end else begin
-      partial_sec_q <= product_sec_q;
-      partial_ded_q <= product_ded_q;
+      low_sec_q <= total_sec_q;
+      low_ded_q <= total_ded_q;
     end
   end
 
-  // Second sum stage
+  // High add stage
   acc_t [CODES-1:0] acc_q;
   logic             acc_sec_q;
   logic             acc_ded_q;
@@ -316,7 +424,9 @@ module fsy_track_fitter
   always_ff @(posedge clk_i) begin
     if (token_q[STORE_DELAY+2].valid) begin
       for (int unsigned c = 0; c < CODES; c++) begin
-        acc_q[c] <= partial_q[c][0] + partial_q[c][1] + partial_q[c][2];
+        acc_q[c] <= {
+          high_q[c].sum_word + high_q[c].carry_word + HIGH_W'(low_q[c][LOW_W]), low_q[c][LOW_W-1:0]
+        };
       end
     end
   end
@@ -326,8 +436,8 @@ module fsy_track_fitter
       acc_sec_q <= 1'b0;
       acc_ded_q <= 1'b0;
     end else begin
-      acc_sec_q <= partial_sec_q;
-      acc_ded_q <= partial_ded_q;
+      acc_sec_q <= low_sec_q;
+      acc_ded_q <= low_ded_q;
     end
   end
 
@@ -448,5 +558,40 @@ module fsy_track_fitter
   `FSY_ASSERT(OffsetsInRange, token_q[1].valid |-> offset_overflow == '0, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(CorrectionsKnown, token_q[0].valid ? corr_i : '0, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {track_valid_o, done_o}, clk_i, rst_ni)
+
+  // Digit and sum checks
+  fit_offset_t [FIT_TERMS-1:0]                digit_value;
+  logic        [FIT_TERMS-1:0][   DIGITS-1:0] digit_legal;
+  acc_t        [    CODES-1:0][FIT_TERMS-1:0] product_expected;
+  acc_t        [    CODES-1:0][FIT_TERMS-1:0] product_value;
+  acc_t        [    CODES-1:0]                acc_expected;
+
+  always_comb begin
+    for (int unsigned t = 0; t < FIT_TERMS; t++) begin
+      digit_value[t] = '0;
+      for (int unsigned d = 0; d < DIGITS; d++) begin
+        fit_offset_t magnitude;
+        magnitude = digits_q[t][d].two ? 2 : fit_offset_t'(digits_q[t][d].one);
+        digit_value[t] += (digits_q[t][d].negative ? -magnitude : magnitude) <<< (2 * d);
+        digit_legal[t][d] = !(digits_q[t][d].one && digits_q[t][d].two)
+            && (!digits_q[t][d].negative || digits_q[t][d].one || digits_q[t][d].two);
+      end
+    end
+    for (int unsigned c = 0; c < CODES; c++) begin
+      acc_expected[c] = acc_t'($signed({coef[c][0], ROUND_HALF}));
+      for (int unsigned t = 0; t < FIT_TERMS; t++) begin
+        product_expected[c][t] = acc_t'(coef[c][t+1]) * acc_t'(digit_value[t]) + acc_t'(ROW_BIAS);
+        product_value[c][t] = acc_t'(product_q[c][t].sum_word) + acc_t'(product_q[c][t].carry_word);
+        acc_expected[c] += acc_t'(coef[c][t+1]) * acc_t'(digit_value[t]);
+      end
+      product_expected[c][0] += acc_t'($signed({coef[c][0], ROUND_HALF})) + acc_t'(BASE_BIAS);
+    end
+  end
+
+  `FSY_ASSERT(DigitsGiveOffsets, token_q[1].valid |=> digit_value == $past(fit_offset), clk_i,
+              rst_ni)
+  `FSY_ASSERT(DigitsLegal, coef_valid |-> &digit_legal, clk_i, rst_ni)
+  `FSY_ASSERT(ProductWords, coef_valid |=> product_value == $past(product_expected), clk_i, rst_ni)
+  `FSY_ASSERT(SumsFollow, coef_valid |-> ##4 acc_q == $past(acc_expected, 4), clk_i, rst_ni)
 
 endmodule
