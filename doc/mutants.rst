@@ -166,6 +166,10 @@ the draw takes, so it drew one row.
      - ``test_spy``
      - M93
 
+Rows M94 to M97 were drawn for the fitter's carry-save products, on the lines new or changed since commit
+``84dd91d``, the last one before the products changed. The fitter (``fsy_track_fitter.sv`` alone) drew two
+control and two datapath rows with ``MUTANT_COUNT=4`` and ``test_tracks`` as its test.
+
 Running the rows
 ----------------
 
@@ -929,6 +933,38 @@ Rows
      - ``unjudged_q[summary_slot_i] <= 1'b0;``
      - ``unjudged_q[summary_slot_i] <= 1'b1;``
      - ``test_spy``
+     -
+   * - M94
+     - fitter
+     - ``rtl/fsy_track_fitter.sv``
+     - 341
+     - ``product_sec_q <= coef_valid && |coef_single;``
+     - ``product_sec_q <= coef_valid || |coef_single;``
+     - ``test_tracks``
+     -
+   * - M95
+     - fitter
+     - ``rtl/fsy_track_fitter.sv``
+     - 338
+     - ``product_sec_q <= 1'b0;``
+     - ``product_sec_q <= 1'b1;``
+     - ``test_tracks``
+     -
+   * - M96
+     - fitter
+     - ``rtl/fsy_track_fitter.sv``
+     - 245
+     - ``digits[d].negative = group[2] && !(group[1] && group[0]);``
+     - ``digits[d].negative = group[2] || !(group[1] && group[0]);``
+     - ``test_tracks``
+     -
+   * - M97
+     - fitter
+     - ``rtl/fsy_track_fitter.sv``
+     - 283
+     - ``result.carry_word = ((first & second) | (first & third) | (second & third)) << 1;``
+     - ``result.carry_word = ((first | second) | (first & third) | (second & third)) << 1;``
+     - ``test_tracks``
      -
 
 Rows that are not killed
