@@ -36,6 +36,8 @@ UTILIZATION_fsy_noise_filter = 15
 UTILIZATION_fsy_compactor = 25
 # The small refinement unit's 166.6 um tall RAM macro needs a 171 um core with its halo, and a 40% core is 103 um
 UTILIZATION_small_fsy_polar_refine = 12
+# The large refinement unit has the same RAM macro and the same 103 um core at 40%
+UTILIZATION_large_fsy_polar_refine = 12
 # The large build's 36,984 noise filter ports need a 1,775 um die perimeter
 UTILIZATION_large_fsy_noise_filter = 8
 # The large build's 18,699 hit window ports need a 898 um die perimeter
