@@ -853,7 +853,7 @@ Rows
      - ``if (grant_init) begin``
      - ``if (!(grant_init)) begin``
      - ``polar_refine``
-     -
+     - killed
    * - M84
      - polar
      - ``rtl/fsy_polar_store.sv``
@@ -861,7 +861,7 @@ Rows
      - ``scrub_active_q      <= 1'b0;``
      - ``scrub_active_q      <= 1'b1;``
      - ``polar_refine``
-     -
+     - killed
    * - M85
      - polar
      - ``rtl/fsy_polar_refine.sv``
@@ -869,7 +869,7 @@ Rows
      - ``)) - diff_t'($signed(``
      - ``)) + diff_t'($signed(``
      - ``polar_refine``
-     -
+     - killed
    * - M86
      - polar
      - ``rtl/fsy_polar_refine.sv``
@@ -877,7 +877,7 @@ Rows
      - ``fraction_bits = fraction_t'(azimuth_diff) << ~azimuth_shift_q;``
      - ``fraction_bits = fraction_t'(azimuth_diff) << azimuth_shift_q;``
      - ``polar_refine``
-     -
+     - killed
    * - M87
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -885,7 +885,7 @@ Rows
      - ``summary_valid_o <= 1'b0;``
      - ``summary_valid_o <= 1'b1;``
      - ``test_frames``
-     -
+     - killed
    * - M88
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -893,7 +893,7 @@ Rows
      - ``assign track_beat = active_q && !(gap_q && index_q == '0) &&``
      - ``assign track_beat = active_q || !(gap_q && index_q == '0) &&``
      - ``test_frames``
-     -
+     - killed
    * - M89
      - regs
      - ``rtl/fsy_regs.sv``
@@ -901,7 +901,7 @@ Rows
      - ``if (request_addr[AXIL_ADDR_W-1:5] == POLAR_BINS_BASE[AXIL_ADDR_W-1:5]) begin``
      - ``if (request_addr[AXIL_ADDR_W-1:5] != POLAR_BINS_BASE[AXIL_ADDR_W-1:5]) begin``
      - ``test_regs``
-     -
+     - killed
    * - M90
      - regs
      - ``rtl/fsy_regs.sv``
@@ -909,7 +909,7 @@ Rows
      - ``events_q.polar_ded || events_q.fifo_ded || events_q.spy_ded || events_q.scrub_ded;``
      - ``events_q.polar_ded && events_q.fifo_ded || events_q.spy_ded || events_q.scrub_ded;``
      - ``test_polar_cases::test_polar_p5_ded_last_track``
-     -
+     - killed
    * - M91
      - scrub_spy
      - ``rtl/fsy_scrubber.sv``
@@ -917,7 +917,7 @@ Rows
      - ``waiting_q <= 1'b0;``
      - ``waiting_q <= 1'b1;``
      - ``test_scrub``
-     -
+     - killed
    * - M92
      - scrub_spy
      - ``rtl/fsy_scrubber.sv``
@@ -933,7 +933,7 @@ Rows
      - ``unjudged_q[summary_slot_i] <= 1'b0;``
      - ``unjudged_q[summary_slot_i] <= 1'b1;``
      - ``test_spy``
-     -
+     - killed
    * - M94
      - fitter
      - ``rtl/fsy_track_fitter.sv``
@@ -1065,6 +1065,10 @@ places were moved before the run. After M60 and M61 left the table and the send 
 ``LaneOkAtStart``, the share and aligner rows were run again, and the whole table's result is the one of the
 CI run that the README gives.
 
+Of rows M83 to M93, every row is killed by the test that it names except M92, which changes no netlist and
+is proved equivalent (analysis below). Rows M01 to M93 now number 88. Of them 83 are killed, three (M14, M40
+and M92) are proved equivalent and two (M49 and M54) are waived.
+
 .. list-table::
    :header-rows: 1
 
@@ -1088,3 +1092,14 @@ CI run that the README gives.
        the proof with ``scripts/mutants.py equiv M40``, which runs eqy on
        ``fsy_counters``. It proves all 621 partitions equal in 11 minutes
        with five jobs on a busy machine.
+   * - M92
+     - equivalent
+     - The row turns the store test in the scrubber's choice of row count
+       from ``==`` to ``!=``. The road store still takes ``ROAD_ROWS`` from
+       the first test, and the coefficient and refinement stores swap
+       ``COEF_ROWS`` and ``POLAR_ROWS``. Both are 2,048 in both builds (two
+       banks of 1,024 classes, and two banks of 32 by 32 table words), so
+       every store's row counter wraps at the same row and the netlist does
+       not change. You check the proof with ``scripts/mutants.py equiv
+       M92``, which runs eqy on ``fsy_scrubber``. It proves all 263
+       partitions equal in about 4 minutes with four jobs.
