@@ -485,7 +485,7 @@ def test_secded_corrects_singles_and_flags_doubles(width):
 
 def test_register_reset_values_and_access():
     rf = RG.RegisterFile(P.LARGE)
-    expected = {RG.ID: 0x46535954, RG.BUILD: 0x13100100,
+    expected = {RG.ID: 0x46535954, RG.BUILD: 0x14100100,
                 RG.SIZES: 0x04002000, RG.CTRL: 0, RG.STATUS: RG.INIT_DONE,
                 RG.SL_MIN: 0x24924, RG.REGION_MIN: 0x888, RG.DEAD_CREDIT: 2,
                 RG.FILTER: 0x22, RG.SLOPE_TOL: 7, RG.LANE_TIMEOUT: 32,
