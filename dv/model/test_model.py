@@ -498,7 +498,7 @@ def test_register_reset_values_and_access():
     for address, value in expected.items():
         assert rf.read(address) == (value, RG.OKAY), hex(address)
     small = RG.RegisterFile(P.SMALL)
-    assert small.read(RG.BUILD)[0] == 0x13080080
+    assert small.read(RG.BUILD)[0] == 0x14080080
     assert small.read(RG.SIZES)[0] == 0x04000800
     for address in (0x060, 0x0FC, RG.lane_counter_address(6, 0),
                     0x1FC, RG.sector_counter_address(26), 0x800):
