@@ -29,7 +29,7 @@ from fsy_env import OKAY
 from lane_stim import plane_entries
 from scoreboard import Scoreboard, split_packets
 from table_loader import rows_read, subset_tables
-from test_share_latency import test_share_latency_worst
+from test_share_latency import late_timing, test_share_latency_worst
 from test_window import (BAND_SHIFT, WindowTest, alternating_layouts, frame_statuses,
                          test_window_latency_worst)
 
@@ -285,6 +285,79 @@ class test_polar_latency_window_worst(PolarWorst, test_window_latency_worst):
     """
 
     SEED = 94
+
+
+# Time beats on lanes 0 and 1 of a group's time-out frame, few enough that the frame after the
+# held one still ends before the next ordinary frame starts
+GROUP_TIME_BEATS = 3
+
+
+@pyuvm.test()
+class test_polar_latency_all_modes_worst(PolarWorst, test_window_latency_worst):
+    """The tightest frames with every mode on, drift refinement included.
+
+    The run is the one of test_polar_latency_window_worst, with sharing, two-frame mode and the
+    refinement on, and DRIFT_CTRL also enables time beats and drift refinement. Ordinary frames
+    carry time beats whose entries name their first 24 hits on every lane. In each group the
+    time-out frame keeps three time beats on lanes 0 and 1, and the held frame and the one after
+    it carry none there, because their lane frames are placed back to back. Every frame must
+    leave at L with no late frame, every record must be the model's, and the refinement must
+    change codes.
+    """
+
+    SEED = 97
+
+    async def prepare(self):
+        shapes, tables = await super().prepare()
+        cycle = await self.write_ok(RG.DRIFT_CTRL, DRIFT_ON)
+        self.logger.info(f"DRIFT_CTRL {DRIFT_ON:#x} answered in cycle {cycle}")
+        await self.bench.wait_cycles(SP.CLEAR)
+        return shapes, tables
+
+    def timing(self, lanes=None):
+        schedule = copy.deepcopy(self.schedule)
+        frames, _ = S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
+                                schedule, time_en=schedule.time_en, share=SH.ShareInput())
+        return [released for released, _, _ in frames]
+
+    def send_groups(self, shapes):
+        """Send the worst case's groups with time beats on every lane that has room for them."""
+        planes = [shapes[index % len(shapes)] for index in range(self.FRAMES)]
+        rng = np.random.default_rng(self.SEED + 1)
+        entries = [plane_entries(rng, hits) for hits in planes]
+        short = GROUP_TIME_BEATS * LN.ENTRIES_PER_BEAT
+        for first in self.GROUPS:
+            for lane in (0, 1):
+                entries[first][lane] = entries[first][lane][:short]
+                entries[first + 1][lane] = []
+                entries[first + 2][lane] = []
+
+        # Number the frames around each group's two input-loss gaps
+        gaps = {index for first in self.GROUPS for index in (first, first + 1)}
+        first_number = self.run.number
+        numbers = [(first_number + index + sum(1 for gap in gaps if gap <= index)) & SP.MASK32
+                   for index in range(self.FRAMES)]
+
+        def edit(plan):
+            for index, lane_frames in enumerate(plan.frames):
+                for lane_frame in lane_frames:
+                    lane_frame.renumber(numbers[index])
+            late_timing(plan, self.GROUPS, self.RESUME)
+
+        _, last = self.run.send(planes, start=self.bench.cycle + LEAD, edit=edit, entries=entries)
+        self.run.number = (numbers[-1] + 1) & SP.MASK32
+        timed = sum(1 for frame in entries for lane in frame if lane)
+        self.logger.info(f"{self.FRAMES} frames, {timed} lane frames with time beats")
+        return planes, numbers, last
+
+    async def check(self, **options):
+        expected, packets = await super().check(**options)
+        segments = sum(axial.refined + stereo.refined for _, _, result in expected.frames
+                       for pairs in result.corrections or () for axial, stereo in pairs)
+        self.logger.info(f"{segments} segment views drift-refined over {len(expected.frames)} "
+                         f"frames")
+        assert segments, "no segment was drift-refined"
+        return expected, packets
 
 
 @pyuvm.test()
