@@ -1,29 +1,38 @@
 """Directed cases of the polar-angle refinement at the ports."""
 
+import copy
+
 import numpy as np
 import pyuvm
 
+from fsymodel import banks as MB
 from fsymodel import frame as F
+from fsymodel import output as O
 from fsymodel import params as P
 from fsymodel import polar as PL
 from fsymodel import records as R
 from fsymodel import replay as RP
 from fsymodel import scrub as SC
 from fsymodel import secded as SD
+from fsymodel import share as SH
 from fsymodel import stream as S
 
 import fsy_regs as RG
 import polar_runs as PR
 import share_ports as SP
 import track_stimulus as TS
+from frame_runs import FrameRun
 from fsy_env import OKAY
-from test_scrub import WordWatch
+from scoreboard import Scoreboard, split_packets
+from test_scrub import BusRaceTest, FrameRaceTest, WordWatch
 
 BUILDS = ["large", "small"]
 
 LEAD = 24
 SLVERR = 2
 PERIOD = 32
+TABLE_BANK = 1 << 3
+FIFO_FRAMES_MASK = 0x7F << RG.FIFO_FRAMES_SHIFT
 
 
 # Arithmetic edges: (polar code, azimuth code, V, S) of each of the 16 tracks of a phase, with
@@ -893,3 +902,702 @@ class test_polar_scrub_upsets(PR.SpreadTest):
             problems.append(f"SCRUB_SEC {counters['SCRUB_SEC']}, SCRUB_DED {counters['SCRUB_DED']}")
         self.fail_on(problems)
         await self.check()
+
+
+# Tracks of the shared-word probe: track 5 gets a coefficient error, tracks 12 to 15 share
+# track 11's word
+NO_READ_TRACK = 5
+SHARED_FROM = 11
+
+
+@pyuvm.test()
+class test_polar_reads_per_track(PR.PolarTest):
+    """Upset words are seen once for each track that reads them, and never without a read.
+
+    Tracks 11 to 15 of a frame of 16 read one word, which holds a single-bit upset, and track 0
+    reads a word with a double-bit upset. Track 5's class has a double-bit coefficient error, so
+    its codes are zero, and the word that zero codes would bin into holds a double-bit upset too.
+    Two frames go with POLAR_CTRL.EN clear: they read no word, so POLAR_SEC and POLAR_DED stay
+    zero and the trailers are clear. Two frames go with it set: POLAR_SEC must count five reads
+    a frame and POLAR_DED one, since track 5 reads nothing. CTRL.COUNTER_CLEAR must then zero
+    both counters, and one more frame counts them again. Every record, counter and log entry
+    is checked with the model.
+    """
+
+    SEED = 101
+    DED_BITS = (2, 33)
+    SEC_BIT = 17
+    ZERO_BITS = (9, 24)
+
+    async def counters(self, label):
+        counters = await self.bus.sector_counters()
+        self.logger.info(f"{label}: POLAR_SEC {counters['POLAR_SEC']}, POLAR_DED "
+                         f"{counters['POLAR_DED']}, COEF_DED {counters['COEF_DED']}")
+        return counters["POLAR_SEC"], counters["POLAR_DED"]
+
+    async def body(self):
+        self.start_polar()
+        build = self.build
+        layout = PR.CodeLayout(build, self.rng)
+        bins = PR.SPREAD_BINS
+
+        # Put tracks 12 to 15 into the bin of track 11
+        codes = PR.spread_codes(self.rng)
+        _, polar, azimuth = codes[SHARED_FROM]
+        polar_low = polar - (polar - bins.polar_base) % (1 << bins.polar_shift)
+        azimuth_low = azimuth - (azimuth - bins.azimuth_base) % (1 << bins.azimuth_shift)
+        for track in range(SHARED_FROM + 1, PR.CodeLayout.TRACKS):
+            inside = self.rng.integers(0, 1 << bins.polar_shift, 2)
+            codes[track] = (1000 + 37 * track, polar_low + int(inside[0]),
+                            azimuth_low + int(inside[1]))
+        reads = [PR.word_index(p, a, bins) for _, p, a in codes]
+        shared = reads[SHARED_FROM]
+        zero_word = PR.word_index(0, 0, bins)
+        assert reads[SHARED_FROM:] == [shared] * (PR.CodeLayout.TRACKS - SHARED_FROM)
+        assert len(set(reads[:SHARED_FROM + 1])) == SHARED_FROM + 1 and zero_word not in reads
+        words = PR.sparse_table(self.rng, reads)
+        assert all(words[reads]), "a track reads a zero word"
+
+        # Load bank 1, swap it in and place the upsets with the scrubber off
+        await self.wait_init()
+        await self.scrub_ctrl(False)
+        tables = layout.tables(codes)
+        await self.load_bank(1, tables, words, bins)
+        await self.swap_with_frame()
+        await self.upset(1, reads[0], self.DED_BITS)
+        await self.upset(1, shared, [self.SEC_BIT])
+        await self.upset(1, zero_word, self.ZERO_BITS)
+        await self.upset(1, (layout.classes[NO_READ_TRACK], 0), COEF_ERROR_BITS, store="coef")
+        await self.bench.wait_cycles(SP.CLEAR)
+
+        # Send frames with the enable clear, then set, then after a counter clear
+        phases = []
+        await self.polar_ctrl(False)
+        phases.append(("EN clear", False, await self.run.send_and_wait([layout.hits] * 2, tail=8)))
+        await self.drain()
+        off = await self.counters("after two frames with EN clear")
+        await self.polar_ctrl(True)
+        phases.append(("EN set", True, await self.run.send_and_wait([layout.hits] * 2, tail=8)))
+        await self.drain()
+        on = await self.counters("after two frames with EN set")
+        await self.ctrl(RG.COUNTER_CLEAR)
+        cleared = await self.counters("after COUNTER_CLEAR")
+        phases.append(("after the clear", True, await self.run.send_and_wait([layout.hits],
+                                                                             tail=8)))
+        await self.drain()
+        again = await self.counters("after one more frame")
+
+        expected, packets = await self.check()
+        found = PR.trailers(packets)
+        records = PR.track_records(packets)
+        problems = []
+        readers = PR.CodeLayout.TRACKS - SHARED_FROM
+        want = {"off": (0, 0), "on": (2 * readers, 2), "cleared": (0, 0), "again": (readers, 1)}
+        for label, value in (("off", off), ("on", on), ("cleared", cleared), ("again", again)):
+            if value != want[label]:
+                problems.append(f"POLAR_SEC, POLAR_DED {label}: {value}, want {want[label]}")
+        for label, enable, numbers in phases:
+            for number in numbers:
+                trailer = found.get(number)
+                if trailer != R.Trailer(enable, enable):
+                    problems.append(f"{label}: frame {number:#x} trailer {trailer}")
+                track = records[number][NO_READ_TRACK]
+                if not track["coef_error"] or track["polar"]:
+                    problems.append(f"{label}: frame {number:#x} track {NO_READ_TRACK} {track}")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_polar_backpressure_near_full(PR.SpreadTest):
+    """Frame packets of 3 to 19 beats under back-pressure that keeps the output FIFO near full.
+
+    Frames at one per 32 cycles keep a random share of their inner region's hits, so they carry
+    between 0 and 16 tracks, and POLAR_CTRL.EN changes after chosen closes. TREADY is held low
+    until the FIFO holds about 60 frame packets and then goes high in a random 35% of the cycles,
+    so that packets wait beat by beat and now and then a frame finds the FIFO full, and is high
+    again at the end. Every packet must end with its trailer, the only beat with TLAST, carrying
+    its frame's enable, the beats must hold under back-pressure, and every frame and gap record
+    must be the model's.
+    """
+
+    SEED = 102
+    FRAMES = 110
+    HOLD_FRAMES = 62
+    RANDOM_FRAMES = 40
+    READY_SHARE = 0.35
+    TOGGLES = (6, 15, 30, 44, 61, 70, 83, 95)
+    WATCHDOG = 60_000
+
+    async def body(self):
+        await self.setup_spread(rng_codes=True)
+        build = self.build
+        await self.drain()
+
+        # Cut the inner superlayers above a random wire in each frame
+        frames = []
+        for _ in range(self.FRAMES):
+            hits = self.layout.hits.copy()
+            cut = int(self.rng.integers(0, build.wires + build.wires // 4))
+            hits[0:2, :, min(cut, build.wires):] = False
+            frames.append(hits)
+        start = self.bench.cycle + LEAD
+        numbers, last = self.run.send(frames, start=start)
+        closes = self.closes()[-self.FRAMES:]
+
+        # Hold TREADY low, then let it through at random, then high
+        hold_end = closes[self.HOLD_FRAMES - 1] + S.LATENCY
+        random_end = hold_end + self.RANDOM_FRAMES * PERIOD
+        table = np.ones(random_end, dtype=bool)
+        table[start:hold_end] = False
+        table[hold_end:random_end] = self.rng.random(random_end - hold_end) < self.READY_SHARE
+        self.bench.set_ready("table", table)
+
+        # Toggle the enable after chosen closes and watch the FIFO level
+        enables = [True] * self.FRAMES
+        state = True
+        levels = []
+        for index in self.TOGGLES:
+            await self.wait_after_close(closes[index - 1])
+            state = not state
+            answered = await self.polar_ctrl(state, settle=0)
+            assert answered + MB.APPLY_LEAD <= closes[index], \
+                f"POLAR_CTRL answered in cycle {answered}, frame {index} closes in {closes[index]}"
+            enables[index:] = [state] * (self.FRAMES - index)
+            status = await self.bus.read_ok(self.regs.STATUS)
+            levels.append(status >> RG.FIFO_FRAMES_SHIFT & 0x7F)
+        await self.bench.wait_until(max(last, random_end) + 1)
+        await self.drain()
+
+        expected, packets = await self.check(drops=True)
+        by_number = SP.status_by_frame(expected)
+        counts = sorted({len(by_number[n][2].tracks) for n in numbers if n in by_number})
+        found = PR.trailers(packets)
+        self.logger.info(f"track counts {counts}, FIFO levels at the toggles {levels}, "
+                         f"{expected.counters['fifo_dropped']} frames dropped, {len(found)} frame "
+                         f"packets received")
+        problems = []
+        for index, number in enumerate(numbers):
+            if number in found and found[number].polar_on != enables[index]:
+                problems.append(f"frame {index} ({number:#x}): trailer {found[number]}, EN "
+                                f"{enables[index]}")
+        if max(levels) < S.FIFO_FRAMES - 8:
+            problems.append(f"the FIFO reached only {max(levels)} frame packets")
+        if len(counts) < 5 or counts[0] != 0 or counts[-1] != P.TRACK_CAP:
+            problems.append(f"track counts {counts}")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_polar_swap_pending_at_reset(PR.SpreadTest):
+    """A table swap still pending, with frames on the old bank in flight, when a reset comes.
+
+    Bank 0 holds other bins and words. TABLE_SWAP is answered just after a close, STATUS must
+    show it pending, and rst_ni falls in the hit beats of a later frame, while frames on bank 1
+    are still in the pipeline. A STATUS read presented in reset must be accepted in the first
+    cycle after it and show no swap pending, bank 0 active and an empty FIFO. Once the
+    initializer is done bank 0 must be the active bank, every refinement word read and both
+    banks' bin words must read zero, a write to bank 0 must be refused and one to bank 1 taken.
+    Bank 1 is then loaded again and swapped in, and frames with the refinement on must be the
+    model's. The frames delivered before the reset must be the model's as well.
+    """
+
+    SEED = 103
+    BEFORE = 8
+    SWAP_AFTER = 5
+    AFTER = 4
+    OTHER_BINS = PL.Bins(-6000, -5000, 9, 7)
+    WATCHDOG = 60_000
+
+    async def body(self):
+        await self.setup_spread(rng_codes=True)
+        bench = self.bench
+        build = self.build
+        other = PR.sparse_table(
+            self.rng, [PR.word_index(p, a, self.OTHER_BINS) for _, p, a in self.codes])
+        await self.load_bank(0, self.tables, other, self.OTHER_BINS)
+
+        # Plan the reset in the hit beats of the last frame, in a cycle without an output beat
+        numbers, _ = self.run.send([self.layout.hits] * self.BEFORE, start=bench.cycle + LEAD)
+        closes = self.closes()[-self.BEFORE:]
+        frames, _ = S.run_lanes(self.run.lanes, build, None, copy.deepcopy(self.schedule),
+                                share=SH.ShareInput())
+        busy = {cycle for packet in O.run_output(frames)[0] for cycle in packet.cycles}
+        hit_cycles = [cycle for cycle, _ in self.run.lanes[0][-build.hit_beats - 1:-1]]
+        reset_at = next(cycle for cycle in hit_cycles[build.hit_beats // 2:] if cycle not in busy)
+
+        # Swap after a close and see it pending
+        await self.wait_after_close(closes[self.SWAP_AFTER - 1])
+        answered = await self.swap_tables()
+        pending = await self.bus.read_ok(self.regs.STATUS)
+        self.logger.info(f"TABLE_SWAP answered in cycle {answered}, STATUS {pending:#x}")
+        assert bench.cycle < reset_at - 8, f"the swap ran up to cycle {bench.cycle}"
+        out = bench.plan_reset(reset_at, 5)
+        self.logger.info(f"reset from cycle {reset_at} to {out - 2}, out of reset at {out}")
+        before_lanes = [list(items) for items in self.run.lanes]
+        before_schedule = self.schedule
+        accepted, data = await bench.read_across_reset(self.regs.STATUS)
+        self.logger.info(f"STATUS read presented in reset accepted in cycle {accepted}, "
+                         f"answer {data}")
+        await bench.wait_cycles(2)
+        self.bus.master.read_if.r_channel.clear()
+
+        # Look at the banks after the initializer
+        self.run = FrameRun(self, int(self.rng.integers(0, 1 << 32)))
+        self.schedule = PR.UpsetSchedule(MB.Schedule(build))
+        self.events = []
+        self.track = 0
+        await self.wait_init()
+        status = await self.bus.read_ok(self.regs.STATUS)
+        bins = [await self.read_bins(bank) for bank in range(2)]
+        words = [await self.read_words(bank, self.reads[:4]) for bank in range(2)]
+        spare = next(index for index in range(PL.WORDS) if not self.words[index])
+        refused = await self.write_expect(PR.table_address(0, spare), 0x1234, SLVERR)
+        taken = await self.write_expect(PR.table_address(1, spare), 0x1234, OKAY)
+        self.logger.info(f"after the initializer: STATUS {status:#x}, bin words {bins}, words "
+                         f"{words}, bank 0 write refused in cycle {refused}, bank 1 write taken "
+                         f"in cycle {taken}")
+
+        # Load bank 1 again, swap it in and run frames with the refinement on
+        await self.load_bank(1, self.tables, self.words, self.BINS)
+        await self.swap_with_frame(self.layout.hits)
+        await self.polar_ctrl(True)
+        after = await self.run.send_and_wait([self.layout.hits] * self.AFTER, tail=8)
+        await self.drain()
+
+        problems = []
+        if not pending & RG.TABLE_SWAP_PENDING:
+            problems.append(f"STATUS {pending:#x} after the swap shows none pending")
+        if accepted != out or data is None or data[1] != OKAY:
+            problems.append(f"STATUS read accepted in cycle {accepted} with {data}, want cycle "
+                            f"{out}")
+        elif data[0] & (RG.TABLE_SWAP_PENDING | TABLE_BANK | FIFO_FRAMES_MASK):
+            problems.append(f"STATUS {data[0]:#x} in the first cycle after reset")
+        if status & (RG.TABLE_SWAP_PENDING | TABLE_BANK) or not status & RG.INIT_DONE:
+            problems.append(f"STATUS {status:#x} after the initializer")
+        if bins != [[0, 0], [0, 0]] or words != [[0] * 4, [0] * 4]:
+            problems.append(f"bin words {bins}, words {words} after the reset")
+
+        # Check the records out before the reset, then the block after it
+        board = Scoreboard(build, self.logger)
+        early = self.expect(before_lanes, SH.ShareInput(), before_schedule)
+        packets, _ = split_packets([b for b in bench.beats if b.cycle < reset_at])
+        delivered, missing, _ = board.check_invariants(packets, early, drops_allowed=True,
+                                                       lost_allowed=True, label="before reset: ")
+        problems += board.failures
+        for index in missing:
+            released = early.frames[index][0]
+            if released.anchor + S.LATENCY < reset_at - 20:
+                problems.append(f"frame {released.frame:#x} due well before the reset is missing")
+        self.logger.info(f"before reset: {len(delivered)} frames delivered, {len(missing)} lost "
+                         f"in flight")
+        expected, packets = await self.check(beats=[b for b in bench.beats if b.cycle >= out],
+                                             share=self.ports.share_input(start=out), start=out,
+                                             label="after reset: ")
+        found = PR.trailers(packets)
+        by_number = SP.status_by_frame(expected)
+        for number in after:
+            changed = sum(t.polar != f.polar for t, f in zip(by_number[number][2].tracks,
+                                                             by_number[number][2].fitted_tracks))
+            if not found[number].polar_on or by_number[number][1].table_bank != 1 or not changed:
+                problems.append(f"frame {number:#x} after the reset: trailer {found[number]}, "
+                                f"bank {by_number[number][1].table_bank}, {changed} codes changed")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_polar_ded_in_dropped_frames(PR.SpreadTest):
+    """Double-bit reads of frames that the full output FIFO drops are still counted and logged.
+
+    Track 15's word holds a double-bit upset. With TREADY held low, 64 frames of 14 tracks fill
+    the FIFO without reading that word, then 6 frames of 16 tracks read it and are dropped. The
+    spy buffer is armed with SPY_TRIGGER on summary bit 16. POLAR_DED must count 6, the oldest log
+    entry must be the first dropped frame with summary bit 16, and the spy must freeze on that
+    frame, since a summary is formed whether the FIFO keeps or drops the packet. After TREADY is
+    released every frame and gap record must be the model's.
+    """
+
+    SEED = 104
+    KEPT = 64
+    DROPPED = 6
+    BITS = (11, 36)
+    WATCHDOG = 60_000
+
+    async def body(self):
+        await self.setup_spread()
+        build = self.build
+        await self.scrub_ctrl(False)
+        await self.write_ok(self.regs.IRQ_ENABLE, IRQ_ALL)
+        await self.write_ok(self.regs.SPY_TRIGGER, SUMMARY_POLAR_DED)
+        await self.ctrl(RG.SPY_ARM)
+        await self.upset(1, self.reads[-1], self.BITS)
+        await self.bench.wait_cycles(SP.CLEAR)
+        await self.drain()
+
+        # Cut the last inner segment from the frames that the FIFO keeps
+        inner = self.layout.lists[0]
+        cut = (inner[-2].wire + inner[-1].wire) // 2 + 1
+        short = self.layout.hits.copy()
+        short[0:2, :, cut:] = False
+        start = self.bench.cycle + LEAD
+        numbers, last = self.run.send([short] * self.KEPT + [self.layout.hits] * self.DROPPED,
+                                      start=start)
+        self.bench.set_ready("windows", [(start, last + 2 * S.LATENCY)])
+        await self.bench.wait_until(last + 2 * S.LATENCY)
+        head = (await self.bus.read_ok(self.regs.LOG_HEAD0),
+                await self.bus.read_ok(self.regs.LOG_HEAD1))
+        log_status = await self.bus.read_ok(self.regs.LOG_STATUS)
+        counters = await self.bus.sector_counters()
+        status = await self.bus.read_ok(self.regs.STATUS)
+        frozen = await self.spy.frame()
+        spy_status = await self.spy.status_beats()
+        self.logger.info(f"with TREADY low: POLAR_DED {counters['POLAR_DED']}, FIFO_DROPPED "
+                         f"{counters['FIFO_DROPPED']}, LOG_STATUS {log_status:#x}, head "
+                         f"{head[0]:#x} {head[1]:#x}, STATUS {status:#x}, SPY_FRAME {frozen:#x}")
+        await self.bench.wait_cycles(S.LATENCY)
+        await self.drain()
+
+        expected, _ = await self.check(drops=True)
+        by_number = SP.status_by_frame(expected)
+        counts = [len(by_number[n][2].tracks) for n in numbers]
+        problems = []
+        if counts != [P.TRACK_CAP - 2] * self.KEPT + [P.TRACK_CAP] * self.DROPPED:
+            problems.append(f"the model's track counts {counts}")
+        if (counters["POLAR_DED"], counters["FIFO_DROPPED"]) != (self.DROPPED, self.DROPPED):
+            problems.append(f"POLAR_DED {counters['POLAR_DED']}, FIFO_DROPPED "
+                            f"{counters['FIFO_DROPPED']}, want {self.DROPPED} each")
+        if head != (numbers[self.KEPT], LOG_VALID | SUMMARY_POLAR_DED) or \
+                log_status & 0x3F != self.DROPPED:
+            problems.append(f"log head {head[0]:#x} {head[1]:#x}, LOG_STATUS {log_status:#x}")
+        if not status & RG.SPY_FROZEN or frozen != numbers[self.KEPT] or \
+                spy_status != by_number[numbers[self.KEPT]][1].pack():
+            problems.append(f"STATUS {status:#x}, SPY_FRAME {frozen:#x} with status {spy_status}, "
+                            f"want a freeze on {numbers[self.KEPT]:#x}")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_polar_repeats_read_nothing(PR.SpreadTest):
+    """Repeat matches of two-frame mode are not refined and read no table word.
+
+    With two-frame mode on, the same 16 tracks go in three consecutive frames, so the second and
+    third frames find only repeats and report no track, and so does the first of two frames
+    without hits, whose union holds the third frame's hits. The tracks then come once more and
+    are new again. The words of tracks 0, 5, 10 and 15 hold single-bit
+    upsets. POLAR_SEC must count four reads for each frame that reports its tracks and none for
+    the frames of repeats, whose trailers still carry EN. Every record, counter and log entry is
+    checked with the model.
+    """
+
+    SEED = 105
+    UPSET_TRACKS = (0, 5, 10, 15)
+
+    async def body(self):
+        await self.setup_spread()
+        await self.scrub_ctrl(False)
+        await self.write_ok(RG.WINDOW_CTRL, RG.window_ctrl())
+        await self.bench.wait_cycles(SP.CLEAR)
+        for track in self.UPSET_TRACKS:
+            await self.upset(1, self.reads[track], [int(self.rng.integers(0, 39))])
+        await self.bench.wait_cycles(SP.CLEAR)
+        hits = self.layout.hits
+        empty = TS.empty_plane(self.build)
+        numbers = await self.run.send_and_wait([hits, hits, hits, empty, empty, hits], tail=8)
+        await self.drain()
+        counters = await self.bus.sector_counters()
+
+        expected, packets = await self.check()
+        by_number = SP.status_by_frame(expected)
+        counts = [len(by_number[n][2].tracks) for n in numbers]
+        found = PR.trailers(packets)
+        reporting = sum(1 for count in counts if count)
+        unions = [by_number[n][2].union for n in numbers]
+        self.logger.info(f"tracks per frame {counts}, unions {unions}, REPEATS "
+                         f"{counters['REPEATS']}, POLAR_SEC {counters['POLAR_SEC']}")
+        problems = []
+        if counts != [P.TRACK_CAP, 0, 0, 0, 0, P.TRACK_CAP]:
+            problems.append(f"the model's tracks per frame {counts}")
+        if counters["POLAR_SEC"] != len(self.UPSET_TRACKS) * reporting:
+            problems.append(f"POLAR_SEC {counters['POLAR_SEC']} for {reporting} frames with tracks")
+        if any(found[n] != R.Trailer(True, False) for n in numbers):
+            problems.append(f"trailers {[found[n] for n in numbers]}")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_polar_table_write_across_reset(PR.SpreadTest):
+    """Refinement table and bin word writes presented across a reset wait for the initializer.
+
+    Three resets follow one another with no traffic. Across the first a write to a refinement
+    word of bank 1 is presented from the release of rst_ni, across the second a write to the
+    same word of bank 0, which is active, and across the third a write to bank 1's bin word 0.
+    Each must be answered only once STATUS.INIT_DONE is set, the first and third with OKAY and
+    the second with SLVERR, and the initializer must not undo a write it answered: the word or
+    bin word must read back as written, and bank 0's word zero. Bank 1 is then loaded around the
+    bin word and swapped in, and frames with the refinement on must be the model's, with the
+    bins that the write across the reset gave.
+    """
+
+    SEED = 106
+    RESPONSE_LIMIT = 3000
+
+    async def write_across_reset(self, address, value):
+        """Present a write from the planned reset release until the block answers it.
+
+        Return the accepting cycle, the response cycle and response, and the first cycle in
+        which a STATUS poll saw INIT_DONE.
+        """
+        bench = self.bench
+        dut = bench.dut
+        release = bench.release_at
+        state = {"accepted": None, "response": None}
+
+        def writer(cycle):
+            if cycle == release:
+                dut.s_axil_awaddr_i.value = address
+                dut.s_axil_awprot_i.value = 0
+                dut.s_axil_awvalid_i.value = 1
+                dut.s_axil_wdata_i.value = value
+                dut.s_axil_wstrb_i.value = 0xF
+                dut.s_axil_wvalid_i.value = 1
+                dut.s_axil_bready_i.value = 1
+            elif state["accepted"] is not None and state["accepted"] == cycle - 1:
+                dut.s_axil_awvalid_i.value = 0
+                dut.s_axil_wvalid_i.value = 0
+            if cycle >= release and state["accepted"] is None and \
+                    int(dut.s_axil_awready_o.value) and int(dut.s_axil_wready_o.value):
+                state["accepted"] = cycle
+            elif state["accepted"] is not None and state["response"] is None and \
+                    int(dut.s_axil_bvalid_o.value):
+                state["response"] = (cycle, int(dut.s_axil_bresp_o.value))
+
+        bench.on_cycle.append(writer)
+        await bench.wait_until(release + 4)
+        await self.wait_init()
+        init_seen = bench.cycle
+        while state["response"] is None and bench.cycle < release + self.RESPONSE_LIMIT:
+            await bench.wait_cycles(1)
+        await bench.wait_cycles(2)
+        bench.on_cycle.remove(writer)
+        self.bus.master.write_if.b_channel.clear()
+        return state["accepted"], state["response"], init_seen
+
+    async def one_reset(self, address, value, want, label):
+        """Reset, present one write across it, and record it in a fresh model schedule."""
+        out = self.bench.plan_reset(self.bench.cycle + 8, 5)
+        accepted, response, init_seen = await self.write_across_reset(address, value)
+        self.logger.info(f"{label}: out of reset in cycle {out}, write to {address:#x} accepted "
+                         f"in cycle {accepted}, answered {response}, INIT_DONE seen by cycle "
+                         f"{init_seen}")
+        self.schedule = PR.UpsetSchedule(MB.Schedule(self.build))
+        self.events = []
+        self.track = 0
+        problems = []
+        if response is None:
+            return None, [f"{label}: no response by {self.RESPONSE_LIMIT} cycles"]
+        model = self.schedule.write(response[0], address, value)
+        if response[1] != want or model != want:
+            problems.append(f"{label}: response {response[1]}, the model says {model}, want {want}")
+        if response[0] < init_seen - 2 * 20:
+            problems.append(f"{label}: answered in cycle {response[0]}, before the initializer "
+                            f"was done (seen by cycle {init_seen})")
+        return response[0], problems
+
+    async def body(self):
+        self.start_polar()
+        build = self.build
+        self.layout = PR.CodeLayout(build, self.rng)
+        self.codes = PR.spread_codes(self.rng)
+        self.tables = self.layout.tables(self.codes)
+        self.reads = [PR.word_index(p, a, self.BINS) for _, p, a in self.codes]
+        self.words = PR.sparse_table(self.rng, self.reads)
+        await self.wait_init()
+        index = self.reads[0]
+        word = int(self.words[index])
+        word0, word1 = self.BINS.words()
+        problems = []
+
+        # Bank 1's word, bank 0's word and bank 1's bin word, each across its own reset
+        _, found = await self.one_reset(PR.table_address(1, index), word, OKAY, "bank 1 word")
+        problems += found
+        read_back = await self.read_words(1, [index])
+        _, found = await self.one_reset(PR.table_address(0, index), word, SLVERR, "bank 0 word")
+        problems += found
+        refused = await self.read_words(0, [index])
+        _, found = await self.one_reset(PR.bins_address(1, 0), word0, OKAY, "bank 1 bin word 0")
+        problems += found
+        bins = await self.read_bins(1)
+        self.logger.info(f"read back: bank 1 word {read_back}, bank 0 word {refused}, bank 1 bin "
+                         f"words {[hex(v) for v in bins]}")
+        if read_back != [word] or refused != [0] or bins != [word0, 0]:
+            problems.append(f"read back {read_back} and {refused}, bin words {bins}, want "
+                            f"[{word:#x}], [0] and [{word0:#x}, 0]")
+
+        # Load the rest of bank 1, swap it in and run frames
+        self.run = FrameRun(self, int(self.rng.integers(0, 1 << 32)))
+        loader = SP.RecordedLoader(self)
+        await loader.load_tables(1, self.tables)
+        await self.write_ok(SP.road_mode_address(1), self.tables.road_mode)
+        await self.load_polar(1, self.words)
+        await self.write_ok(PR.bins_address(1, 1), word1)
+        await self.swap_with_frame()
+        await self.polar_ctrl(True)
+        numbers = await self.run.send_and_wait([self.layout.hits] * 3, tail=8)
+        await self.drain()
+        self.fail_on(problems)
+
+        expected, _ = await self.check()
+        by_number = SP.status_by_frame(expected)
+        tracks = [(t, f) for n in numbers for t, f in zip(by_number[n][2].tracks,
+                                                          by_number[n][2].fitted_tracks)]
+        changed = sum(t != f for t, f in tracks)
+        self.logger.info(f"{changed} of {len(tracks)} tracks refined after the resets")
+        assert tracks and changed == len(tracks), f"{changed} of {len(tracks)} tracks changed"
+
+
+@pyuvm.test()
+class test_polar_random_banks(PR.PolarTest):
+    """Random bin words, tables and track codes over the whole code range, bank after bank.
+
+    Each round loads the shadow bank with a bin word of random bases and shifts, 1,024 random
+    words with V and S over their whole range and a tenth of them zero, and coefficient bases
+    that give the 16 tracks random codes over the whole signed 16-bit range, then swaps it in
+    and sends three frames with the refinement on. Every record is checked with the model, and
+    the model's refined codes against the specification's table.
+    """
+
+    SEED = 107
+    ROUNDS = 4
+    WATCHDOG = 200_000
+
+    async def body(self):
+        self.start_polar()
+        build = self.build
+        layout = PR.CodeLayout(build, self.rng)
+        await self.wait_init()
+        await self.scrub_ctrl(False)
+        await self.polar_ctrl(True)
+        previous = {}
+        round_of = {}
+        for number in range(self.ROUNDS):
+            bank = 1 - number % 2
+            shifts = self.rng.integers(0, PL.SHIFT_MAX + 1, 2)
+            bases = self.rng.integers(PR.CODE_MIN, PR.CODE_MAX + 1, 2)
+            bins = PL.Bins(int(bases[0]), int(bases[1]), int(shifts[0]), int(shifts[1]))
+            codes = [tuple(int(v) for v in self.rng.integers(PR.CODE_MIN, PR.CODE_MAX + 1, 3))
+                     for _ in range(PR.CodeLayout.TRACKS)]
+            words = PR.random_table(self.rng, value=PR.CODE_MAX, slope=PR.CODE_MAX, zero=0.1)
+            tables = layout.tables(codes)
+            tables.polar = words
+            await self.load_bank(bank, tables, words, bins, previous.get(bank))
+            previous[bank] = tables
+            await self.swap_with_frame()
+            sent = await self.run.send_and_wait([layout.hits] * 3, tail=8)
+            self.logger.info(f"round {number}: bank {bank}, bins {bins}")
+            round_of.update(dict.fromkeys(sent, (words, bins)))
+        await self.drain()
+
+        expected, _ = await self.check()
+        problems = []
+        saturated = 0
+        for released, _, result in expected.frames:
+            if released.frame not in round_of:
+                continue
+            words, bins = round_of[released.frame]
+            for fitted, track in zip(result.fitted_tracks, result.tracks):
+                where = PR.spec_refine(fitted.polar, fitted.azimuth, False, bins, 0)[2]
+                word = int(words[PL.BINS * where[0] + where[1]])
+                polar, flag = PR.spec_refine(fitted.polar, fitted.azimuth, fitted.saturated,
+                                             bins, word)[:2]
+                saturated += flag and not fitted.saturated
+                if (track.polar, track.saturated) != (polar, flag):
+                    problems.append(f"frame {released.frame:#x}: the model refines {fitted} to "
+                                    f"{track}, the specification gives {polar}, {flag}")
+        self.logger.info(f"{len(round_of)} frames in {self.ROUNDS} rounds, {saturated} tracks "
+                         f"saturated by the refinement")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_polar_scrub_bus_race(BusRaceTest):
+    """Bus writes and reads of refinement words in the cycles around their scrub.
+
+    The sweep of the road and coefficient race tests on the refinement store: bank 0 is the
+    shadow bank, its words ahead of the walk are written and upset in one bit, two locator words
+    give the walk's position and pace, and each further word gets a write of new data, a write
+    to the next word or a read, started from 24 cycles before to 3 after the cycle predicted for
+    its scrub. A written word must end as the bus write's codeword and an upset word beside it as
+    its corrected codeword, a read must return the corrected data with OKAY, and SCRUB_SEC and
+    the kind 5 log entries must count exactly the write-backs that the RAM model showed.
+    """
+
+    SEED = 108
+    STORE = "polar"
+
+    def walk_address(self, word):
+        _, _, row = self.walk_location(word)
+        return self.loader.polar_address(0, row)
+
+    def word_data(self, word, tag):
+        return int(self.rng.integers(0, 1 << 32))
+
+
+@pyuvm.test()
+class test_polar_scrub_frame_race(FrameRaceTest):
+    """Frame reads of refinement words in the cycles in which the scrubber corrects them.
+
+    The refinement is on. Each of 60 frames has one track of its own class, whose coefficient
+    bases alone give its codes, so that frame j reads refinement word 40 + 4j of bank 0, a random
+    non-zero word with a single-bit upset. The anchors lie 16 - 3j cycles after the predicted
+    scrub of each word, which sweeps the reads across the scrub. Every record must stay
+    bit-exact at the latency, every upset word must be corrected and counted once in SCRUB_SEC,
+    and POLAR_SEC must fall strictly between none and all of the words read.
+    """
+
+    SEED = 109
+    FRAMES = 60
+    FIRST_CLASS = 8
+    FIRST_WORD = 40
+    WORD_STEP = 4
+    STORE = "polar"
+    COUNTER = "POLAR_SEC"
+    QUIET_COUNTERS = ("ROAD_SEC", "COEF_SEC")
+    DRIFT = 3
+    BINS = PR.SPREAD_BINS
+
+    def classes(self):
+        return [self.FIRST_CLASS + index for index in range(self.FRAMES)]
+
+    def word(self, index):
+        return self.FIRST_WORD + self.WORD_STEP * index
+
+    def race_coefficients(self):
+        coefs = np.zeros((P.CLASSES, P.COEFS), dtype=np.int16)
+        for index, class_id in enumerate(self.classes()):
+            polar_bin, azimuth_bin = divmod(self.word(index), PL.BINS)
+            coefs[class_id, 0] = 1000 + index
+            coefs[class_id, 7] = self.BINS.polar_base + (polar_bin << self.BINS.polar_shift) + 100
+            coefs[class_id, 14] = (self.BINS.azimuth_base + (azimuth_bin << self.BINS.azimuth_shift)
+                                   + 50)
+        return coefs
+
+    def row_words(self, index, middle, outer):
+        words = [0] * P.ROAD_ENTRIES
+        words[0] = F.encode_road(middle, 1, outer, 1, self.FIRST_CLASS + index)
+        return words
+
+    def scrubbed_row(self, index, key):
+        return SC.polar_row(0, *divmod(self.word(index), PL.BINS))
+
+    async def swap(self, cfg, tables, bank, ctrl=0):
+        """Give bank 0 its refinement words and bins and turn the refinement on before its swap."""
+        if bank == 0:
+            words = PL.empty_table()
+            for index in range(self.FRAMES):
+                while not words[self.word(index)]:
+                    words[self.word(index)] = int(self.rng.integers(1, 1 << 32))
+            await self.loader.load_polar(0, words, self.BINS)
+            await self.write_reg(PR.POLAR_CTRL, PR.POLAR_EN)
+            cfg = dict(cfg, polar_on=True)
+            tables.polar = words
+            tables.polar_bins = self.BINS
+        await super().swap(cfg, tables, bank, ctrl)

@@ -790,6 +790,9 @@ class FrameRaceTest(ScrubTest):
     def classes(self):
         raise NotImplementedError
 
+    def race_coefficients(self):
+        return TS.random_coefficients(self.rng, self.classes())
+
     def row_words(self, index, middle, outer):
         """Road entries of frame index's row, given its middle and outer positions."""
         raise NotImplementedError
@@ -819,7 +822,7 @@ class FrameRaceTest(ScrubTest):
             roads[key] = self.row_words(index, middle[0].position, outer[0].position)
             frames.append(hits)
             rows.append(self.scrubbed_row(index, key))
-        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(self.rng, self.classes()))
+        tables = F.Tables(build, roads=roads, coefs=self.race_coefficients())
         await self.swap(cfg, F.Tables(build), 1, RG.TRACK_EN)
         await self.loader.load_tables(0, tables)
         await self.swap(cfg, tables, 0, RG.TRACK_EN)
@@ -849,7 +852,7 @@ class FrameRaceTest(ScrubTest):
             self.run.send([hits], start=anchor - build.hit_beats - 1)
             anchors.append(anchor)
         self.logger.info(f"{self.FRAMES} frames anchored from cycle {anchors[0]} to {anchors[-1]}")
-        await self.bench.wait_until(max(anchors) + 4 * row_cycles)
+        await self.bench.wait_until(max(anchors + [scrub]) + 4 * row_cycles)
         await self.scrub_control(False)
         await self.drain()
 
