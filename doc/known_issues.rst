@@ -99,9 +99,10 @@ Weaknesses
        launches it by the schedule budget of L = 156. ``test_share_latency_worst`` and
        ``test_window_latency_worst`` run this frame on both builds, without and with two-frame mode, and it
        is on time, also with the polar-angle refinement on (``test_polar_latency_share_worst`` and
-       ``test_polar_latency_window_worst``). A second cycle added between the compactor and the formatter
-       would make it late. The refinement's bound on the launch lies 14 cycles before the budget's launch
-       for this frame. The small build has 9 cycles to spare.
+       ``test_polar_latency_window_worst``) and with every mode on
+       (``test_polar_latency_all_modes_worst``). A second cycle added between the compactor and the
+       formatter would make it late. The refinement's bound on the launch lies 14 cycles before the
+       budget's launch for this frame. The small build has 9 cycles to spare.
    * - The crossing figure holds for sparse events
      - The ring test's 99.63% is measured on events whose tracks lie at least 12 wires apart. With denser
        events crossing tracks near an edge merge into one segment or take each other's road window, and the

@@ -880,6 +880,10 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
      - The tightest frames of ``test_share_latency_worst`` and ``test_window_latency_worst`` with the
        refinement on: no frame is late and every frame leaves at L
    * -
+     - ``test_polar_latency_all_modes_worst``
+     - The tightest frames of ``test_polar_latency_window_worst`` with drift refinement and time beats on
+       as well, so that every mode is on: no frame is late and every frame leaves at L
+   * -
      - ``test_polar_enable_in_flight``
      - ``POLAR_CTRL.EN`` toggled just after chosen closes: each trailer gives its frame's snapshot, and tracks
        are refined exactly when it is set
@@ -929,6 +933,42 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
      - ``test_polar_scrub_upsets``
      - One scrub pass at interval 1 with upsets at the ends of both banks and in random rows: single-bit
        words written back once, the double-bit word left in place, and kind-5 log entries as the model gives
+   * -
+     - ``test_polar_reads_per_track``
+     - Upsets counted once for each track that reads the word (five tracks share one word), and not at all
+       for a track with a coefficient error or a frame with ``EN`` clear. ``CTRL.COUNTER_CLEAR`` zeroes
+       ``POLAR_SEC`` and ``POLAR_DED``
+   * -
+     - ``test_polar_backpressure_near_full``
+     - Packets of 3 to 19 beats under random TREADY that keeps the output FIFO near full, with drops and
+       ``EN`` changes: every packet ends with its trailer and every record follows the model
+   * -
+     - ``test_polar_swap_pending_at_reset``
+     - A reset while a table swap is pending with frames on the old bank in flight: a ``STATUS`` read
+       accepted in the first cycle after it shows no swap pending and bank 0 active, and both banks read
+       zero after the initializer
+   * -
+     - ``test_polar_ded_in_dropped_frames``
+     - Double-bit reads by frames that the full FIFO drops are counted, logged and freeze the spy buffer
+   * -
+     - ``test_polar_repeats_read_nothing``
+     - Repeat matches of two-frame mode read no refinement word, so ``POLAR_SEC`` counts only reported
+       tracks
+   * -
+     - ``test_polar_table_write_across_reset``
+     - Refinement word and bin word writes presented from the release of ``rst_ni`` are answered after the
+       initializer and keep their data, and a write to the active bank gets SLVERR
+   * -
+     - ``test_polar_random_banks``
+     - Random bin words, full-range table words and track codes over four swaps, checked with the model and
+       the specification's arithmetic
+   * -
+     - ``test_polar_scrub_bus_race``
+     - The scrub race sweep of ``test_scrub_bus_race`` on the refinement store
+   * -
+     - ``test_polar_scrub_frame_race``
+     - Frames whose refinement reads sweep across the scrub of their words: records stay bit-exact, every
+       word is corrected once and ``POLAR_SEC`` counts some reads but not all
    * - ``polar_refine`` (unit)
      - five tests
      - Bus and bin-word window, random frames on random tables, the arithmetic edges, single- and double-bit
