@@ -559,6 +559,18 @@ module fsy_track_fitter
   `FSY_ASSERT_KNOWN(CorrectionsKnown, token_q[0].valid ? corr_i : '0, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {track_valid_o, done_o}, clk_i, rst_ni)
 
+  // Error bit checks
+  logic [3:0] errors_without_read;
+
+  assign errors_without_read = {
+    (product_sec_q || product_ded_q) && !token_q[STORE_DELAY].valid,
+    (total_sec_q || total_ded_q) && !token_q[STORE_DELAY+1].valid,
+    (low_sec_q || low_ded_q) && !token_q[STORE_DELAY+2].valid,
+    (acc_sec_q || acc_ded_q) && !token_q[STAGES].valid
+  };
+
+  `FSY_ASSERT_NEVER(ErrorsWithReads, errors_without_read != '0, clk_i, rst_ni)
+
   // Digit and sum checks
   fit_offset_t [FIT_TERMS-1:0]                digit_value;
   logic        [FIT_TERMS-1:0][   DIGITS-1:0] digit_legal;
