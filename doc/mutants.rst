@@ -382,14 +382,6 @@ Rows
      - ``end else if (!(shifted < CODE_MIN)) begin``
      - ``test_tracks::test_frames_26_apart``
      - killed
-   * - M20
-     - fitter
-     - ``rtl/fsy_track_fitter.sv``
-     - 159
-     - ``partial_q[c][1] <= acc_t'(product_q[c][2]) + acc_t'(product_q[c][3]);``
-     - ``partial_q[c][1] <= acc_t'(product_q[c][2]) - acc_t'(product_q[c][3]);``
-     - ``test_tracks::test_frames_26_apart``
-     - killed
    * - M21
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -940,8 +932,8 @@ Rows
      - 341
      - ``product_sec_q <= coef_valid && |coef_single;``
      - ``product_sec_q <= coef_valid || |coef_single;``
-     - ``test_tracks``
-     -
+     - ``test_frames::test_random_frames``
+     - killed
    * - M95
      - fitter
      - ``rtl/fsy_track_fitter.sv``
@@ -949,7 +941,7 @@ Rows
      - ``product_sec_q <= 1'b0;``
      - ``product_sec_q <= 1'b1;``
      - ``test_tracks``
-     -
+     - killed
    * - M96
      - fitter
      - ``rtl/fsy_track_fitter.sv``
@@ -957,7 +949,7 @@ Rows
      - ``digits[d].negative = group[2] && !(group[1] && group[0]);``
      - ``digits[d].negative = group[2] || !(group[1] && group[0]);``
      - ``test_tracks``
-     -
+     - killed
    * - M97
      - fitter
      - ``rtl/fsy_track_fitter.sv``
@@ -965,7 +957,7 @@ Rows
      - ``result.carry_word = ((first & second) | (first & third) | (second & third)) << 1;``
      - ``result.carry_word = ((first | second) | (first & third) | (second & third)) << 1;``
      - ``test_tracks``
-     -
+     - killed
 
 Rows that are not killed
 ------------------------
@@ -1068,6 +1060,22 @@ CI run that the README gives.
 Of rows M83 to M93, every row is killed by the test that it names except M92, which changes no netlist and
 is proved equivalent (analysis below). Rows M01 to M93 now number 88. Of them 83 are killed, three (M14, M40
 and M92) are proved equivalent and two (M49 and M54) are waived.
+
+Row M20 left the table when the fitter's products became carry-save words, which removed its line
+(``partial_q[c][1] <= acc_t'(product_q[c][2]) + acc_t'(product_q[c][3]);``). Rows M19, M37 and M38 keep their
+lines and are still killed.
+
+Of rows M94 to M97, M94 and M95 survived ``test_tracks``. M94 sets the fitter's corrected-error bit on every
+read. That bit reaches only the frame summary, the error log and the interrupt, which ``test_tracks`` does not
+read, so the row names ``test_frames::test_random_frames``, which compares the log entries and the interrupt
+causes with the model and kills it. M95 sets the multiply stage's corrected-error bit at reset. No read is in
+the fitter's stages then, so the bit never reaches a frame's flags and no output can change. Its eqy proof
+(``scripts/mutants.py equiv M95``) cannot succeed, because it compares that register on its own and the two
+sides reset it to different values, and the register's partition gave a counterexample. The fitter now
+asserts that each stage's error bits are set only beside a read (``ErrorsWithReads``), which the row breaks in
+the first cycle after reset, so ``test_tracks`` kills it. The fitter's rows were then run again with
+``scripts/mutants.py run --units fitter`` and its seven rows are killed, in 127 seconds with three rows at a
+time on a busy machine.
 
 .. list-table::
    :header-rows: 1
