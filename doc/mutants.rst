@@ -1075,7 +1075,8 @@ sides reset it to different values, and the register's partition gave a countere
 asserts that each stage's error bits are set only beside a read (``ErrorsWithReads``), which the row breaks in
 the first cycle after reset, so ``test_tracks`` kills it. The fitter's rows were then run again with
 ``scripts/mutants.py run --units fitter`` and its seven rows are killed, in 127 seconds with three rows at a
-time on a busy machine.
+time on a busy machine. Without M20, rows M01 to M93 number 87, and with M94 to M97 the table holds 91 rows.
+Of them 86 are killed, three are proved equivalent and two are waived.
 
 .. list-table::
    :header-rows: 1
