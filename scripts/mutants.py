@@ -520,7 +520,8 @@ def equiv(args):
     # Prove the partitions with the SMT solver, since the plain SAT strategy
     # takes minutes on each large unchanged partition
     config.write_text("\n".join(sides) + "\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
-    print(f"equiv {row['ID']}: {top}, line {index + 1}, proof in {folder.relative_to(REPO)}")
+    shown = folder.relative_to(REPO) if folder.is_relative_to(REPO) else folder
+    print(f"equiv {row['ID']}: {top}, line {index + 1}, proof in {shown}")
     code = subprocess.run(["eqy", "-f", str(config), "-d", str(folder / "work"), "-j", str(args.jobs)],
                           cwd=folder, stdout=subprocess.DEVNULL).returncode
     print(f"equiv {row['ID']}: {'equivalent' if code == 0 else 'not proved'}")
