@@ -44,6 +44,8 @@ UTILIZATION_large_fsy_noise_filter = 8
 UTILIZATION_large_fsy_hit_window = 18
 # The large build's 27,859 wire mask ports need a 1,337 um die perimeter
 UTILIZATION_large_fsy_wire_mask = 30
+# The large build's 16,762 region pairer ports need an 805 um die perimeter
+UTILIZATION_large_fsy_region_pairer = 32
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_BUILD)_$(PNR_UNIT)),$(UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
