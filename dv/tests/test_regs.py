@@ -5,6 +5,7 @@ import pyuvm
 
 from fsymodel import params as P
 from fsymodel import records as R
+from fsymodel import regs as MR
 from fsymodel import stream as S
 
 import coverage_points as CV
@@ -23,7 +24,7 @@ SUMMARY_LATE = 1 << 10
 def reset_values(build, regs):
     return {
         regs.ID: 0x46535954,
-        regs.BUILD: build.wires | build.slopes << 16 | 1 << 28 | 3 << 24,
+        regs.BUILD: MR.build_word(build),
         regs.SIZES: build.roads_per_bank | 1024 << 16,
         regs.CTRL: 0, regs.SL_MIN: 0x24924, regs.REGION_MIN: 0x888, regs.DEAD_CREDIT: 2,
         regs.FILTER: 0x22, regs.SLOPE_TOL: 7, regs.LANE_TIMEOUT: 32, regs.SCRUB_CTRL: 0x101,
