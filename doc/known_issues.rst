@@ -32,6 +32,23 @@ Failing tests and unmet targets
        not of a table. Fitted nominal crossings gave the best figures of that study (2.74 on, ratio 1.68 on
        one seed and 2.21 on the test's seed), and coarser classes passed 1.5 only by making the azimuth-0
        figure worse, so neither was adopted.
+   * - The large build's synthesis margin
+     - The large build meets 480 MHz at the slow corner (``make synth``), but with a worst slack of +93.6 ps
+       against the aim of 100 ps, and the synthesis report's layout estimate of the same netlist is -42.8 ps
+       against the aim of no negative figure. The worst paths are the segment finder's pattern select into
+       its counts (30 endpoints from +93.6 to +95.8 ps, one in every superlayer), the fitter's control word
+       into the record formatter's refinement time (8 endpoints at +95.4 ps) and the compactor's marks into a
+       kind total (+95.9 ps). The estimate's worst path runs from the noise filter's dead-wire register to the
+       segment finder's ``dead_i`` and is a wire between units. Two attempts were made. The first restructured
+       the compactor's kind totals, the region pairer's bounds, the linker's offsets, the aligner's frame
+       decision and close rule, the CRC, the drift refinement's lookup and the AXI4-Lite slave's address,
+       which left +74.5 ps in the fitter and -41.6 ps as the estimate. The second formed the fitter's products
+       as carry-save words, which took the fitter out of the 200 worst endpoints and gave +93.6 ps. The
+       segment finder's path had +121.4 ps in the run before on the same segment finder, so the whole build's
+       figure moves by about 30 ps from run to run. The figures use ideal clocks and wire loads by fan-out,
+       and hold is not timed in synthesis. Every unit of the large build meets its layout on its own
+       (``make pnr BUILD=large``), but the wires between units have not been laid out. The small build has
+       +146.9 ps and an estimate of +12.3 ps.
 
 Checks not run
 --------------
@@ -43,9 +60,12 @@ Checks not run
    * - Check
      - Reason
    * - Layout of the whole large build
-     - The whole small build was laid out on the release 1.3 logic and met every target (``make pnr
-       PNR_UNIT=fsy_top``). Its routed netlist is proved only through the units. The large build has about 1.7
-       million cells after synthesis and was not tried.
+     - Every unit of the large build is laid out on its own and meets every target (``make pnr BUILD=large``),
+       but the whole build is not laid out. The whole small build meets every target on the release 1.4 logic
+       (``make pnr PNR_UNIT=fsy_top``), with 992,153 cells after synthesis and a peak memory of 13.1 GB in
+       detailed routing. The large build has 1,742,779 cells after synthesis (``make synth``), 1.76 times as
+       many, so its layout projects to about 23 GB, which is all of the development machine's memory, with no
+       swap. The wires between the large build's units are therefore timed only in synthesis.
    * - Equivalence of a whole build's netlist
      - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
@@ -209,22 +229,17 @@ Weaknesses
    * - Synthesis closure rests on the tool's aim
      - Synthesis aims at 88% of the period. Without that aim it spends all slack that its layout estimate
        allows and the netlist missed by about 230 ps. The clock in the constraints is unchanged.
-   * - Synthesis slack of the large build is thin
-     - The large build meets 480 MHz with 20.2 ps to spare on the release 1.3 RTL (``make synth``), on the
-       compactor's path from the marks into its kind totals. A run on RTL that differs only in the BUILD
-       register's minor version gave 52.0 ps on the same path, so the figure moves by tens of picoseconds
-       from run to run. Earlier versions of the compactor missed by 24.2 and 31.6 ps, until its kind totals moved
-       into the rank stage. The figures use ideal clocks and wire loads by fan-out, the synthesis report's
-       layout estimate of the same netlist gives -48.3 ps, and hold is not timed in synthesis. Wires between
-       units of the large build have not been shown by a layout. The compactor's own layout in the small
-       build meets WC setup by 391.3 ps.
    * - Port budgets are assumptions
      - The specification gives no I/O timing. The constraints assume 400 ps of input and output delay, a
        minimum input delay of 40 ps and 100 ps of setup uncertainty.
    * - Units past 40,000 cells are laid out whole
      - The aligner, wire mask, noise filter, region pairer and compactor have no size parameter and no sub-unit
-       below 40,000 cells, so each is laid out whole, and so are the refinement unit and the record formatter,
-       which pass 40,000 cells with the buffers of layout.
+       below 40,000 cells, so each is laid out whole. So are the small build's drift refinement unit, hit
+       window and record formatter and the large build's hit window, drift refinement unit, record formatter,
+       suppressor and segment finder, which pass 40,000 cells after synthesis or with the buffers of layout.
+       The large build's road linker (50,669 cells after synthesis) is laid out whole as well, although its
+       road store, its marks and the rest are each below 40,000 cells, and it meets every layout target whole
+       (``make pnr BUILD=large``).
    * - One timing view of the RAM macros
      - The fakeram7 macros have one Liberty view, so the same macro timing is used at both corners.
    * - Layout report limits
