@@ -590,14 +590,6 @@ Rows
      - ``lists_in_use = wait_active_q && issue_active_q || select_token_q.valid;``
      - ``linker``
      - waived
-   * - M50
-     - linker
-     - ``rtl/fsy_road_linker.sv``
-     - 347
-     - ``middle_phi |= candidate_phi[MIDDLE][c] & {PHI_W{middle_pick[e][c]}};``
-     - ``middle_phi |= candidate_phi[MIDDLE][c] | {PHI_W{middle_pick[e][c]}};``
-     - ``linker``
-     - killed
    * - M51
      - table_store
      - ``rtl/fsy_road_store.sv``
@@ -1075,8 +1067,12 @@ sides reset it to different values, and the register's partition gave a countere
 asserts that each stage's error bits are set only beside a read (``ErrorsWithReads``), which the row breaks in
 the first cycle after reset, so ``test_tracks`` kills it. The fitter's rows were then run again with
 ``scripts/mutants.py run --units fitter`` and its seven rows are killed, in 127 seconds with three rows at a
-time on a busy machine. Without M20, rows M01 to M93 number 87, and with M94 to M97 the table holds 91 rows.
-Of them 86 are killed, three are proved equivalent and two are waived.
+time on a busy machine.
+
+Row M50 left the table when the linker's candidate offsets came to be formed from the inner segment beside the
+picks, which removed its line (``middle_phi |= candidate_phi[MIDDLE][c] & {PHI_W{middle_pick[e][c]}};``).
+Without M20 and M50, rows M01 to M93 number 86, and with M94 to M97 the table holds 90 rows. Of them 85 are
+killed, three are proved equivalent and two are waived (``make mutants``).
 
 .. list-table::
    :header-rows: 1
