@@ -22,7 +22,8 @@ by polar and azimuth bin, and adds a correction that is linear in azimuth within
 bin word swap with the roads and coefficients, and `POLAR_CTRL` turns the refinement on. Release 1.4 also
 closes every frame packet with a trailer beat, which carries the frame's refinement enable and a flag for an
 uncorrectable refinement word, so a frame packet is now 3 + n beats and the latency is 156 cycles in every
-mode. With the refinement off every track record is what release 1.3 gives. The open items are listed in
+mode. With the refinement off every track record is what release 1.3 gives. Every unit of the large build,
+which is the sector's real size, is laid out on its own as well. The open items are listed in
 `doc/known_issues.rst`.
 
 ```
@@ -104,7 +105,7 @@ draw superlayer and region images directly, without a polar angle.
 | The same with two-frame mode and sharing on, a union in every frame after the first, both builds | one value, at most 160 cycles | 156 cycles on all 40 frames of each build, 39 unions | `make test TESTS=test_window` (`test_window_latency_caps`) |
 | The same with every mode on: six time beats on every lane frame and drift refinement, sharing with packets at K = 12, two-frame mode and the polar-angle refinement with a random word in every bin, both builds | one value, at most 160 cycles | 156 cycles on all 40 frames of each build, 39 unions, all 640 polar codes changed by the refinement | `make test TESTS=test_polar` (`test_polar_latency_all_modes`) |
 | The tightest frames: released 40 and 38 cycles after their anchors, with an input-loss gap record, 16 matches from the last two inner segments, caps reached and packets at K, both builds, two-frame mode off and on | one value, at most 160 cycles, no frame late | 156 cycles, no frame late | `make test TESTS="test_share_latency test_window"` (`test_share_latency_worst`, `test_window_latency_worst`) |
-| The same tightest frames with the polar-angle refinement on, both builds, two-frame mode off and on | one value, at most 160 cycles, no frame late | 156 cycles, no frame late, polar codes changed by the refinement and every trailer with the enable set | `make test TESTS=test_polar` (`test_polar_latency_share_worst`, `test_polar_latency_window_worst`) |
+| The same tightest frames with the polar-angle refinement on, both builds, two-frame mode off and on | one value, at most 160 cycles, no frame late | 156 cycles, no frame late, polar codes changed by the refinement and every trailer with the enable set | `make test TESTS=test_polar` (`test_polar_latency_share_worst`, `test_polar_latency_window_worst`, and `test_polar_latency_all_modes_worst` with drift refinement and time beats on as well) |
 | Tracks whose hits spread over two frames reported, 1,150 generated tracks at least 12 wires apart, two-frame mode on (D_pos 1, D_phi 2), counted over the tracks that the model reports when all their hits are in one frame | at least 99% reported, at most 1% reported in two frames | 99.42% (1,022 of 1,028), none in two frames. Mode off: 43.87% (451 of 1,028) | `make test TESTS=test_window` (`test_window_split_tracks`) |
 | The same on the small build | the same | 99.43% (1,042 of 1,048), none in two frames. Mode off: 58.02% (608 of 1,048) | `make test TESTS=test_window BUILD=small` (`test_window_split_tracks`) |
 | Fake tracks per frame in that run, mode on and off | printed | large 0.095 and 0.011, small 0.002 and 0.000 | `make test TESTS=test_window` (`test_window_split_tracks`) |
@@ -123,41 +124,40 @@ draw superlayer and region images directly, without a polar angle.
 | The same on the small build | at least 99% | 1.0000 (1,197 of 1,197) | `make test TESTS=test_pairing BUILD=small` |
 | Fake region segments per frame in that run | printed | 0.000 in both builds | `make test TESTS=test_pairing` |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
-| Regression, top-level and unit tests, both builds | every test passes | LEAD: 321 passed, 0 failed | `make test` |
-| Reference model self-tests | every test passes | LEAD: 130 passed | `make test-model` |
-| Line and branch coverage of `rtl/` | 90% each | LEAD: 99.8% (3,576 of 3,583) of lines, 99.6% (2,469 of 2,479) of branches | `make coverage` |
-| Proofs of frame-order conservation, of the receiver's overrun rule, of the share receive rule and of the union rule | every task passes | LEAD: 10 of 10: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles, hit window unbounded | `make formal` |
-| Mutation table, 77 deliberate one-line bugs (15 on the two-frame lines) | each killed, at most two waived | LEAD: 73 killed, 2 proved equivalent, 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
-| Whole of CI on 8 cores | about half an hour | LEAD: 530 s (9 minutes), 329 passed, 0 failed | `.ci/run` |
-| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack | LEAD: worst +20.2 ps (compactor), TNS 0, 1,708,998 cells, 308,500 flip-flops, 332,409 um2 with 31 RAM macros | `make synth` |
-| The same on the small build | no negative slack | LEAD: worst +202.7 ps, TNS 0, 971,508 cells, 179,789 flip-flops, 231,754 um2 with 31 RAM macros | `make synth BUILD=small` |
-| Synthesized netlist equal to the RTL | proved | LEAD: every unit and parameter set of both builds and the top against its units, 36 proofs a build | `make equiv-units`, `make equiv` |
-| Layout of the small build, unit by unit, at 480 MHz, ports timed against the propagated clock | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | LEAD: met by all 21 units, the worst setup +300.6 ps (fitter, WC) and hold +4.4 ps (noise filter, BC) | `make pnr` |
-| Layout of the whole small build at 480 MHz, ports timed against the propagated clock | the same, proved unit by unit | LEAD: met: every net routed, no DRC violation, worst setup +209.3 ps (WC), worst hold +4.5 ps (BC), 50 minutes, 12.8 GB | `make pnr PNR_UNIT=fsy_top` |
-| Synthesized small build from an unknown start | every control output known after reset | LEAD: met, share send valids included | `make gatelevel` (`test_reset_from_unknown`) |
-| Synthesized small build, frames to records | bit-exact with the model | LEAD: met: 4 frames with two-frame mode off and a pair with it on, each forming a union, 10 tracks and 2 repeats, all bit-exact at latency 155, in 1,801 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
+| Regression, top-level and unit tests, both builds | every test passes | 383 passed, 0 failed, of which `test_polar_resolution` on the large build is the listed expected failure | `make test` |
+| Reference model self-tests | every test passes | 167 passed | `make test-model` |
+| Line and branch coverage of `rtl/` | 90% each | 99.7% (4,016 of 4,028) of lines, 99.6% (2,864 of 2,875) of branches | `make coverage` |
+| Proofs of frame-order conservation, of the receiver's overrun rule, of the share receive rule and of the union rule | every task passes | 10 of 10: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles, hit window unbounded | `make formal` |
+| Mutation table, 90 deliberate one-line bugs (15 on the two-frame lines, 11 on the polar-angle refinement's lines and 4 on the fitter's carry-save products) | each killed, at most two waived | 85 killed, 3 proved equivalent (M14, M40 and M92), 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
+| Whole of CI on 8 cores | about half an hour | 1,344 s (22 minutes), 391 passed, 0 failed | `.ci/run` |
+| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack (aim: at least 100 ps, and a layout estimate that is not negative) | worst +93.6 ps (segment finder), TNS 0, 1,742,779 cells, 316,689 flip-flops, 340,892 um2 with 32 RAM macros. The 100 ps aim is not met and the layout estimate is -42.8 ps, a listed miss in `doc/known_issues.rst` | `make synth` |
+| The same on the small build | no negative slack | worst +146.9 ps, TNS 0, layout estimate +12.3 ps, 992,153 cells, 184,036 flip-flops, 237,999 um2 with 32 RAM macros | `make synth BUILD=small` |
+| Synthesized netlist equal to the RTL | proved | every unit and parameter set of both builds and the top against its units, 37 proofs a build, none open or undecided | `make equiv-units`, `make equiv` |
+| Layout of the small build, unit by unit, at 480 MHz, ports timed against the propagated clock | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | met by all 22 units, the worst setup +356.3 ps (spy, WC) and hold +6.3 ps (fitter, WC) | `make pnr` |
+| Layout of the large build, unit by unit, the same way | the same | met by all 22 units, the worst setup +94.9 ps (compactor, WC) and hold +4.2 ps (noise filter, WC) | `make pnr BUILD=large` |
+| Layout of the whole small build at 480 MHz, ports timed against the propagated clock | the same, proved unit by unit | met: every net routed, no DRC violation, worst setup +303.8 ps (WC), worst hold +7.9 ps (BC), 2,681 s of layout flow, 13.1 GB | `make pnr PNR_UNIT=fsy_top` |
+| Synthesized small build from an unknown start | every control output known after reset | met, share send valids included, every control output known 10 ns into reset | `make gatelevel` (`test_reset_from_unknown`) |
+| Synthesized small build, frames to records | bit-exact with the model | met: 6 frames, a pair of them forming unions in two-frame mode, 10 tracks and 2 repeats, 10 polar codes changed by the refinement, every packet with its trailer bit-exact at latency 156, in 3,544 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
 
-LEAD: Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone of commit
-02105b2 with an empty HOME on the 8-core development machine, with nothing else running, which took 530 s.
+Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone of commit
+c3af5d4 with an empty HOME on the 8-core development machine, with nothing else running, which took 1,344 s.
 Synthesis, equivalence, layout and the gate-level tests run outside CI, with the synthesis and equivalence
-tools on 4 threads and the layout flow on 4 threads, with other runs beside them. They ran on the RTL of
-commit b2479cf, and the units laid out last on that of commit 17fb18a. Later commits add only assertions and
-registers that only assertions read. The units whose assertions changed (the aligner, the refinement unit,
-the hit window and the compactor) were synthesized and proved again on both builds on the final RTL
-(`make synth SYNTH_TOP=<unit>` and `make equiv`), and the hit window's and the compactor's netlists came out
-the same as those signed off. `make synth` took 669 s for the large build and 343 s for
-the small one. `.ci/run` prints each check's CPU time (user and system, children included), and that run gave
-these:
+tools on 2 to 4 threads and the layout flow on 4 threads, with other runs beside them. They ran on the RTL of
+commit 83ed159, and later commits change no RTL. The fitter's unit layouts, its first proofs and the two
+whole-build syntheses ran on commit bf64505, which differs from 83ed159 only by one fitter assertion that
+synthesis leaves out, and the fitter's netlist of both commits is the same. `make synth` took 1,263 s and
+9.4 GB for the large build and 366 s and 5.5 GB for the small one. `.ci/run` prints each check's CPU time
+(user and system, children included), and that run gave these:
 
 | Check | CPU seconds | Measured by |
 | --- | --- | --- |
-| Lint, both builds | LEAD: 21 | `make lint` |
-| Elaboration, both builds | LEAD: 5 | `make elab` |
-| Regression, 321 tests | LEAD: 1,289 | `make test` |
-| Model self-tests | LEAD: 16 | `make test-model` |
-| Proofs, 10 tasks, beside the regression | LEAD: 398 | `make formal` |
-| Mutation table, 77 rows, beside the coverage | LEAD: 703 | `make mutants` |
-| Coverage, beside the mutation table | LEAD: 749 | `make coverage` |
+| Lint, both builds | 50 | `make lint` |
+| Elaboration, both builds | 12 | `make elab` |
+| Regression, 383 tests | 3,625 | `make test` |
+| Model self-tests | 43 | `make test-model` |
+| Proofs, 10 tasks, beside the regression | 698 | `make formal` |
+| Mutation table, 90 rows, beside the coverage | 2,374 | `make mutants` |
+| Coverage, beside the mutation table | 1,859 | `make coverage` |
 
 ## Layout
 
@@ -166,59 +166,65 @@ and times the routed and extracted layout at the slow corner (WC, 0.63 V, 100 C)
 0.77 V, 25 C) of ASAP7. A unit that `fsy_top` instantiates several times is laid out once. The register block
 is laid out as the four modules that `fsy_top` instantiates (`fsy_axil_slave`, `fsy_regs`, `fsy_scrubber` and
 `fsy_spy`), and the two-register reset synchronizer is not laid out. `make pnr PNR_UNIT=fsy_top` lays out
-the whole small build with the same settings and constraints, and its row closes the table.
+the whole small build with the same settings and constraints, and its row closes the table. `make pnr
+BUILD=large` lays out every unit of the large build in the same way, with the same configuration, constraints
+and sign-off.
 
-LEAD: The table gives the `make pnr` runs of the release 1.3 logic: the compactor, the register unit and the whole
-small build on the RTL of commit b2479cf and every other unit on that of commit 17fb18a. Slack is in ps, and
-the cell count includes the buffers that placement, clock tree and hold repair add. Run times are wall-clock
-times of the layout flow with 4 threads on the 8-core development machine, with other runs beside them. A
-unit whose netlist the layout tools had already laid out on this machine finished in well under its first
-run's time, so the run times are not a measure of the layout effort.
+The table gives the `make pnr` runs of the release 1.4 logic, every unit on the RTL of commit 83ed159 (the
+fitter's netlist is the same as that of bf64505, on which it was laid out). Slack is in ps, and the cell count
+includes the buffers that placement, clock tree and hold repair add. Run times are wall-clock times of the
+layout flow with 4 threads on the 8-core development machine, with up to six other runs beside them (a load
+of up to 27), so they are not a measure of the layout effort. Peak memory is that of the flow's largest stage.
 
-| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: |
-| `fsy_lane_rx` | LEAD: 1,889 | 0 | 300 | 45.3% | 329.0 | 10.5 | 1186.6 | 10.5 | 0 | 0 | proved | 34 |
-| `fsy_aligner` | LEAD: 123,599 | 0 | 17,725 | 42.7% | 383.5 | 13.6 | 1116.4 | 8.0 | 0 | 0 | proved | 120 |
-| `fsy_hit_window` | LEAD: 41,717 | 0 | 5,858 | 47.4% | 602.8 | 22.5 | 1083.8 | 17.9 | 0 | 0 | proved | 77 |
-| `fsy_wire_mask` | LEAD: 144,115 | 0 | 20,510 | 44.1% | 502.1 | 23.7 | 1050.1 | 17.5 | 0 | 0 | proved | 184 |
-| `fsy_noise_filter` | LEAD: 83,965 | 0 | 10,042 | 18.3% | 739.9 | 6.1 | 1146.5 | 4.4 | 0 | 0 | proved | 117 |
-| `fsy_shift_table` | LEAD: 4,801 | 0 | 684 | 47.6% | 898.3 | 43.0 | 1249.0 | 26.5 | 0 | 0 | proved | 31 |
-| `fsy_seg_finder` | LEAD: 21,728 | 0 | 2,608 | 45.8% | 834.1 | 31.4 | 1225.9 | 13.0 | 0 | 0 | proved | 44 |
-| `fsy_suppressor` | LEAD: 20,969 | 0 | 2,764 | 45.9% | 1071.0 | 30.5 | 1338.6 | 14.4 | 0 | 0 | proved | 43 |
-| `fsy_region_pairer` | LEAD: 60,642 | 0 | 7,117 | 45.5% | 593.5 | 28.4 | 1099.6 | 14.5 | 0 | 0 | proved | 89 |
-| `fsy_compactor` | LEAD: 109,723 | 0 | 12,165 | 28.8% | 391.3 | 52.9 | 1017.4 | 13.0 | 0 | 0 | proved | 604 |
-| `fsy_drift_refine` | LEAD: 57,285 | 0 | 7,047 | 43.1% | 517.6 | 27.5 | 1086.3 | 11.3 | 0 | 0 | proved | 90 |
-| `fsy_share_tx` | LEAD: 4,958 | 0 | 709 | 44.8% | 1112.6 | 15.9 | 1353.3 | 16.2 | 0 | 0 | proved | 37 |
-| `fsy_share_rx` | LEAD: 4,558 | 0 | 684 | 43.9% | 1097.0 | 12.3 | 1484.2 | 11.0 | 0 | 0 | proved | 35 |
-| `fsy_road_linker` | LEAD: 56,476 | 8 | 34,481 | 40.7% | 502.7 | 26.1 | 1102.6 | 10.5 | 0 | 0 | proved | 107 |
-| `fsy_track_fitter` | LEAD: 28,099 | 11 | 41,318 | 40.5% | 300.6 | 9.3 | 977.6 | 8.1 | 0 | 0 | proved | 74 |
-| `fsy_record_fmt` | LEAD: 42,155 | 0 | 5,936 | 41.4% | 518.6 | 44.9 | 1061.4 | 13.8 | 0 | 0 | proved | 70 |
-| `fsy_out_fifo` | LEAD: 8,190 | 6 | 17,915 | 40.6% | 438.3 | 44.8 | 1021.5 | 10.1 | 0 | 0 | proved | 47 |
-| `fsy_axil_slave` | LEAD: 656 | 0 | 89 | 53.7% | 952.2 | 29.6 | 1075.4 | 19.2 | 0 | 0 | proved | 29 |
-| `fsy_regs` | LEAD: 30,970 | 0 | 4,414 | 42.5% | 594.8 | 8.9 | 1101.5 | 8.9 | 0 | 0 | proved | 207 |
-| `fsy_scrubber` | LEAD: 562 | 0 | 77 | 48.7% | 1044.0 | 38.1 | 1320.0 | 20.4 | 0 | 0 | proved | 26 |
-| `fsy_spy` | LEAD: 20,238 | 6 | 16,588 | 42.6% | 397.8 | 11.1 | 1009.6 | 8.7 | 0 | 0 | proved | 74 |
-| `fsy_polar_refine` | LEAD: not yet in this table | | | | | | | | | | | |
-| `fsy_top` (whole small build) | LEAD: 1,074,263 | 31 | 242,433 | 41.7% | 209.3 | 11.2 | 960.7 | 4.5 | 0 | 0 | by unit | 2,619 |
+| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) | Peak (GB) |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: |
+| `fsy_lane_rx` | 1,886 | 0 | 296 | 45.6% | 1084.2 | 10.4 | 1345.8 | 11.8 | 0 | 0 | proved | 61 | 0.4 |
+| `fsy_aligner` | 123,691 | 0 | 17,752 | 42.8% | 460.8 | 24.5 | 1138.3 | 8.3 | 0 | 0 | proved | 505 | 1.8 |
+| `fsy_hit_window` | 42,145 | 0 | 5,923 | 47.8% | 591.1 | 20.9 | 1079.3 | 15.8 | 0 | 0 | proved | 175 | 0.8 |
+| `fsy_wire_mask` | 143,548 | 0 | 20,476 | 44.1% | 503.8 | 22.2 | 1052.9 | 17.4 | 0 | 0 | proved | 403 | 2.4 |
+| `fsy_noise_filter` | 83,950 | 0 | 10,121 | 18.5% | 616.9 | 11.6 | 1105.6 | 7.1 | 0 | 0 | proved | 351 | 1.8 |
+| `fsy_shift_table` | 4,801 | 0 | 684 | 47.6% | 898.3 | 43.0 | 1249.0 | 26.5 | 0 | 0 | proved | 78 | 0.4 |
+| `fsy_seg_finder` | 21,741 | 0 | 2,612 | 45.6% | 859.0 | 32.2 | 1247.5 | 13.3 | 0 | 0 | proved | 167 | 0.5 |
+| `fsy_suppressor` | 20,923 | 0 | 2,758 | 45.8% | 1052.0 | 27.9 | 1332.5 | 13.8 | 0 | 0 | proved | 114 | 0.5 |
+| `fsy_region_pairer` | 61,116 | 0 | 7,483 | 45.2% | 737.3 | 33.4 | 1165.9 | 15.9 | 0 | 0 | proved | 326 | 1.1 |
+| `fsy_compactor` | 109,105 | 0 | 12,120 | 28.6% | 411.3 | 29.3 | 1002.2 | 13.1 | 0 | 0 | proved | 1,165 | 2.2 |
+| `fsy_drift_refine` | 67,937 | 0 | 8,360 | 43.0% | 604.1 | 30.3 | 1116.9 | 9.4 | 0 | 0 | proved | 261 | 1.2 |
+| `fsy_share_tx` | 4,960 | 0 | 713 | 45.1% | 1157.3 | 34.1 | 1379.3 | 14.7 | 0 | 0 | proved | 92 | 0.4 |
+| `fsy_share_rx` | 4,548 | 0 | 683 | 43.8% | 1107.5 | 11.1 | 1483.8 | 9.8 | 0 | 0 | proved | 45 | 0.4 |
+| `fsy_road_linker` | 58,688 | 8 | 34,598 | 40.6% | 660.0 | 27.8 | 1141.1 | 8.6 | 0 | 0 | proved | 192 | 1.2 |
+| `fsy_track_fitter` | 23,987 | 11 | 40,767 | 40.4% | 701.0 | 6.3 | 1066.4 | 6.9 | 0 | 0 | proved | 152 | 0.8 |
+| `fsy_polar_refine` | 6,226 | 1 | 4,466 | 12.6% | 582.7 | 10.8 | 1120.0 | 6.5 | 0 | 0 | proved | 66 | 0.5 |
+| `fsy_record_fmt` | 43,539 | 0 | 6,124 | 41.5% | 501.8 | 42.0 | 1051.7 | 13.8 | 0 | 0 | proved | 136 | 0.8 |
+| `fsy_out_fifo` | 8,130 | 6 | 17,901 | 40.6% | 437.5 | 34.1 | 1019.3 | 9.9 | 0 | 0 | proved | 120 | 0.5 |
+| `fsy_axil_slave` | 704 | 0 | 98 | 52.6% | 993.1 | 29.5 | 1088.1 | 18.8 | 0 | 0 | proved | 67 | 0.4 |
+| `fsy_regs` | 31,849 | 0 | 4,531 | 42.8% | 581.5 | 10.2 | 1095.0 | 7.0 | 0 | 0 | proved | 145 | 0.6 |
+| `fsy_scrubber` | 763 | 0 | 104 | 48.0% | 1046.8 | 38.8 | 1322.2 | 18.6 | 0 | 0 | proved | 45 | 0.4 |
+| `fsy_spy` | 20,630 | 6 | 16,642 | 42.8% | 356.3 | 14.9 | 1012.7 | 8.8 | 0 | 0 | proved | 172 | 0.9 |
+| `fsy_top` (whole small build) | 1,100,205 | 32 | 248,570 | 41.6% | 303.8 | 26.7 | 1002.0 | 7.9 | 0 | 0 | by unit | 2,681 | 13.1 |
 
-LEAD: The whole small build's synthesis gave 971,508 cells and 179,789 flip-flops, and the layout took 50 minutes of
-wall-clock time with 4 threads, of which synthesis took 343 s and the layout flow 2,619 s (floorplan 3
-minutes, placement 16, clock tree 9, global routing 5, detailed routing 4, and fill, GDS merge and final
-report 5). Its peak memory was 12.8 GB, in detailed routing (`make pnr PNR_UNIT=fsy_top`, from the flow's
-stage log). The routed netlist was not proved equal to the RTL as a whole, because a build is proved unit by
-unit.
+The whole small build's synthesis gave 992,153 cells and 184,036 flip-flops. Its layout took 317 s of synthesis
+and 2,681 s of layout flow with 4 threads (floorplan 3 minutes, placement 10, clock tree 7, global routing 5,
+detailed routing 11, and fill, GDS merge and final report 7). The flow stopped once in the fill stage when the
+disk was full, and it was resumed from that stage with nothing else changed. Its peak memory was 13.1 GB, in
+detailed routing (`make pnr PNR_UNIT=fsy_top`, from the flow's stage log). The routed netlist was not proved
+equal to the RTL as a whole, because a build is proved unit by unit.
 
 The aligner, wire mask, noise filter, region pairer and compactor have more than 40,000 cells after
-synthesis. They are laid out whole, because none has a size parameter and none splits into sub-units below
-40,000 cells. The refinement unit, the hit window and the record formatter pass 40,000 cells with the buffers
-of layout and are laid out whole as well. The noise filter and the compactor get a core utilization of 15%
-and 25% in place of 40%, so that the die edge holds all of their ports.
+synthesis in both builds, and so do the large build's hit window, drift refinement unit, road linker and record
+formatter. The small build's drift refinement unit, hit window and record formatter and the large build's
+suppressor and segment finder pass 40,000 cells with the buffers of layout. Every one of them is laid out whole
+and meets the layout's targets whole. Only the road linker splits into sub-units below 40,000 cells (its road
+store, its marks and the rest), and the others have no size parameter that would take them below it. A unit whose ports the die edge of a 40% core cannot hold gets a lower
+core utilization (`syn/config.mk`): in the small build the noise filter 15% and the compactor 25%, in the large
+build the noise filter 8%, the hit window 18%, the compactor 25%, the wire mask 30% and the region pairer 32%.
+The polar-angle refinement unit gets 12% in both builds, so that its core is tall enough for the store's RAM
+macro with its halo.
 
-LEAD: Every port delay of `syn/fsy.sdc` counts, in layout, from the clock's arrival at one register of the unit
+Every port delay of `syn/fsy.sdc` counts, in layout, from the clock's arrival at one register of the unit
 (for `fsy_top` the first lane receiver's `beat_q[0]`), with separate minimum and maximum delays. Before the
 clock tree that arrival is 0, and after it the port paths see the propagated arrival at each corner, as the
-registers of the unit before and after do inside the block. The whole build's ports saw 634 to 665 ps at
-WC and 388 to 406 ps at BC (`make pnr PNR_UNIT=fsy_top`). A port is therefore timed within the tree's skew of
+registers of the unit before and after do inside the block. The whole build's ports saw 577 to 605 ps at
+WC and 361 to 377 ps at BC (`make pnr PNR_UNIT=fsy_top`). A port is therefore timed within the tree's skew of
 the other registers, not against its earliest and latest arrival. `scripts/pnr_report.py` fails a unit whose
 ports are still timed against an ideal clock. The sign-off hook also writes the worst hold path into the
 noise filter and the wire mask, whose inputs missed hold in earlier unit layouts with an ideal port clock
@@ -226,8 +232,45 @@ noise filter and the wire mask, whose inputs missed hold in earlier unit layouts
 
 | Instance | Hold WC | Hold BC |
 | --- | ---: | ---: |
-| `u_noise_filter` | LEAD: 49.2 | 15.4 |
-| `u_wire_mask` | LEAD: 59.3 | 16.5 |
+| `u_noise_filter` | 58.6 | 12.2 |
+| `u_wire_mask` | 58.8 | 16.4 |
+
+### Large build
+
+The large build's table gives its `make pnr BUILD=large` runs on the same RTL as the small build's table
+(commit 83ed159, the fitter laid out on bf64505 with the same netlist), in the same terms. Every unit meets
+every target. The thinnest margins are the noise filter's hold of +4.2 ps at WC and the compactor's setup of
++94.9 ps at WC, both on paths from input ports. The ports saw the propagated clock at 21 to 560 ps at WC and BC,
+depending on the unit's size.
+
+| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) | Peak (GB) |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: |
+| `fsy_lane_rx` | 1,866 | 0 | 293 | 45.3% | 1083.9 | 12.2 | 1344.2 | 9.1 | 0 | 0 | proved | 72 | 0.4 |
+| `fsy_aligner` | 196,112 | 0 | 28,189 | 42.7% | 467.7 | 21.5 | 1166.3 | 7.7 | 0 | 0 | proved | 429 | 2.7 |
+| `fsy_hit_window` | 83,643 | 0 | 11,770 | 21.6% | 631.8 | 10.4 | 1095.3 | 10.7 | 0 | 0 | proved | 313 | 1.4 |
+| `fsy_wire_mask` | 293,835 | 0 | 41,643 | 33.6% | 326.5 | 24.7 | 918.8 | 17.7 | 0 | 0 | proved | 736 | 5.0 |
+| `fsy_noise_filter` | 190,632 | 0 | 22,271 | 10.8% | 356.4 | 4.2 | 936.9 | 7.3 | 0 | 0 | proved | 352 | 2.7 |
+| `fsy_shift_table` | 8,740 | 0 | 1,256 | 47.4% | 960.9 | 48.2 | 1280.3 | 28.0 | 0 | 0 | proved | 114 | 0.4 |
+| `fsy_seg_finder` | 43,316 | 0 | 5,156 | 45.5% | 756.7 | 29.3 | 1180.4 | 13.6 | 0 | 0 | proved | 169 | 0.8 |
+| `fsy_suppressor` | 41,627 | 0 | 5,447 | 45.9% | 942.4 | 29.9 | 1287.4 | 14.1 | 0 | 0 | proved | 241 | 0.7 |
+| `fsy_region_pairer` | 122,570 | 0 | 14,944 | 36.4% | 668.2 | 23.2 | 1129.8 | 12.6 | 0 | 0 | proved | 408 | 2.0 |
+| `fsy_compactor` | 229,647 | 0 | 24,954 | 29.7% | 94.9 | 26.8 | 769.9 | 13.2 | 0 | 0 | proved | 2,193 | 4.3 |
+| `fsy_drift_refine` | 70,720 | 0 | 8,649 | 43.0% | 533.8 | 32.1 | 1089.3 | 10.6 | 0 | 0 | proved | 264 | 1.2 |
+| `fsy_share_tx` | 4,960 | 0 | 713 | 45.1% | 1157.3 | 34.1 | 1379.3 | 14.7 | 0 | 0 | proved | 91 | 0.4 |
+| `fsy_share_rx` | 4,548 | 0 | 683 | 43.8% | 1107.5 | 11.1 | 1483.8 | 9.8 | 0 | 0 | proved | 103 | 0.4 |
+| `fsy_road_linker` | 53,924 | 8 | 34,171 | 40.6% | 668.3 | 29.6 | 1137.7 | 10.9 | 0 | 0 | proved | 214 | 1.2 |
+| `fsy_track_fitter` | 23,987 | 11 | 40,767 | 40.4% | 701.0 | 6.3 | 1066.4 | 6.9 | 0 | 0 | proved | 185 | 0.8 |
+| `fsy_polar_refine` | 6,226 | 1 | 4,466 | 12.6% | 582.7 | 10.8 | 1120.0 | 6.5 | 0 | 0 | proved | 112 | 0.5 |
+| `fsy_record_fmt` | 43,539 | 0 | 6,124 | 41.5% | 501.8 | 42.0 | 1051.7 | 13.8 | 0 | 0 | proved | 267 | 0.8 |
+| `fsy_out_fifo` | 8,130 | 6 | 17,901 | 40.6% | 437.5 | 34.1 | 1019.3 | 9.9 | 0 | 0 | proved | 211 | 0.5 |
+| `fsy_axil_slave` | 704 | 0 | 98 | 52.6% | 993.1 | 29.5 | 1088.1 | 18.8 | 0 | 0 | proved | 67 | 0.4 |
+| `fsy_regs` | 31,729 | 0 | 4,527 | 42.6% | 559.1 | 10.5 | 1079.1 | 8.1 | 0 | 0 | proved | 250 | 0.6 |
+| `fsy_scrubber` | 768 | 0 | 106 | 47.7% | 1068.4 | 37.8 | 1331.5 | 19.4 | 0 | 0 | proved | 81 | 0.4 |
+| `fsy_spy` | 29,814 | 6 | 17,470 | 43.8% | 283.1 | 12.4 | 1043.5 | 8.1 | 0 | 0 | proved | 286 | 1.0 |
+
+The whole large build is not laid out. Its synthesis gives 1,742,779 cells, 1.76 times the small build's
+992,153, and the small build's layout peaked at 13.1 GB, so the large build's projects to about 23 GB, which is
+all of the development machine's memory (see `doc/known_issues.rst`).
 
 ## Running the checks
 
@@ -249,7 +292,7 @@ logs go to `build/`, which git ignores.
 | `make format-check` | The Verible format of the RTL |
 | `make mutants` | Every row of the mutation table in `doc/mutants.rst`, each a deliberate bug applied to a copy of the RTL (`UNITS=` picks units, `make mutants-draw` adds rows) |
 | `make synth` | Synthesis of the large build at the slow corner (`BUILD=small` for the small build, `SYNTH_TOP=` for one unit), into `build/synth/<build>/<top>/` with the netlist and `report.txt`. It fails on negative setup slack, a latch, an unmapped cell, a black box other than the RAM macros and a report it cannot read (see `tools/README.rst`) |
-| `make pnr` | Layout of every unit of the small build with the stock OpenROAD flow and the settings in `syn/`, outside CI, into `build/pnr/<unit>/` (`PNR_UNIT=` for one unit), with `FLOW_HOME` set to the flow's `flow` folder. Each unit is synthesized, placed and routed, and its routed netlist is proved equal to the RTL. `scripts/pnr_report.py` prints one line a unit and fails on a missing or unreadable report, negative setup or hold slack at the slow (WC) or fast (BC) corner, a router DRC violation, an unrouted net and a failed equivalence proof |
+| `make pnr` | Layout of every unit of the small build (`BUILD=large` for the large build) with the stock OpenROAD flow and the settings in `syn/`, outside CI, into `build/pnr/<build>/<unit>/` (`PNR_UNIT=` for one unit, `PNR_UNIT=fsy_top` for the whole build), with `FLOW_HOME` set to the flow's `flow` folder. Each unit is synthesized, placed and routed, and its routed netlist is proved equal to the RTL. `scripts/pnr_report.py` prints one line a unit and fails on a missing or unreadable report, negative setup or hold slack at the slow (WC) or fast (BC) corner, a router DRC violation, an unrouted net and a failed equivalence proof |
 | `make equiv BUILD=b SYNTH_TOP=m` | Synthesis of one unit and a proof that its netlist (or `EQUIV_NETLIST=`, such as a routed netlist) equals its RTL |
 | `make equiv-units` | Every unit of a build (`BUILD=large` or `small`) synthesized and proved on its own, then the top against its units as black boxes |
 | `make gatelevel` | The small build's synthesized netlist on the simulator with the cell models, from an unknown start: control outputs known after reset, and frames of tracks bit-exact with the model (outside CI, about half an hour) |
