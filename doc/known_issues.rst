@@ -213,6 +213,31 @@ Weaknesses
    * - The trailer beat shares the status kind
      - TUSER has no kind left for the trailer, so it carries the status kind, and a receiver finds it as the
        frame packet's beat with TLAST.
+   * - The resolution test fits its roads and coefficients to the earlier geometry
+     - ``test_polar_resolution`` fits the refinement table to projected tracks, but its roads and fit
+       coefficients come from the generator's tables for the earlier geometry, in which the axial images follow
+       θ. Tables fitted to projected tracks were not tried, so the off figure may be larger than a detector
+       with such tables would see.
+   * - The refinement counters are not run to saturation
+     - POLAR_SEC and POLAR_DED are not counted up to their limit in any test, since that takes about 4 x 10^9
+       events. The saturation logic is the same as that of the other error counters.
+   * - No upset of a trailer beat held in the output FIFO
+     - The stress run's double-bit upsets of the output FIFO land on held status beats, which the model can
+       find. No test upsets a held trailer beat, because the model cannot tell which row holds it.
+   * - The every-mode tightest-frame test refines few segments
+     - ``test_polar::test_polar_latency_all_modes_worst`` turns on every mode, but its middle and outer
+       segments come from dead wires and its grouped frames carry few time beats, so only 78 segment views are
+       refined over 21 frames. The latency does not depend on the data, so this weakens only the data check.
+   * - The fitter's extreme operands are reached only by a probe
+     - The top-level tests take their fit coefficients from the model's tables, so the largest offsets and
+       coefficients may never meet in the fitter's carry-save products there. A Verilator probe of the
+       product code alone, run once and not kept, compared 2 million random and corner operands and every
+       offset from -8,192 to 8,191 against extreme coefficients with no mismatch, and the fitter's assertions
+       compare each product and sum with values formed directly from the operands in every simulation.
+   * - The large build's thinnest layout margins
+     - In the large build's unit layouts (``make pnr BUILD=large``) the noise filter meets hold at WC by 4.2 ps
+       on its input ports, although its repair aims 10 ps past zero, and the compactor meets setup at WC by
+       94.9 ps on a path from an input port. Both depend on the port budgets of the constraints.
    * - A frame that the output FIFO drops still marks its segments
      - The linker marks a frame's segments whatever becomes of its records, as the specification states, so
        when the output FIFO drops frame F-1 under backpressure a track that F finds again is a repeat and is
