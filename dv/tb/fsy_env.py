@@ -176,6 +176,49 @@ class Bench(pyuvm.uvm_component):
         self.on_cycle.remove(reader)
         return state["accepted"], state["data"]
 
+    def present_write_across_reset(self, address, value):
+        """Present a register write from the planned reset release until the block accepts it.
+
+        Return the state that the cycle hook fills in ("accepted" cycle and "response" as
+        (cycle, response)) and the hook, which the caller takes off on_cycle when done.
+        """
+        dut = self.dut
+        release = self.release_at
+        state = {"accepted": None, "response": None}
+
+        def writer(cycle):
+            if cycle == release:
+                dut.s_axil_awaddr_i.value = address
+                dut.s_axil_awprot_i.value = 0
+                dut.s_axil_awvalid_i.value = 1
+                dut.s_axil_wdata_i.value = value
+                dut.s_axil_wstrb_i.value = 0xF
+                dut.s_axil_wvalid_i.value = 1
+                dut.s_axil_bready_i.value = 1
+            elif state["accepted"] is not None and state["accepted"] == cycle - 1:
+                dut.s_axil_awvalid_i.value = 0
+                dut.s_axil_wvalid_i.value = 0
+            if cycle >= release and state["accepted"] is None and \
+                    int(dut.s_axil_awready_o.value) and int(dut.s_axil_wready_o.value):
+                state["accepted"] = cycle
+            elif state["accepted"] is not None and state["response"] is None and \
+                    int(dut.s_axil_bvalid_o.value):
+                state["response"] = (cycle, int(dut.s_axil_bresp_o.value))
+
+        self.on_cycle.append(writer)
+        return state, writer
+
+    async def write_across_reset(self, address, value, settle=10):
+        """Present a register write from the planned reset release until the block accepts it.
+
+        Return the accepting cycle and (response cycle, response), after `settle` cycles out of
+        reset.
+        """
+        state, writer = self.present_write_across_reset(address, value)
+        await self.wait_until(self.release_at + 2 + settle)
+        self.on_cycle.remove(writer)
+        return state["accepted"], state["response"]
+
     async def reset(self, cycles=4):
         out = self.plan_reset(self.cycle + 1, cycles)
         await self.wait_until(out)

@@ -1,20 +1,26 @@
 """Refinement tables, bin words and tracks of chosen codes for the polar-angle refinement tests."""
 
+import copy
+
 import numpy as np
 from cocotb.triggers import Timer
 
 from fsymodel import banks as MB
 from fsymodel import frame as F
+from fsymodel import output as O
 from fsymodel import params as P
 from fsymodel import polar as PL
 from fsymodel import records as R
 from fsymodel import scrub as SC
 from fsymodel import secded as SD
+from fsymodel import share as SH
+from fsymodel import stream as S
 
 import fsy_regs as RG
 import hierarchy as HY
 import share_ports as SP
 import track_stimulus as TS
+from frame_runs import FrameRun
 
 POLAR_CTRL = 0x05C
 POLAR_EN = 1 << 0
@@ -333,6 +339,26 @@ class SpreadTest(PolarTest):
         await self.load_bank(1, self.tables, self.words, self.BINS)
         await self.swap_with_frame()
         await self.polar_ctrl(True)
+
+    def reset_cycle_in_last_hits(self):
+        """A cycle in the second half of the last frame's hit beats that carries no output beat.
+
+        The bench reads the quiet outputs in the cycle in which rst_ni falls, so the reset must
+        not fall on an output beat.
+        """
+        build = self.build
+        frames, _ = S.run_lanes(self.run.lanes, build, None, copy.deepcopy(self.schedule),
+                                share=SH.ShareInput())
+        busy = {cycle for packet in O.run_output(frames)[0] for cycle in packet.cycles}
+        hit_cycles = [cycle for cycle, _ in self.run.lanes[0][-build.hit_beats - 1:-1]]
+        return next(cycle for cycle in hit_cycles[build.hit_beats // 2:] if cycle not in busy)
+
+    def restart_after_reset(self):
+        """Start a fresh frame run and model schedule for the block out of reset."""
+        self.run = FrameRun(self, int(self.rng.integers(0, 1 << 32)))
+        self.schedule = UpsetSchedule(MB.Schedule(self.build))
+        self.events = []
+        self.track = 0
 
     def closes(self):
         return [released.close for released in self.timing()]

@@ -9,7 +9,6 @@ import pyuvm
 from fsymodel import banks as MB
 from fsymodel import frame as F
 from fsymodel import lanes as LN
-from fsymodel import output as O
 from fsymodel import params as P
 from fsymodel import polar_table as PT
 from fsymodel import records as R
@@ -24,7 +23,6 @@ import polar_runs as PR
 import share_ports as SP
 import track_stimulus as TS
 from drift_stim import link_rows
-from frame_runs import FrameRun
 from fsy_env import OKAY
 from lane_stim import plane_entries
 from scoreboard import Scoreboard, split_packets
@@ -431,11 +429,7 @@ class test_polar_reset_in_traffic(PR.SpreadTest):
         # Plan the reset in the hit beats of the last frame, in a cycle without an output beat,
         # because the bench reads the quiet outputs in the cycle in which rst_ni falls
         numbers, _ = self.run.send([self.layout.hits] * self.BEFORE, start=bench.cycle + LEAD)
-        frames, _ = S.run_lanes(self.run.lanes, build, None, copy.deepcopy(self.schedule),
-                                share=SH.ShareInput())
-        busy = {cycle for packet in O.run_output(frames)[0] for cycle in packet.cycles}
-        hit_cycles = [cycle for cycle, _ in self.run.lanes[0][-build.hit_beats - 1:-1]]
-        reset_at = next(cycle for cycle in hit_cycles[build.hit_beats // 2:] if cycle not in busy)
+        reset_at = self.reset_cycle_in_last_hits()
         out = bench.plan_reset(reset_at, 5)
         self.logger.info(f"reset from cycle {reset_at} to {out - 2}, out of reset at {out}")
 
@@ -449,10 +443,7 @@ class test_polar_reset_in_traffic(PR.SpreadTest):
         self.bus.master.read_if.r_channel.clear()
 
         # Run a fresh block: EN clear first, then set with roads and coefficients only
-        self.run = FrameRun(self, int(self.rng.integers(0, 1 << 32)))
-        self.schedule = PR.UpsetSchedule(MB.Schedule(build))
-        self.events = []
-        self.track = 0
+        self.restart_after_reset()
         await self.wait_init()
         bins = [await self.read_bins(bank) for bank in range(2)]
         words = await self.read_words(1, self.reads[:4])

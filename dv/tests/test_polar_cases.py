@@ -1,13 +1,10 @@
 """Directed cases of the polar-angle refinement at the ports."""
 
-import copy
-
 import numpy as np
 import pyuvm
 
 from fsymodel import banks as MB
 from fsymodel import frame as F
-from fsymodel import output as O
 from fsymodel import params as P
 from fsymodel import polar as PL
 from fsymodel import records as R
@@ -1119,11 +1116,7 @@ class test_polar_swap_pending_at_reset(PR.SpreadTest):
         # Plan the reset in the hit beats of the last frame, in a cycle without an output beat
         numbers, _ = self.run.send([self.layout.hits] * self.BEFORE, start=bench.cycle + LEAD)
         closes = self.closes()[-self.BEFORE:]
-        frames, _ = S.run_lanes(self.run.lanes, build, None, copy.deepcopy(self.schedule),
-                                share=SH.ShareInput())
-        busy = {cycle for packet in O.run_output(frames)[0] for cycle in packet.cycles}
-        hit_cycles = [cycle for cycle, _ in self.run.lanes[0][-build.hit_beats - 1:-1]]
-        reset_at = next(cycle for cycle in hit_cycles[build.hit_beats // 2:] if cycle not in busy)
+        reset_at = self.reset_cycle_in_last_hits()
 
         # Swap after a close and see it pending
         await self.wait_after_close(closes[self.SWAP_AFTER - 1])
@@ -1142,10 +1135,7 @@ class test_polar_swap_pending_at_reset(PR.SpreadTest):
         self.bus.master.read_if.r_channel.clear()
 
         # Look at the banks after the initializer
-        self.run = FrameRun(self, int(self.rng.integers(0, 1 << 32)))
-        self.schedule = PR.UpsetSchedule(MB.Schedule(build))
-        self.events = []
-        self.track = 0
+        self.restart_after_reset()
         await self.wait_init()
         status = await self.bus.read_ok(self.regs.STATUS)
         bins = [await self.read_bins(bank) for bank in range(2)]
@@ -1347,30 +1337,8 @@ class test_polar_table_write_across_reset(PR.SpreadTest):
         which a STATUS poll saw INIT_DONE.
         """
         bench = self.bench
-        dut = bench.dut
         release = bench.release_at
-        state = {"accepted": None, "response": None}
-
-        def writer(cycle):
-            if cycle == release:
-                dut.s_axil_awaddr_i.value = address
-                dut.s_axil_awprot_i.value = 0
-                dut.s_axil_awvalid_i.value = 1
-                dut.s_axil_wdata_i.value = value
-                dut.s_axil_wstrb_i.value = 0xF
-                dut.s_axil_wvalid_i.value = 1
-                dut.s_axil_bready_i.value = 1
-            elif state["accepted"] is not None and state["accepted"] == cycle - 1:
-                dut.s_axil_awvalid_i.value = 0
-                dut.s_axil_wvalid_i.value = 0
-            if cycle >= release and state["accepted"] is None and \
-                    int(dut.s_axil_awready_o.value) and int(dut.s_axil_wready_o.value):
-                state["accepted"] = cycle
-            elif state["accepted"] is not None and state["response"] is None and \
-                    int(dut.s_axil_bvalid_o.value):
-                state["response"] = (cycle, int(dut.s_axil_bresp_o.value))
-
-        bench.on_cycle.append(writer)
+        state, writer = bench.present_write_across_reset(address, value)
         await bench.wait_until(release + 4)
         await self.wait_init()
         init_seen = bench.cycle

@@ -821,40 +821,6 @@ class test_window_reset_mid_traffic(WindowTest):
     BEFORE = 8
     AFTER = 5
 
-    async def write_across_reset(self, address, value, settle=10):
-        """Present a write from the planned reset release until the block answers it.
-
-        Return the accepting cycle and (response cycle, response).
-        """
-        bench = self.bench
-        dut = bench.dut
-        release = bench.release_at
-        state = {"accepted": None, "response": None}
-
-        def writer(cycle):
-            if cycle == release:
-                dut.s_axil_awaddr_i.value = address
-                dut.s_axil_awprot_i.value = 0
-                dut.s_axil_awvalid_i.value = 1
-                dut.s_axil_wdata_i.value = value
-                dut.s_axil_wstrb_i.value = 0xF
-                dut.s_axil_wvalid_i.value = 1
-                dut.s_axil_bready_i.value = 1
-            elif state["accepted"] is not None and state["accepted"] == cycle - 1:
-                dut.s_axil_awvalid_i.value = 0
-                dut.s_axil_wvalid_i.value = 0
-            if cycle >= release and state["accepted"] is None and \
-                    int(dut.s_axil_awready_o.value) and int(dut.s_axil_wready_o.value):
-                state["accepted"] = cycle
-            elif state["accepted"] is not None and state["response"] is None and \
-                    int(dut.s_axil_bvalid_o.value):
-                state["response"] = (cycle, int(dut.s_axil_bresp_o.value))
-
-        bench.on_cycle.append(writer)
-        await bench.wait_until(release + 2 + settle)
-        bench.on_cycle.remove(writer)
-        return state["accepted"], state["response"]
-
     async def body(self):
         self.start_window()
         bench = self.bench
@@ -889,7 +855,7 @@ class test_window_reset_mid_traffic(WindowTest):
         after_planes = [TS.region_tracks(self.rng, build, (2, 2, 2)) for _ in range(self.AFTER + 1)]
         after, last = self.run.send(after_planes, start=out, edit=all_crc)
 
-        accepted, response = await self.write_across_reset(WINDOW_CTRL, WINDOW_ON)
+        accepted, response = await bench.write_across_reset(WINDOW_CTRL, WINDOW_ON)
         self.logger.info(f"WINDOW_CTRL write presented in reset accepted in cycle {accepted}, "
                          f"response {response}")
         await bench.wait_cycles(2)
