@@ -141,6 +141,14 @@ document counts rising edges.
      - in
      -
      - Segment-sharing receive ports
+   * - ``calo_valid_i``
+     - in
+     - 1
+     - Cluster lane beat valid, no backpressure (see Calorimeter cluster matching)
+   * - ``calo_data_i``
+     - in
+     - 64
+     - Cluster lane beat data
 
 Reset
 -----
@@ -149,12 +157,13 @@ Reset
 reset on the second rising edge after ``rst_ni`` rises. While the block is in reset, including those two
 cycles, ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``, ``s_axil_bvalid_o``,
 ``s_axil_rvalid_o``, ``m_axis_tvalid_o``, ``irq_o`` and the share send ports' valid are low, and lane
-beats and share beats are ignored. A request that is
+beats, cluster beats and share beats are ignored. A request that is
 already presented when the block leaves reset is accepted in the first cycle after.
 
 A reset clears every register to its reset value and every counter to zero, empties the output FIFO and the
-error log, returns every lane receiver to hunting, forgets the expected frame number, empties the share packet
-buffers and forgets their past deadlines, forgets the kept frame and the used marks, restores the default
+error log, returns every lane receiver and the cluster receiver to hunting, forgets the expected frame number, empties
+the share packet buffers and the cluster buffers and forgets their past deadlines, clears the cluster
+registers, zeroes both prediction tables, forgets the kept frame and the used marks, restores the default
 shift table in both banks, clears both mask banks, sets both road banks to absolute window mode, zeroes both refinement bin words, makes bank 0 active for tables and masks, disarms the spy
 buffer, and starts the memory initializer. Frames in flight are lost without records. The initializer writes
 zero data with valid check bits to every row of the road, coefficient and refinement table stores (both
@@ -1099,6 +1108,191 @@ frame's trailer beat. Both reach the frame's summary (bits 15 and 16), and throu
 spy trigger and interrupt causes 4 and 5. ``coef_ded`` in the status record stays the coefficient store's
 own flag.
 
+Calorimeter cluster matching
+----------------------------
+
+The calorimeter trigger sends the clusters of each sector frame on a seventh lane, the cluster lane. Every
+fitted track of a frame is compared with the clusters of the same frame, and the frame packet reports, for each
+track, whether a cluster lies in the track's window at the calorimeter face and which one. With
+``CALO_CTRL.EN`` at its reset value every record is what it is without this feature, apart from the match
+beat (see Match beat), which is then zero.
+
+Cluster lane
+~~~~~~~~~~~~
+
+The cluster lane is a 64-bit input, ``calo_valid_i`` and ``calo_data_i``, with valid and no backpressure. Its
+frames have the hit lanes' format (see Lane frame format) with lane id 6 and 16 cluster beats in place of the
+hit beats, so a cluster frame is 18 beats long. It has no time beats, whatever ``DRIFT_CTRL.TIME_EN`` holds,
+and the header's flag bits 39:32 are carried in the CRC and otherwise ignored. The trailer's CRC-32 covers the
+header and the 16 cluster beats, computed as for a hit lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cluster beat bits
+     - Field
+   * - 63
+     - Valid
+   * - 62:48
+     - Carried in the CRC, otherwise ignored
+   * - 47:32
+     - Energy, unsigned
+   * - 31:16
+     - Azimuth code at the calorimeter face, signed, in the units of the track's azimuth code
+   * - 15:0
+     - Polar code at the calorimeter face, signed, in the units of the track's polar code
+
+The cluster index is the beat's place in the frame, 0 to 15.
+
+The cluster receiver follows the hit lanes' rules (see Lane receiver): the states HUNT, RECEIVE and IDLE, a
+good header with the header marker and lane id 6, the time-out of ``LANE_TIMEOUT`` cycles, the sequence check
+and the cadence check of 26 cycles. It has its own lane counters (see Counters). The overrun rule does not
+apply, because every good completion is handled at once (below). A frame is *bad* when the receiver completes
+it with a CRC error (decided in the cycle its trailer is sampled), when it sees a framing error in IDLE
+(decided in the cycle of that beat) or when it times out in RECEIVE (decided in the last cycle of the
+time-out). A good completion *arrives* in the cycle its trailer is sampled.
+
+The cluster lane plays no part in the aligner's windows. Nothing it does moves a hit frame's close, release
+or latency.
+
+Input contract
+~~~~~~~~~~~~~~
+
+The cluster frame of sector frame F should complete no earlier than 32 cycles before F's ``t_anchor`` and no
+later than ``t_anchor``, so that the last input beat of a frame is a hit lane's and the latency keeps its
+meaning. A cluster frame that completes later but no later than F's cluster deadline is still used, outside
+the contract. Cluster trailers must be at least 26 cycles apart, like a hit lane's.
+
+Cluster buffers and the deadline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Good cluster frames wait in four buffers, each with its 32-bit frame number. Frame numbers are matched by
+equality only, never by order, because the sector number may restart.
+
+Each released frame F has a *cluster deadline*, the cycle of its halo deadline ``t_send + K`` (see
+Receiving). For a frame that waits for no earlier release this is ``t_anchor + 53`` in the large build and
+``t_anchor + 45`` in the small build, and a frame released w cycles later has its deadline w cycles later.
+The deadline exists with ``SHARE_CTRL`` and ``CALO_CTRL`` at any value. At F's deadline the cluster frame
+numbered F, if one arrived no later than the deadline, is copied into F's *cluster register* and its buffer,
+if it was stored, is freed. A cluster frame that is not used at the deadline of F, and that arrived no later
+than the deadline of the frame released three frames before F, is freed at F's deadline. A frame for a
+number that this block never releases therefore holds a buffer up to the fourth deadline after its arrival.
+The buffers act in the same way whatever ``CALO_CTRL`` holds.
+
+A good cluster frame is handled in the cycle it arrives, together with a deadline of the same cycle:
+
+1. It is *late* when its number equals the number of one of the last two frames whose deadlines lie before
+   its arrival. It is discarded and counted in ``CALO_LATE``.
+2. Otherwise, when a deadline in its cycle is that of the frame it is numbered for, the deadline uses it at
+   once. It is stored nowhere and evicts nothing. A stored frame with the same number is freed at that
+   deadline.
+3. Otherwise, when a buffer holds a frame with the same number, the new frame replaces it.
+4. Otherwise, when a buffer is free, the new frame takes it.
+5. Otherwise all four buffers are full. When a deadline in the same cycle uses one of the stored frames, the
+   new frame takes that frame's buffer, and the deadline still uses the frame that the buffer held. When no
+   deadline falls in the cycle, or its deadline uses no stored frame, the new frame replaces the frame that
+   arrived earliest.
+
+``CALO_REPLACED`` counts the replacements of rules 3 and 5, one for each stored frame overwritten, including
+one that the same cycle's deadline would free. Taking the buffer of the frame that a deadline uses is not a
+replacement. A frame for F that arrives after F's deadline is late, with no cycle left open. A bad frame is
+stored nowhere.
+
+Clusters of a frame
+~~~~~~~~~~~~~~~~~~~
+
+The cluster register of F holds, from F's deadline until F has left the matching, the 16 clusters of the
+copied frame and F's cluster state. The clusters are *present* when a cluster frame was copied. Otherwise
+they are absent and every cluster of the register is invalid. The cause of absent clusters is judged at the
+deadline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cluster frame at F's deadline
+     - Present
+     - Cause
+   * - Copied
+     - yes
+     - none (0)
+   * - None, and the receiver decided a bad frame after the previous frame's deadline and no later than F's
+       (after reset, since the reset)
+     - no
+     - bad (2)
+   * - None, otherwise
+     - no
+     - missing (1)
+
+Late, replaced and out-of-sequence cluster frames are counted only. They give no cause to any frame.
+
+A cluster *qualifies* for F when it is valid and its energy is at least ``E_MIN`` of F's snapshot. The
+comparison is made with F's own snapshot, whenever the cluster frame arrived, so a write of ``E_MIN`` between
+the arrival and F's close applies to F.
+
+Prediction table
+~~~~~~~~~~~~~~~~
+
+Each table bank holds a prediction table of 32 entries. Entry ``e = 16 c + b`` serves charge c (0 for a
+momentum code of zero or more, 1 for a negative one) and momentum bin b. An entry holds four 16-bit fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Kind
+   * - ``Op``, polar offset
+     - signed
+   * - ``Oa``, azimuth offset
+     - signed
+   * - ``Hp``, polar half-window
+     - unsigned
+   * - ``Ha``, azimuth half-window
+     - unsigned
+
+The table is reached through its window (see Windows) and belongs to the table bank pair with the roads,
+coefficients and refinement table, so ``CTRL.TABLE_SWAP`` swaps it with them. It is held in registers
+without check bits and is not scrubbed. A reset zeroes both banks. An entry that is all zero has a window of
+only the track's own codes, so a cluster matches only at exactly the track's polar and azimuth codes.
+
+Matching
+~~~~~~~~
+
+``CALO_CTRL`` holds the enable ``EN``, the energy minimum ``E_MIN`` and the momentum shift ``MOM_SHIFT``, all
+datapath fields taken by each frame like the other datapath registers (see Sector frame assembly). A frame
+with ``EN`` set in its snapshot matches each of its tracks, after the polar-angle refinement, with the
+prediction table of its table bank and its own cluster register. For a track with momentum code ``m``, polar
+code ``p`` and azimuth code ``a`` (signed 16-bit, ``p`` as refined), all arithmetic exact:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Charge ``c``
+     - 1 when ``m < 0``, else 0
+   * - Momentum bin ``b``
+     - ``min(15, |m| >> MOM_SHIFT)``, with ``|m|`` taken in 17 bits (``|-32768| = 32768``)
+   * - Entry
+     - ``16 c + b`` of the frame's bank
+   * - Prediction ``Pp``, ``Pa``
+     - ``p + Op`` and ``a + Oa``, 17-bit signed, not saturated
+   * - ``dp_i``, ``da_i`` of cluster i
+     - ``cp_i - Pp`` and ``ca_i - Pa``, 18-bit signed, with the cluster's polar and azimuth codes
+   * - In window
+     - cluster i qualifies, ``|dp_i| <= Hp`` and ``|da_i| <= Ha``
+   * - Distance ``d_i``
+     - ``|dp_i| + |da_i|``
+   * - Match
+     - the in-window cluster with the smallest ``d_i``, the lowest index on a tie
+
+A track has no match when no cluster is in its window, when the frame's clusters are absent, when the track
+has ``coef_error`` set (a coefficient or refinement table double-bit error) or when the frame's ``EN`` is
+clear. Several tracks may match one cluster. Each matched track is counted in ``TRACKS_MATCHED``.
+
+A track's record is not changed by the matching. The match goes into the frame's match beat and trailer.
+
+With tracking off, a frame with ``EN`` set still gives its cluster state in the trailer, and has no match.
+
 Output records
 --------------
 
@@ -1130,12 +1324,13 @@ steady while TVALID is high and TREADY is low.
    * - Packet
      - Beats
    * - Frame
-     - Status beat 0, status beat 1, one track beat per track, then the trailer beat: 3 + n beats for n
-       tracks, at most 19
+     - Status beat 0, status beat 1, one track beat per track, the match beat, then the trailer beat:
+       4 + n beats for n tracks, at most 20
    * - Gap
      - One gap beat
 
-The trailer beat has kind 0 like the status beats and is the frame packet's only beat with TLAST.
+The match beat and the trailer beat have kind 0 like the status beats. The trailer is the frame packet's only
+beat with TLAST.
 
 Status beat 0
 ~~~~~~~~~~~~~
@@ -1234,10 +1429,32 @@ The trailer carries what the frame learns after its status beats have been forme
      - ``POLAR_CTRL.EN`` of the frame's snapshot
    * - 1
      - ``polar_ded``: a track of the frame read a refinement table word with a double-bit error
-   * - 63:2
+   * - 2
+     - ``CALO_CTRL.EN`` of the frame's snapshot
+   * - 3
+     - Clusters present (see Clusters of a frame)
+   * - 5:4
+     - Cause of absent clusters: 0 none, 1 missing, 2 bad
+   * - 10:6
+     - Number of qualifying clusters, 0 to 16
+   * - 15:11
+     - Zero
+   * - 31:16
+     - Matched mask, bit 16+t set when track t has a match
+   * - 63:32
      - Zero
 
-With tracking off the trailer still gives bit 0, and bit 1 is zero.
+Bits 63:3 are zero when ``CALO_CTRL.EN`` of the snapshot is clear, so bits 63:2 are then zero, whatever the
+cluster lane delivered. With tracking off the trailer still gives bits 0 and 2 to 10, and bit 1 and the
+matched mask are zero.
+
+Match beat
+~~~~~~~~~~
+
+The match beat comes after the last track beat, or after status beat 1 when the frame has no track. Bits
+4t+3 to 4t hold the index of track t's matched cluster. They are zero for a track without a match and for
+the places from n up, so the match beat is zero when ``CALO_CTRL.EN`` of the snapshot is clear. The matched
+mask in the trailer tells a match of cluster 0 from no match.
 
 Gap beat
 ~~~~~~~~
@@ -1248,9 +1465,9 @@ to last modulo 2^32.
 Latency
 ~~~~~~~
 
-The last beat of a frame packet, its trailer, is transferred exactly ``L = 156`` cycles after ``t_anchor``, at
-any track count, with segment sharing, two-frame mode, drift-time refinement and polar-angle refinement each on
-or off, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
+The last beat of a frame packet, its trailer, is transferred exactly ``L = 157`` cycles after ``t_anchor``, at
+any track count, with segment sharing, two-frame mode, drift-time refinement, polar-angle refinement and
+cluster matching each on or off, and whenever the cluster frame arrives, provided ``m_axis_tready_i`` has been high and no older beat is waiting in the output FIFO. The
 frame's own input-loss gap record, one beat just ahead of the status beat, does not count as older. When all
 lanes complete within the window, ``t_anchor`` is the last input beat of the frame, so the latency from the
 last input beat to the last output beat is L for every frame.
@@ -1277,7 +1494,7 @@ earlier for its input-loss gap record). A frame packet counts from its entry unt
 beat is transferred, so a packet whose last beat is transferred in the cycle another enters still counts.
 With TREADY held low exactly 64 frame packets are kept and the 65th frame is dropped. A frame
 packet that finds 64 packets in the FIFO is dropped whole. Gap records take no frame slot. The FIFO has room
-for 128 gap records besides 64 frame packets of the largest size (19 beats).
+for 128 gap records besides 64 frame packets of the largest size (20 beats), 1,408 beats in all.
 
 Dropped frames form *drop runs*. A run covers consecutive frame numbers only. It is closed when a frame
 arrives whose number does not continue it, when a frame packet is accepted, or when a frame packet leaves the
@@ -1351,7 +1568,7 @@ Register map
      - RO
      - 0
      - 0 INIT_DONE, 1 TABLE_SWAP_PENDING, 2 MASK_SWAP_PENDING, 3 TABLE_BANK, 4 MASK_BANK, 5 SPY_ARMED,
-       6 SPY_FROZEN, 13:8 lanes locked, 22:16 frame packets in the output FIFO
+       6 SPY_FROZEN, 13:8 lanes locked, 14 cluster lane locked, 22:16 frame packets in the output FIFO
    * - 0x014
      - SL_MIN
      - RW
@@ -1401,7 +1618,7 @@ Register map
      - SPY_TRIGGER
      - RW
      - 0
-     - 16:0 frame summary bits that freeze an armed spy buffer
+     - 18:0 frame summary bits that freeze an armed spy buffer
    * - 0x03C
      - SPY_FRAME
      - RO
@@ -1421,7 +1638,7 @@ Register map
      - LOG_HEAD1
      - RO
      - 0
-     - Oldest entry, 31 valid, 30:28 kind, 16:0 summary
+     - Oldest entry, 31 valid, 30:28 kind, 18:0 summary
    * - 0x04C
      - LOG_POP
      - WO
@@ -1451,11 +1668,17 @@ Register map
      - 0
      - 0 EN, polar-angle refinement (see Polar-angle refinement). Datapath bit, taken by each frame at its
        release
+   * - 0x060
+     - CALO_CTRL
+     - RW
+     - 0
+     - 0 EN, cluster matching. 7:4 MOM_SHIFT, 0 to 15. 31:16 E_MIN (see Matching). Datapath fields, taken
+       by each frame at its release
    * - 0x100
      - Lane counters
      - RO
      - 0
-     - Lane l, counter k at 0x100 + 0x20 l + 4 k
+     - Lane l, counter k at 0x100 + 0x20 l + 4 k, the cluster lane as lane 6
    * - 0x200
      - Sector counters
      - RO
@@ -1561,6 +1784,27 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
      -
      - 24, 25
      - POLAR_SEC, POLAR_DED (refinement table words read by tracks, per word read)
+   * -
+     -
+     - 26
+     - CALO_ABSENT (frames with ``CALO_CTRL.EN`` in their snapshot whose clusters were absent, counted at
+       the deadline)
+   * -
+     -
+     - 27
+     - CALO_LATE (good cluster frames discarded as late)
+   * -
+     -
+     - 28
+     - CALO_REPLACED (stored cluster frames overwritten, see Cluster buffers and the deadline)
+   * -
+     -
+     - 29
+     - TRACKS_MATCHED (tracks with a match, counted by the matching whether or not the packet is kept)
+
+The cluster lane's counters 0 to 3 count as a hit lane's, and its counters 4 to 7 read zero. A cluster frame
+that is late, replaced or out of sequence is counted in CALO_LATE, CALO_REPLACED or the lane's sequence errors
+only. These counters count with the feature off as well.
 
 Each receive port has five share counters.
 
@@ -1628,6 +1872,9 @@ Each released frame has a summary word, used by the error log and the spy trigge
      - Cause of the upper halo, coded the same way
    * - 15, 16
      - Refinement table single-bit, double-bit error read by the frame
+   * - 18:17
+     - Cause of absent clusters when ``CALO_CTRL.EN`` of the frame's snapshot is set: 0 none, 1 missing,
+       2 bad. Zero when the bit is clear
 
 The summary is formed when the frame's trailer beat enters the FIFO, because the refinement of the frame's
 last tracks ends after its status beats have entered. The log holds 32 entries, oldest first. A frame whose
@@ -1683,6 +1930,9 @@ the event happens. Writing 1 clears a bit, and an event in the same cycle wins, 
    * - 11
      - Halo not complete on an enabled edge (a frame summary with a halo cause), set with the frame's other
        summary causes
+   * - 12
+     - Clusters absent with cluster matching enabled (a frame summary with a cluster cause), set with the
+       frame's other summary causes
 
 Register write against a hardware update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1730,6 +1980,10 @@ Windows
    * - Refinement bin words
      - 0x62000 + 0x10 bank + 4 j, j below 2
      - Word 0: ``Bp`` in bits 15:0, ``Ba`` in bits 31:16. Word 1: ``sp`` in bits 3:0, ``sa`` in bits 7:4
+   * - Prediction table
+     - 0x63000 + 0x100 bank + 8 entry + 4 j, entry below 32, j below 2
+     - Word 0: ``Op`` in bits 15:0, ``Oa`` in bits 31:16. Word 1: ``Hp`` in bits 15:0, ``Ha`` in bits 31:16
+       (see Prediction table)
    * - Spy hits
      - 0x80000 + 0x40 row + 8 lane + 4 half, row below HB
      - Half 0 bits 31:0, half 1 bits 63:32 of the captured hit beat
@@ -1749,6 +2003,10 @@ Windows
      - 0x85000 + 0x10 edge + 4 j, j below 4
      - Words 0 to 2 the band vector of the halo, bits 32j+31 to 32j, as received (zero when the packet was
        not present). Word 3: bit 0 present, bit 1 complete, bits 3:2 cause
+   * - Spy clusters
+     - 0x86000 + 8 cluster + 4 half, cluster below 16, and 0x86080
+     - The cluster register's cluster beat, half 0 bits 31:0, half 1 bits 63:32 with bits 62:48 zero (all
+       zero when the clusters were absent). Word 0x86080: bit 0 present
 
 Road entry: bit 0 valid, 7:1 middle low position, 10:8 middle length minus 1, 17:11 outer low position,
 20:18 outer length minus 1, 30:21 class, 31 zero.
@@ -1759,16 +2017,16 @@ coefficients, 14 azimuth base, 15 to 20 azimuth coefficients.
 Banks and swaps
 ~~~~~~~~~~~~~~~
 
-Roads, their window modes, coefficients, the refinement table and its bin words form one table bank pair and
-swap together. Masks, shift tables, nominal crossings and
+Roads, their window modes, coefficients, the refinement table and its bin words, and the prediction table
+form one table bank pair and swap together. Masks, shift tables, nominal crossings and
 distance tables form the other pair. Each pair has an active bank, which new frames use, and a shadow bank, which you write.
 
 Writing ``CTRL.TABLE_SWAP`` (or ``MASK_SWAP``) makes the swap pending. The shadow bank becomes active for
 the first frame that the swap reaches by the rule for register writes (Sector frame assembly), and that frame
 and all later ones use it. Frames released before keep their bank to the end.
-The swap completes, and the pending bit clears, when the last frame on the old bank has left the polar-angle
-refinement (tables) or the drift-time refinement (masks), which every frame passes through also with
-``POLAR_CTRL.EN`` or ``REFINE_EN`` clear. A table write that waited for the swap therefore never reaches a
+The swap completes, and the pending bit clears, when the last frame on the old bank has left the cluster
+matching (tables) or the drift-time refinement (masks), which every frame passes through also with
+``CALO_CTRL.EN``, ``POLAR_CTRL.EN`` or ``REFINE_EN`` clear. A table write that waited for the swap therefore never reaches a
 track of a frame on the old bank. Without a release the swap stays pending.
 
 A table write to the active bank, or to either bank of a pair while its swap is pending, gets SLVERR and has
@@ -1819,7 +2077,7 @@ Spy buffer
 
 Writing ``CTRL.SPY_ARM`` arms the spy buffer and unfreezes it. While armed it captures every released frame:
 the hit planes that the masks saw (the raw hits after zero-fill, or the union), the entry lists, the superlayer segment bitmaps, the
-kept region lists, the two halos and the status beats. A halo's band vector is captured when the edge is
+kept region lists, the two halos, the cluster register and the status beats. A halo's band vector is captured when the edge is
 present, also when the packet was degraded. The capture of the first frame whose summary has a bit set in SPY_TRIGGER, or of the
 first frame that ``CTRL.SPY_REQUEST`` reaches, is frozen. ``SPY_REQUEST`` also arms the buffer when it is
 not armed. Both commands and SPY_TRIGGER reach frames by the rule for register writes (Sector frame
@@ -1907,3 +2165,12 @@ Error cases
      - Halo not present, MISSING counted, cause bad or missing in the summary, interrupt cause 11.
    * - Packet whose lane-OK bits are not all set
      - Halo used, not complete, cause degraded, interrupt cause 11.
+   * - Cluster frame with a CRC error, a framing error or a time-out in RECEIVE
+     - Lane counter counted, receiver hunts. A frame whose deadline finds no cluster frame after it gets
+       cause bad.
+   * - Good cluster frame for one of the last two frames whose cluster deadline passed
+     - Discarded, CALO_LATE counted.
+   * - Good cluster frame with all four buffers full, or with the number of a stored frame
+     - Replaces the earliest arrival (or the frame with that number), CALO_REPLACED counted.
+   * - No cluster frame at the deadline of a frame with ``CALO_CTRL.EN`` set
+     - Clusters absent, no match, CALO_ABSENT counted, summary cause missing or bad, interrupt cause 12.

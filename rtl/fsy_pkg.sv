@@ -112,6 +112,25 @@ package fsy_pkg;
   // Cycles from a fitted track, or the fitter's done, to the refined track or the refinement's done
   localparam int unsigned POLAR_DELAY = 6;
 
+  // Calorimeter cluster lane and matching
+  localparam logic [7:0] CALO_LANE_ID = 8'd6;
+  localparam int unsigned CLUSTERS = 16;
+  localparam int unsigned CLUSTER_INDEX_W = 4;
+  localparam int unsigned CLUSTER_COUNT_W = 5;
+  localparam int unsigned ENERGY_W = 16;
+  localparam int unsigned CALO_FRAME_BEATS = CLUSTERS + 2;
+  localparam int unsigned CALO_BUFFERS = 4;
+  localparam int unsigned MOMENTUM_BINS = 16;
+  localparam int unsigned MOM_SHIFT_W = 4;
+  localparam int unsigned PREDICT_ENTRIES = 2 * MOMENTUM_BINS;
+  localparam int unsigned PREDICT_ENTRY_W = 5;
+
+  // Cycles from a refined track, or the refinement's done, to its match or the matching's done. The
+  // refinement and the matching together may take the cycles that the tightest frame leaves between
+  // the fitter's done and its match beat.
+  localparam int unsigned CALO_DELAY = 10;
+  localparam int unsigned MATCH_BUDGET = 20;
+
   // Cycle timestamps
   localparam int unsigned TIME_W = 16;
 
@@ -124,15 +143,16 @@ package fsy_pkg;
   localparam int unsigned TIMEOUT_MAX = 40;
 
   // Latency from the anchor trailer beat to the last output beat
-  localparam int unsigned LATENCY = 156;
+  localparam int unsigned LATENCY = 157;
   localparam int unsigned RELEASE_RESERVE = 40;
 
   // Output FIFO
   localparam int unsigned FIFO_FRAMES = 64;
   localparam int unsigned FIFO_GAP_RECORDS = 2 * FIFO_FRAMES;
   localparam int unsigned STATUS_BEATS = 2;
+  localparam int unsigned MATCH_BEATS = 1;
   localparam int unsigned TRAILER_BEATS = 1;
-  localparam int unsigned MAX_PACKET_BEATS = STATUS_BEATS + TRACK_CAP + TRAILER_BEATS;
+  localparam int unsigned MAX_PACKET_BEATS = STATUS_BEATS + TRACK_CAP + MATCH_BEATS + TRAILER_BEATS;
 
   // Store places of one frame: a full packet and two gap records
   localparam int unsigned FIFO_BEATS_PER_SLOT = MAX_PACKET_BEATS + FIFO_GAP_RECORDS / FIFO_FRAMES;
@@ -194,6 +214,13 @@ package fsy_pkg;
     logic [TOL_W-1:0] pos_tol;
     logic two_frame;
   } window_cfg_t;
+
+  // Cluster matching control, snapshotted per frame at release beside cfg_t
+  typedef struct packed {
+    logic [ENERGY_W-1:0] e_min;
+    logic [MOM_SHIFT_W-1:0] mom_shift;
+    logic enable;
+  } calo_cfg_t;
 
   // Datapath registers, snapshotted per frame at release
   typedef struct packed {
@@ -433,6 +460,51 @@ package fsy_pkg;
     logic polar_sec;
   } polar_flags_t;
 
+  // Cluster beat
+  typedef struct packed {
+    logic valid;
+    logic [ENERGY_W-1:0] energy;
+    logic [CODE_W-1:0] azimuth;
+    logic [CODE_W-1:0] polar;
+  } cluster_t;
+
+  typedef cluster_t [CLUSTERS-1:0] cluster_list_t;
+
+  // Cause of a frame's absent clusters
+  typedef enum logic [1:0] {
+    CALO_NONE = 2'd0,
+    CALO_MISSING = 2'd1,
+    CALO_BAD = 2'd2
+  } calo_cause_e;
+
+  // Clusters of one frame at its cluster deadline, qualified under the frame's E_MIN
+  typedef struct packed {
+    calo_cfg_t cfg;
+    logic present;
+    calo_cause_e cause;
+    logic [CLUSTER_COUNT_W-1:0] count;
+    logic [CLUSTERS-1:0] qualify;
+    cluster_list_t clusters;
+  } calo_frame_t;
+
+  // Prediction table entry, bus word 0 in bits 31:0 and word 1 in bits 63:32
+  typedef struct packed {
+    logic [CODE_W-1:0] azimuth_window;
+    logic [CODE_W-1:0] polar_window;
+    logic [CODE_W-1:0] azimuth_offset;
+    logic [CODE_W-1:0] polar_offset;
+  } predict_t;
+
+  // Matching result of one frame
+  typedef struct packed {
+    logic enable;
+    logic present;
+    calo_cause_e cause;
+    logic [CLUSTER_COUNT_W-1:0] count;
+    logic [TRACK_CAP-1:0] matched;
+    logic [TRACK_CAP-1:0][CLUSTER_INDEX_W-1:0] index;
+  } calo_result_t;
+
   // Output beat
   typedef struct packed {
     logic last;
@@ -470,10 +542,19 @@ package fsy_pkg;
 
   // Frame trailer, the last beat of a frame packet
   typedef struct packed {
-    logic [BEAT_BITS-3:0] reserved;
+    logic [31:0] reserved_high;
+    logic [TRACK_CAP-1:0] matched;
+    logic [4:0] reserved_low;
+    logic [CLUSTER_COUNT_W-1:0] calo_count;
+    calo_cause_e calo_cause;
+    logic calo_present;
+    logic calo_on;
     logic polar_ded;
     logic polar_on;
   } trailer_t;
+
+  // Match beat, track t's cluster index in bits 4t+3:4t
+  typedef logic [TRACK_CAP-1:0][CLUSTER_INDEX_W-1:0] match_beat_t;
 
   typedef track_t track_record_t;
 
@@ -504,7 +585,8 @@ package fsy_pkg;
     CFG_ROAD  = 3'd2,
     CFG_COEF  = 3'd3,
     CFG_SPY   = 3'd4,
-    CFG_POLAR = 3'd5
+    CFG_POLAR = 3'd5,
+    CFG_CALO  = 3'd6
   } cfg_target_e;
 
   typedef struct packed {
@@ -576,12 +658,21 @@ package fsy_pkg;
     logic polar_sec;
     logic polar_ded;
     share_events_t [EDGES-1:0] share;
+    logic calo_crc;
+    logic calo_timeout;
+    logic calo_seq;
+    logic calo_cadence;
+    logic calo_absent;
+    logic calo_late;
+    logic calo_replaced;
+    logic track_matched;
   } count_events_t;
 
   // Frame summary bits
-  localparam int unsigned SUMMARY_W = 17;
+  localparam int unsigned SUMMARY_W = 19;
 
   typedef struct packed {
+    calo_cause_e calo;
     logic polar_ded;
     logic polar_sec;
     halo_cause_e [EDGES-1:0] halo;
