@@ -52,6 +52,11 @@ module fsy_record_fmt
     input frame_ctl_t                           polar_ctl_i,
     input polar_flags_t                         polar_flags_i,
 
+    // Cluster matching
+    input logic         calo_done_i,
+    input frame_ctl_t   calo_ctl_i,
+    input calo_result_t calo_result_i,
+
     // Output FIFO
     output logic  beat_valid_o,
     output beat_t beat_o,
@@ -73,11 +78,35 @@ module fsy_record_fmt
   localparam int unsigned LAUNCH_DELAY = 2;
   localparam int unsigned LAUNCH_OFFSET = LATENCY - STAMP_OFFSET - FIFO_DELAY - LAUNCH_DELAY + 1;
 
-  // The refinement gives each track and its done POLAR_DELAY cycles after the fitter. Beat i of a
-  // packet is formed i + 1 cycles after the launch, and the last track can come with the fitter's
-  // done, so a launch no earlier than POLAR_DELAY + POLAR_LEAD - total cycles after that done has
-  // every refined track written before its beat and the refinement's done before the trailer.
-  localparam int unsigned POLAR_LEAD = 2;
+  // A packet ends with the match beat and the trailer
+  localparam int unsigned TAIL_BEATS = MATCH_BEATS + TRAILER_BEATS;
+
+  // The refinement gives each track and its done POLAR_DELAY cycles after the fitter, and the
+  // matching gives its done CALO_DELAY cycles after the refinement's. Beat i of a packet is formed
+  // i + 1 cycles after the launch, a result is readable in the cycle after its strobe, and the last
+  // track can come with the fitter's done. A launch no earlier than RESULT_LEAD - total cycles after
+  // that done therefore has every refined track written before its beat and the matching's done
+  // before the match beat. The matching's bound is the later one, so it also covers the refinement.
+  localparam int unsigned POLAR_LEAD = POLAR_DELAY + 1 + TAIL_BEATS;
+  localparam int unsigned CALO_LEAD = POLAR_DELAY + CALO_DELAY + 1 + TRAILER_BEATS;
+  localparam int unsigned RESULT_LEAD = CALO_LEAD > POLAR_LEAD ? CALO_LEAD : POLAR_LEAD;
+
+  // The tightest frame on time (16 tracks and an input-loss gap record, 21 beats, released 40
+  // cycles after its anchor) has its fitter's done 129 cycles after the anchor stamp and launches at
+  // LAUNCH_OFFSET - 21 = 131, while its bound is 129 + RESULT_LEAD - 21 = 126. The match beat of
+  // every frame on time is formed LAUNCH_OFFSET - 1 = 151 cycles after the stamp, so the matching's
+  // done may come up to 150, and POLAR_DELAY + CALO_DELAY may be up to 21, without holding back a
+  // launch. MATCH_BUDGET keeps one cycle of that in hand.
+  localparam int unsigned TIGHT_FIT_DONE = 129;
+  localparam int unsigned MATCH_BEAT_OFFSET = LAUNCH_OFFSET - TRAILER_BEATS;
+
+  if (POLAR_DELAY + CALO_DELAY > MATCH_BUDGET) begin : g_match_budget
+    $error("POLAR_DELAY + CALO_DELAY exceeds MATCH_BUDGET");
+  end
+
+  if (TIGHT_FIT_DONE + MATCH_BUDGET + 1 > MATCH_BEAT_OFFSET) begin : g_match_schedule
+    $error("MATCH_BUDGET does not fit the tightest frame's schedule");
+  end
 
   localparam int unsigned TRACK_COUNT_W = 5;
   localparam int unsigned INDEX_W = 5;
@@ -104,11 +133,13 @@ module fsy_record_fmt
   logic [SLOTS-1:0] ready_q;
   logic [SLOTS-1:0] halo_seen_q;
   logic [SLOTS-1:0][TIME_W-1:0] launch_q;
-  logic [SLOTS-1:0][TIME_W-1:0] polar_time_q;
+  logic [SLOTS-1:0][TIME_W-1:0] result_time_q;
   track_t [SLOTS-1:0][TRACK_CAP-1:0] tracks_q;
   polar_flags_t [SLOTS-1:0] polar_flags_q;
+  calo_result_t [SLOTS-1:0] calo_result_q;
   logic [SLOTS-1:0] open_q;
   logic [SLOTS-1:0] polar_seen_q;
+  logic [SLOTS-1:0] calo_seen_q;
   logic [SLOTS-1:0][TRACK_COUNT_W-1:0] polar_count_q;
   logic [SLOT_W-1:0] head_q;
   logic [SLOT_W-1:0] tail_q;
@@ -137,7 +168,7 @@ module fsy_record_fmt
   assign fit_tracks = track_valid_i && track_ctl_i.slot == fit_ctl_i.slot ?
       TRACK_COUNT_W'(track_index_i) + 1'b1 : fit_context.tracks;
   assign fit_total = INDEX_W'(STATUS_BEATS) + INDEX_W'(fit_context.info.gap_valid) +
-      (fit_context.track_on ? fit_tracks : '0) + INDEX_W'(TRAILER_BEATS);
+      (fit_context.track_on ? fit_tracks : '0) + INDEX_W'(TAIL_BEATS);
 
   // Frame context
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,6 +178,7 @@ module fsy_record_fmt
       halo_seen_q <= '0;
       open_q <= '0;
       polar_seen_q <= '0;
+      calo_seen_q <= '0;
       polar_count_q <= '0;
       tail_q <= '0;
     end else begin
@@ -163,6 +195,7 @@ module fsy_record_fmt
         halo_seen_q[ctl_i.slot] <= 1'b0;
         open_q[ctl_i.slot] <= 1'b1;
         polar_seen_q[ctl_i.slot] <= 1'b0;
+        calo_seen_q[ctl_i.slot] <= 1'b0;
         polar_count_q[ctl_i.slot] <= '0;
         tail_q <= ctl_i.slot + 1'b1;
       end
@@ -177,6 +210,9 @@ module fsy_record_fmt
       end
       if (polar_done_i) begin
         polar_seen_q[polar_ctl_i.slot] <= 1'b1;
+      end
+      if (calo_done_i) begin
+        calo_seen_q[calo_ctl_i.slot] <= 1'b1;
       end
     end
   end
@@ -216,12 +252,11 @@ module fsy_record_fmt
       context_q[fit_ctl_i.slot].tracks <= fit_tracks;
       launch_q[fit_ctl_i.slot] <= fit_context.info.anchor + TIME_W'(LAUNCH_OFFSET) -
           TIME_W'(fit_total);
-      polar_time_q[fit_ctl_i.slot] <= now_i + TIME_W'(POLAR_DELAY + POLAR_LEAD) -
-          TIME_W'(fit_total);
+      result_time_q[fit_ctl_i.slot] <= now_i + TIME_W'(RESULT_LEAD) - TIME_W'(fit_total);
     end
   end
 
-  // Refined tracks and flags
+  // Refined tracks, flags and matches
   always_ff @(posedge clk_i) begin
     if (polar_track_valid_i) begin
       tracks_q[polar_track_ctl_i.slot][polar_track_index_i] <= polar_track_i;
@@ -229,22 +264,26 @@ module fsy_record_fmt
     if (polar_done_i) begin
       polar_flags_q[polar_ctl_i.slot] <= polar_flags_i;
     end
+    if (calo_done_i) begin
+      calo_result_q[calo_ctl_i.slot] <= calo_result_i;
+    end
   end
 
   // Launch the oldest frame at its time, or as soon as it and the output are ready once late. The
-  // refinement's bound holds back only a frame that is late by its anchor time already.
+  // bound of the refinement and the matching holds back only a frame that is late by its anchor time
+  // already.
   context_t head;
   logic [TIME_W-1:0] wait_time;
-  logic [TIME_W-1:0] polar_wait;
+  logic [TIME_W-1:0] result_wait;
   logic head_ready;
   logic emitter_free;
 
   assign head = context_q[head_q];
   assign head_ready = valid_q[head_q] && ready_q[head_q];
   assign wait_time = now_i - launch_q[head_q];
-  assign polar_wait = now_i - polar_time_q[head_q];
+  assign result_wait = now_i - result_time_q[head_q];
   assign emitter_free = !active_q || trailer;
-  assign launch = head_ready && !wait_time[TIME_W-1] && !polar_wait[TIME_W-1] && emitter_free;
+  assign launch = head_ready && !wait_time[TIME_W-1] && !result_wait[TIME_W-1] && emitter_free;
   assign late = wait_time != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,6 +333,7 @@ module fsy_record_fmt
       };
 
   assign summary = '{
+          calo: CALO_NONE,
           polar_ded: 1'b0,
           polar_sec: 1'b0,
           halo: head.halo_cause,
@@ -333,7 +373,7 @@ module fsy_record_fmt
       slot_q <= head_q;
       gap_q <= head.info.gap_valid;
       total_q <= INDEX_W'(STATUS_BEATS) + INDEX_W'(head.info.gap_valid) + head_tracks +
-          INDEX_W'(TRAILER_BEATS);
+          INDEX_W'(TAIL_BEATS);
       gap_record_q <= '{first: head.info.gap_first, last: head.info.gap_last};
       status_q <= {status1, status0};
       summary_q <= summary;
@@ -345,16 +385,32 @@ module fsy_record_fmt
   // Form the beat of this cycle
   logic [INDEX_W-1:0] position;
   logic [INDEX_W-1:0] track_number;
+  logic match_place;
   polar_flags_t polar_flags;
+  calo_result_t calo_result;
+  logic [TRACK_CAP-1:0] matched;
+  match_beat_t match_record;
   trailer_t trailer_record;
   beat_t beat;
 
   assign position = index_q - INDEX_W'(gap_q);
   assign track_number = position - INDEX_W'(STATUS_BEATS);
   assign trailer = index_q == total_q - 1'b1;
+  assign match_place = index_q == total_q - INDEX_W'(TAIL_BEATS);
   assign polar_flags = tracking_q ? polar_flags_q[slot_q] : '0;
+
+  // Give the cluster state with tracking off too, but no match
+  assign calo_result = calo_result_q[slot_q];
+  assign matched = tracking_q ? calo_result.matched : '0;
+  assign match_record = tracking_q ? calo_result.index : '0;
   assign trailer_record = '{
-          reserved: '0,
+          reserved_high: '0,
+          matched: matched,
+          reserved_low: '0,
+          calo_count: calo_result.count,
+          calo_cause: calo_result.cause,
+          calo_present: calo_result.present,
+          calo_on: calo_result.enable,
           polar_ded: polar_flags.polar_ded,
           polar_on: polar_on_q
       };
@@ -377,6 +433,12 @@ module fsy_record_fmt
           last: 1'b1,
           user: '{ecc_error: 1'b0, merged: 1'b0, kind: REC_STATUS},
           data: trailer_record
+      };
+    end else if (match_place) begin
+      beat = '{
+          last: 1'b0,
+          user: '{ecc_error: 1'b0, merged: 1'b0, kind: REC_STATUS},
+          data: match_record
       };
     end else begin
       beat = '{
@@ -418,6 +480,7 @@ module fsy_record_fmt
     frame_summary = summary_q;
     frame_summary.polar_sec = polar_flags.polar_sec;
     frame_summary.polar_ded = polar_flags.polar_ded;
+    frame_summary.calo = calo_result.enable ? calo_result.cause : CALO_NONE;
   end
 
   always_ff @(posedge clk_i) begin
@@ -445,6 +508,7 @@ module fsy_record_fmt
           fit_context,
           polar_track_ctl_i,
           polar_ctl_i,
+          calo_ctl_i,
           track_number[INDEX_W-1]
       };
 
@@ -477,7 +541,7 @@ module fsy_record_fmt
   assign polar_done_tracks = polar_track_valid_i && polar_track_slot == polar_done_slot ?
       TRACK_COUNT_W'(polar_track_index_i) + 1'b1 : polar_count_q[polar_done_slot];
   assign track_beat = active_q && !(gap_q && index_q == '0) &&
-      position >= INDEX_W'(STATUS_BEATS) && !trailer;
+      position >= INDEX_W'(STATUS_BEATS) && !match_place && !trailer;
 
   `FSY_ASSERT(PolarTrackFrame, polar_track_valid_i |-> polar_track_expected, clk_i, rst_ni)
   `FSY_ASSERT(PolarDoneFrame, polar_done_i |-> polar_done_expected, clk_i, rst_ni)
@@ -485,10 +549,41 @@ module fsy_record_fmt
               polar_done_i |-> polar_done_tracks == context_q[polar_done_slot].tracks, clk_i,
               rst_ni)
 
-  // A beat reads its refined track, and the trailer the frame's flags, only once written
+  // One matching done a frame, after the refinement's, with no match where the frame has no track
+  // and nothing at all with the matching off
+  logic [SLOT_W-1:0] calo_done_slot;
+  logic calo_done_expected;
+  logic [TRACK_CAP-1:0] calo_places;
+  logic [TRACK_CAP-1:0] calo_stray_index;
+
+  assign calo_done_slot = calo_ctl_i.slot;
+  assign calo_done_expected = open_q[calo_done_slot] && polar_seen_q[calo_done_slot] &&
+      !calo_seen_q[calo_done_slot];
+
+  always_comb begin
+    for (int unsigned track_place = 0; track_place < TRACK_CAP; track_place++) begin
+      calo_places[track_place] = TRACK_COUNT_W'(track_place) < context_q[calo_done_slot].tracks;
+      calo_stray_index[track_place] = !calo_result_i.matched[track_place] &&
+          calo_result_i.index[track_place] != '0;
+    end
+  end
+
+  `FSY_ASSERT(CaloDoneFrame, calo_done_i |-> calo_done_expected, clk_i, rst_ni)
+  `FSY_ASSERT(CaloOffClear, calo_done_i && !calo_result_i.enable |-> calo_result_i == '0, clk_i,
+              rst_ni)
+  `FSY_ASSERT(CaloMatchPlaces, calo_done_i |-> (calo_result_i.matched & ~calo_places) == '0, clk_i,
+              rst_ni)
+  `FSY_ASSERT(CaloIndexMatched, calo_done_i |-> calo_stray_index == '0, clk_i, rst_ni)
+  `FSY_ASSERT(CaloAbsentUnmatched,
+              calo_done_i && !calo_result_i.present |-> calo_result_i.matched == '0, clk_i, rst_ni)
+
+  // A beat reads its refined track, the match beat the frame's matches and the trailer the frame's
+  // flags, only once written
   `FSY_ASSERT(TrackRefined, track_beat |-> track_number < polar_count_q[slot_q], clk_i, rst_ni)
   `FSY_ASSERT(PolarBeforeTrailer, active_q && trailer |-> polar_seen_q[slot_q], clk_i, rst_ni)
-  `FSY_COVER(PolarBound, head_ready && !wait_time[TIME_W-1] && polar_wait[TIME_W-1], clk_i, rst_ni)
+  `FSY_ASSERT(MatchBeforeMatchBeat, active_q && match_place |-> calo_seen_q[slot_q], clk_i, rst_ni)
+  `FSY_COVER(ResultBound, head_ready && !wait_time[TIME_W-1] && result_wait[TIME_W-1], clk_i,
+             rst_ni)
 
   // Packets leave in one piece
   `FSY_ASSERT(PacketLength, active_q |-> total_q <= INDEX_W'(MAX_PACKET_BEATS + 1), clk_i, rst_ni)

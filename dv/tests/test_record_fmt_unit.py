@@ -4,8 +4,13 @@
 Every unit strobe is driven as the units at the top give it: one cycle high, with its control word
 and flags held until the unit's next strobe. The halo is held the same way, as the receive ports
 hold it. The refinement unit's tracks and done follow the fitter's by POLAR_DELAY cycles, with
-changed polar codes, saturation bits and double-bit error tracks. Packets are checked beat by beat
-against the cycle that the output latency gives.
+changed polar codes, saturation bits and double-bit error tracks, and the matching's done and result
+follow the refinement's done by CALO_DELAY cycles. Packets are checked beat by beat against the cycle
+that the output latency gives.
+
+The match beat, the trailer's matching fields, the summary's cluster cause and the latency are taken
+from the interface specification (sections Match beat, Trailer beat, Frame summary and error log, and
+Latency), because the reference model does not give the match beat yet.
 """
 
 import os
@@ -19,7 +24,6 @@ from cocotb.triggers import FallingEdge, Timer
 
 from fsymodel import params as P
 from fsymodel import records as R
-from fsymodel.stream import LATENCY
 
 import pkg_layout
 import unit_schedule
@@ -42,6 +46,17 @@ RELEASE_TO_COMPACT = unit_schedule.compactor_done(BUILD)
 RELEASE_TO_HALO = unit_schedule.halo(BUILD)
 LATE_FIT_DELAY = 30
 POLAR_DELAY = PACKAGE["POLAR_DELAY"]
+CALO_DELAY = PACKAGE["CALO_DELAY"]
+
+# Packet of the interface specification: status beats, tracks, match beat and trailer
+LATENCY = 157
+MATCH_BEATS = 1
+CALO_NONE, CALO_MISSING, CALO_BAD = 0, 1, 2
+SUMMARY_CALO = 17
+
+# Cluster state of the planned frames, in order
+CALO_PLAN = ["present", "present", "present", "missing", "off", "bad", "present", "present", "off",
+             "present"]
 
 # Halo states of one edge: receive enable, present, complete, cause
 HALO_STATES = {
@@ -109,6 +124,10 @@ class Frame:
     track_list: list = None
     refined_list: list = None
     bands: tuple = (0, 0)
+    calo_on: bool = False
+    calo_cause: int = CALO_NONE
+    calo_count: int = 0
+    calo_matches: list = None
     anchor: int = 0
     release: int = 0
 
@@ -147,8 +166,16 @@ class Frame:
         return self.fit_cycle + POLAR_DELAY
 
     @property
+    def calo_cycle(self):
+        return self.polar_cycle + CALO_DELAY
+
+    @property
+    def calo_present(self):
+        return self.calo_on and self.calo_cause == CALO_NONE
+
+    @property
     def beats(self):
-        return R.packet_beats(self.tracks if self.track_on else 0)
+        return R.packet_beats(self.tracks if self.track_on else 0) + MATCH_BEATS
 
     @property
     def entry(self):
@@ -201,6 +228,7 @@ def plan_frames(rng, invert_union=False):
     frame's number have the union formed. With invert_union every frame runs in two-frame mode
     and the union flag of each frame is the opposite.
     """
+    calo_rng = np.random.default_rng(157)
     frames = [
         Frame(0x0001_2340, ("complete", "complete"), "next", tracks=3,
               lane_code=[0, 0, 1, 0, 7, 0], lane_seq=[False, True] + [False] * 4),
@@ -245,6 +273,7 @@ def plan_frames(rng, invert_union=False):
         frame.refined_list = [refined_track(rng, track, error) if frame.polar_on else track
                               for track, error in zip(frame.track_list, ded)]
         frame.bands = tuple(random_band(rng) if HALO_STATES[state][1] else 0 for state in frame.halos)
+        plan_clusters(calo_rng, frame, index)
 
     # Place anchors and releases so that every unit port strobes in release order
     anchor = 40
@@ -260,11 +289,40 @@ def plan_frames(rng, invert_union=False):
         launch = frame.entry - (1 if frame.gap else 0)
         total = frame.beats + (1 if frame.gap else 0)
         assert frame.fit_cycle < launch - 1, f"frame {frame.number:#x} is fitted too late"
-        assert frame.polar_cycle + 2 - total <= launch, \
-            f"frame {frame.number:#x} is refined too late for its launch"
+        assert frame.calo_cycle + 2 - total <= launch, \
+            f"frame {frame.number:#x} is matched too late for its launch"
         previous = frame
         anchor = frame.anchor
     return frames
+
+
+def plan_clusters(rng, frame, index):
+    """Give the frame the matching's result: on or off, its cluster state and the tracks' matches.
+
+    Most frames have clusters present, the frame with tracking off among them, and the others have
+    the matching off or their clusters missing or bad. Absent clusters and the matching off give no
+    match, and a track with a coefficient error is never matched.
+    """
+    state = CALO_PLAN[index % len(CALO_PLAN)]
+    frame.calo_on = state != "off"
+    frame.calo_cause = {"missing": CALO_MISSING, "bad": CALO_BAD}.get(state, CALO_NONE)
+    frame.calo_count = int(rng.integers(0, 17)) if frame.calo_on else 0
+    frame.calo_matches = []
+    for track in frame.refined_list:
+        matched = frame.calo_present and not track.coef_error and rng.random() < 0.6
+        frame.calo_matches.append(int(rng.integers(0, 16)) if matched else None)
+
+
+def calo_word(frame):
+    """The matching's result as the matching unit gives it, zero with the matching off."""
+    if not frame.calo_on:
+        return 0
+    matches = frame.calo_matches + [None] * (P.TRACK_CAP - len(frame.calo_matches))
+    return PACKAGE.pack("calo_result_t", {
+        "enable": 1, "present": int(frame.calo_present), "cause": frame.calo_cause,
+        "count": frame.calo_count,
+        "matched": sum(1 << t for t, match in enumerate(matches) if match is not None),
+        "index": [match or 0 for match in matches]})
 
 
 def ctl_word(frame, union=None):
@@ -328,11 +386,39 @@ def expected_summary(frame):
     for edge, state in enumerate(frame.halos):
         word |= HALO_STATES[state][3] << (11 + 2 * edge)
     word |= int(tracking and frame.polar_sec) << 15 | int(tracking and frame.polar_ded) << 16
+    word |= (frame.calo_cause if frame.calo_on else 0) << SUMMARY_CALO
     return word
 
 
+def expected_matches(frame):
+    """Track t's cluster index in bits 4t+3:4t, zero for no match and with tracking off."""
+    if not frame.track_on:
+        return []
+    return frame.calo_matches
+
+
+def expected_match_beat(frame):
+    return sum((match or 0) << (4 * t) for t, match in enumerate(expected_matches(frame)))
+
+
 def expected_trailer(frame):
-    return R.Trailer(frame.polar_on, frame.track_on and frame.polar_ded)
+    """Bits 0 and 1 from the model, the matching's fields from the specification."""
+    word = R.Trailer(frame.polar_on, frame.track_on and frame.polar_ded).pack()
+    if frame.calo_on:
+        mask = sum(1 << t for t, match in enumerate(expected_matches(frame)) if match is not None)
+        word |= (1 << 2 | int(frame.calo_present) << 3 | frame.calo_cause << 4
+                 | frame.calo_count << 6 | mask << 16)
+    return word
+
+
+def frame_beats(frame):
+    """The model's frame packet with the match beat ahead of the trailer."""
+    tracks = frame.refined_list if frame.track_on else []
+    beats = R.frame_packet(expected_status(frame), tracks)
+    trailer = beats.pop()
+    beats.append(R.Beat(expected_match_beat(frame), trailer.user, False))
+    beats.append(R.Beat(expected_trailer(frame), trailer.user, True))
+    return beats
 
 
 def expected_beats(frame):
@@ -341,9 +427,7 @@ def expected_beats(frame):
     if frame.gap:
         gap = R.gap_packet(R.KIND_GAP_INPUT, *frame.gap)[0]
         beats[frame.entry - 1] = (gap.data, gap.user, gap.last)
-    tracks = frame.refined_list if frame.track_on else []
-    for offset, beat in enumerate(R.frame_packet(expected_status(frame), tracks,
-                                                 expected_trailer(frame))):
+    for offset, beat in enumerate(frame_beats(frame)):
         beats[frame.entry + offset] = (beat.data, beat.user, beat.last)
     return beats
 
@@ -381,6 +465,7 @@ def schedule(frames):
             put(cycle + POLAR_DELAY, "polar_track", (ctl, index, track_word(track)))
         put(frame.fit_cycle, "fit", (ctl, fit_flags))
         put(frame.polar_cycle, "polar", (ctl, polar_flags))
+        put(frame.calo_cycle, "calo", (ctl, calo_word(frame)))
     return events
 
 
@@ -403,7 +488,8 @@ class Bench:
                      "halo_i", "link_done_i", "link_ctl_i", "link_flags_i", "track_valid_i",
                      "track_index_i", "track_i", "track_ctl_i", "fit_done_i", "fit_ctl_i",
                      "fit_flags_i", "polar_track_valid_i", "polar_track_index_i", "polar_track_i",
-                     "polar_track_ctl_i", "polar_done_i", "polar_ctl_i", "polar_flags_i"):
+                     "polar_track_ctl_i", "polar_done_i", "polar_ctl_i", "polar_flags_i",
+                     "calo_done_i", "calo_ctl_i", "calo_result_i"):
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
@@ -433,7 +519,7 @@ class Bench:
         strobes = {"release": dut.release_i, "seg": dut.seg_done_i, "region": dut.region_done_i,
                    "halo": dut.halo_valid_i, "link": dut.link_done_i, "track": dut.track_valid_i,
                    "fit": dut.fit_done_i, "polar_track": dut.polar_track_valid_i,
-                   "polar": dut.polar_done_i}
+                   "polar": dut.polar_done_i, "calo": dut.calo_done_i}
         given = dict(events.get(self.cycle, []))
         for port, signal in strobes.items():
             signal.value = int(port in given)
@@ -459,6 +545,8 @@ class Bench:
                 given["polar_track"]
         if "polar" in given:
             dut.polar_ctl_i.value, dut.polar_flags_i.value = given["polar"]
+        if "calo" in given:
+            dut.calo_ctl_i.value, dut.calo_result_i.value = given["calo"]
 
     async def run(self, events, cycles):
         for _ in range(cycles):
@@ -572,9 +660,11 @@ async def test_halo_then_fit_next_cycle(dut):
     later, across every halo state, tracking off, input-loss gap records, track overflow, error
     flags and two-frame mode with and without the union, with the cycle counter wrapping and two
     slots reused. Some frames have the polar-angle refinement on, with changed polar codes, new
-    saturation bits, one track with a double-bit table error and the corrected-error flag. Every
-    beat on beat_o must be the one the record layouts give, trailer included, in the cycle the
-    latency gives, each summary must come with its frame's trailer, and no frame may be late.
+    saturation bits, one track with a double-bit table error and the corrected-error flag. The
+    matching is on with clusters present, missing or bad, or off, with random matches. Every beat
+    on beat_o must be the one the record layouts give, match beat and trailer included, in the
+    cycle the latency gives, each summary must come with its frame's trailer, and no frame may be
+    late.
     """
     await check_frames(dut)
 
