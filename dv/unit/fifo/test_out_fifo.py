@@ -22,7 +22,7 @@ FRAMES = 64
 GAPS = 2 * FRAMES
 QUEUE = 4
 TRACK_CAP = 16
-PACKET_MAX = 2 + TRACK_CAP + 1
+PACKET_MAX = 2 + TRACK_CAP + 2
 PLACES_PER_FRAME = PACKET_MAX + GAPS // FRAMES
 BEATS = FRAMES * PLACES_PER_FRAME
 BUILDS = ["large", "small"]
@@ -66,12 +66,13 @@ class Beat:
 
 
 def frame_packet(number, tracks, rng):
-    """Two status beats, the track beats and the trailer, which alone has TLAST."""
+    """Two status beats, the track beats, the match beat and the trailer, which alone has TLAST."""
     beats = [Beat((rng.getrandbits(32) << 32) | (number & MASK32), STATUS, False)]
     beats.append(Beat(rng.getrandbits(61), STATUS, False))
     for _ in range(tracks):
         beats.append(Beat(rng.getrandbits(63), TRACK, False))
-    beats.append(Beat(rng.getrandbits(2), STATUS, True, role="frame"))
+    beats.append(Beat(rng.getrandbits(4 * tracks), STATUS, False))
+    beats.append(Beat(rng.getrandbits(32), STATUS, True, role="frame"))
     return beats
 
 
