@@ -35,7 +35,7 @@ backpressures. The initiation interval of every unit is at most 24 cycles, the a
 
 Each frame takes the next of eight context slots at release (the release count modulo 8). A frame is released
 no earlier than its anchor, and its last record beat leaves the block L cycles after the anchor, so it holds
-its slot for at most L = 156 cycles and a few cycles of internal strobe delay. Eight releases take at least
+its slot for at most L = 157 cycles and a few cycles of internal strobe delay. Eight releases take at least
 8 x 24 = 192 cycles, so a slot is never reused while its frame is in flight. The record formatter keeps the frame information, the unit flags and the tracks by slot.
 
 A free-running 16-bit cycle counter ``now`` stamps completions. A completion's stamp is the value of ``now``
@@ -602,6 +602,9 @@ Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
    * - ``polar_done_i``, ``polar_ctl_i``, ``polar_flags_i``
      - 1, ``frame_ctl_t``, ``polar_flags_t``
      - The refinement's done with the frame's flags, for the trailer and the summary
+   * - ``calo_done_i``, ``calo_ctl_i``, ``calo_result_i``
+     - 1, ``frame_ctl_t``, ``calo_result_t``
+     - The matching's done with the frame's result, for the match beat, the trailer and the summary
    * - ``beat_valid_o``, ``beat_o`` (formatter)
      - 1, ``beat_t``
      - Packets into the FIFO, beats of a packet on consecutive cycles
@@ -622,35 +625,43 @@ Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
      -
      - Occupancy and counter pulses
 
-The formatter keeps each frame's context, tracks and refinement flags by slot. At the fitter's done it sets
-the frame's launch time to the anchor stamp + 151 - total, where total counts the packet's beats with its
-input-loss gap record and its trailer, so that the trailer leaves L = 156 cycles after the anchor. The launch
-time therefore stays where it was before the trailer, since L and the packet both grew by one beat. A launch
-puts one beat a cycle on ``beat_o``: the gap record, the two status beats, the track beats and the trailer.
-The status beats come from the slot's context, the track beats from the refined tracks, and the trailer from
-the frame's snapshot (``polar_on``) and the refinement's flags (``polar_ded``, zero with tracking off). The
-summary is given with the trailer, when the refinement's flags are known. Its ``late`` bit and ``late_o`` are
-judged at the launch.
+The formatter keeps each frame's context, tracks, refinement flags and matching result by slot. At the
+fitter's done it sets the frame's launch time to the anchor stamp + 152 - total, where total counts the
+packet's beats with its input-loss gap record, its match beat and its trailer, so that the trailer leaves
+L = 157 cycles after the anchor. The launch time therefore stays where it was in the two releases before,
+since L and the packet grew by one beat each time. A launch puts one beat a cycle on ``beat_o``: the gap
+record, the two status beats, the track beats, the match beat and the trailer. The status beats come from the
+slot's context, the track beats from the refined tracks, the match beat from the matching's cluster indexes
+(zero with tracking off), and the trailer from the frame's snapshot (``polar_on``), the refinement's flags
+(``polar_ded``, zero with tracking off) and the matching's result (enable, cluster state and count, and the
+matched mask, zero with tracking off). The matching unit gives a result that is all zero when its enable is
+clear, and the formatter asserts it (``CaloOffClear``). The summary is given with the trailer, when the
+refinement's flags and the matching's cause are known. Its ``late`` bit and ``late_o`` are judged at the
+launch.
 
-The launch does not wait for the refinement, but it has a second bound. Refined tracks and the refinement's
-done come ``POLAR_DELAY`` cycles after the fitter's, beat i of a packet is formed i + 1 cycles after the
-launch, and the fitter's last track can come with its done. A launch no earlier than the fitter's done +
-``POLAR_DELAY`` + 2 - total therefore finds every refined track written before its beat is formed and the
-refinement's done one cycle before the trailer is formed. The assertions ``TrackRefined`` and
-``PolarBeforeTrailer`` check both. The frame is late when it launches after its anchor-based time, whichever
-bound held it.
+The launch does not wait for the refinement or the matching, but it has a second bound. Refined tracks and
+the refinement's done come ``POLAR_DELAY`` cycles after the fitter's, the matching's done comes
+``CALO_DELAY`` cycles after the refinement's, beat i of a packet is formed i + 1 cycles after the launch, and
+the fitter's last track can come with its done. A launch no earlier than the fitter's done + ``POLAR_DELAY``
++ ``CALO_DELAY`` + 2 - total therefore finds the matching's done one cycle before the match beat is formed.
+The refinement alone would need its done + ``POLAR_DELAY`` + 3 - total, which is never later, so one bound
+serves both. The assertions ``TrackRefined``, ``PolarBeforeTrailer`` and ``MatchBeforeMatchBeat`` check the
+three reads, and ``CaloDoneFrame`` checks one matching done a frame, after the refinement's. The frame is
+late when it launches after its anchor-based time, whichever bound held it.
 
-The second bound lies after the first only when the fitter's done comes more than 151 - ``POLAR_DELAY`` - 2 =
-143 cycles after the anchor stamp, because total cancels in the difference. The tightest frame on time has
-16 matches from the last two rows, an input-loss gap record and its release 40 cycles after its anchor (see
-Schedule and latency budget). Its 20-beat packet launches 131 cycles after the anchor stamp, and its
-fitter's done comes two cycles before, 129 cycles after the stamp. No frame on time has its fitter's done
-later, since fewer matches or earlier rows end the fit sooner. The second bound of that frame is 117 cycles
-after the stamp, so on-time frames never meet the second bound, with 14 cycles to spare, and a
-``POLAR_DELAY`` of up to 20 would cost no cycle. The small build's fitter is done 8 cycles earlier.
+The second bound lies after the first only when the fitter's done comes more than 152 - 2 - ``POLAR_DELAY``
+- ``CALO_DELAY`` = 134 cycles after the anchor stamp, because total cancels in the difference. The tightest
+frame on time has 16 matches from the last two rows, an input-loss gap record and its release 40 cycles after
+its anchor (see Schedule and latency budget). Its 21-beat packet launches 131 cycles after the anchor stamp,
+and its fitter's done comes two cycles before, 129 cycles after the stamp. No frame on time has its fitter's
+done later, since fewer matches or earlier rows end the fit sooner. The second bound of that frame is 126
+cycles after the stamp, so on-time frames never meet the second bound, with 5 cycles to spare. The match beat
+of every frame on time is formed 151 cycles after the stamp, so ``POLAR_DELAY`` + ``CALO_DELAY`` may be up to
+21 without costing a cycle. The package's ``MATCH_BUDGET`` of 20 keeps one cycle of that, and the formatter
+refuses to elaborate when the two delays exceed it. The small build's fitter is done 8 cycles earlier.
 
-The FIFO's store holds 1,344 beats, 21 places a frame slot, so that 64 packets of 19 beats fit beside the 128
-gap records. Its even and odd banks have 672 rows of 84 bits each, which ``fsy_sp_ram`` maps to three
+The FIFO's store holds 1,408 beats, 22 places a frame slot, so that 64 packets of 20 beats fit beside the 128
+gap records. Its even and odd banks have 704 rows of 84 bits each, which ``fsy_sp_ram`` maps to three
 256 x 256 macros per bank, as before. The FIFO's frame accounting does not depend on the packet length.
 
 Config bus and scrub port
@@ -696,9 +707,9 @@ are held in the spy until its hand-over, which comes after the previous frame's 
 The spy decides whether a captured frame freezes at the frame's summary, which comes with its trailer beat.
 Until then the slot holds the frame's copies (hits, entries, segments, lists, halos, and the status row
 written at the summary) and its capture, request, re-arm and trigger marks. An on-time frame's summary comes
-L - 3 = 153 cycles after its anchor, so at most 153 cycles after its release. A late frame's comes at most 21
-cycles after its fitter's done or 20 cycles after the previous frame's summary, which came at least 24
-cycles before its release, so it is also within 153 cycles of the release. The slot's next release comes at
+L - 3 = 154 cycles after its anchor, so at most 154 cycles after its release. A late frame's comes at most 22
+cycles after its fitter's done or 21 cycles after the previous frame's summary, which came at least 24
+cycles before its release, so it is also within 154 cycles of the release. The slot's next release comes at
 least 8 x 24 = 192 cycles after the frame's own, so no later frame reuses a slot before its frame is judged.
 The assertions ``SlotJudged`` and ``SummaryReleased`` check this, and the formatter's ``ReleaseFree`` checks
 that a slot is released again only after its trailer.
@@ -753,13 +764,14 @@ Planned budget from the anchor trailer at the port:
    * - Fitter, 16 tracks, 8 cycles from a match to its track (carry-save products), done with the last
        track
      - 23
-   * - Formatter and FIFO, up to 20 beats with the gap record and the trailer
-     - 25
+   * - Formatter and FIFO, up to 21 beats with the gap record, the match beat and the trailer
+     - 26
    * - Total
-     - 155 planned, L = 156
+     - 156 planned, L = 157
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
-The polar-angle refinement has no row, because it runs while the status beats leave (see Record formatter).
+The polar-angle refinement and the cluster matching have no row, because they run while the status and
+track beats leave (see Record formatter).
 The large build has one cycle to spare. A frame with 16 matches from its last two inner rows, an input-loss
 gap record and its release 40 cycles after the anchor has its fitter done two cycles before the formatter
 launches it, so a second cycle added between the compactor and the formatter would make such a frame late.
@@ -866,7 +878,7 @@ smaller ones to flops. Every macro-mapped store carries SECDED.
    * - Coefficients
      - 11 RAMs, row ``{bank, class}``, 39 bits
    * - Output FIFO beats
-     - Two single-port banks of 672 rows of 84 bits (even and odd beats, three 256 x 256 macros each), reads
+     - Two single-port banks of 704 rows of 84 bits (even and odd beats, three 256 x 256 macros each), reads
        first, a one-beat write staging register
    * - Spy hits, spy segments and spy entries
      - Three RAMs, so the hit copy, the entry copy and the segment writes never share a port
