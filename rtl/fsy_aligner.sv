@@ -14,12 +14,14 @@ module fsy_aligner
     output logic        [ LANES-1:0][LANE_BUFFERS-1:0] buffer_taken_o,
     output logic        [ LANES-1:0][LANE_BUFFERS-1:0] buffer_free_o,
     input  cfg_t                                       cfg_i,
+    input  calo_cfg_t                                  calo_cfg_i,
     input  logic                                       table_bank_i,
     input  logic                                       mask_bank_i,
     output logic                                       close_o,
     output logic                                       handover_o,
     output logic                                       release_o,
     output frame_ctl_t                                 ctl_o,
+    output calo_cfg_t                                  calo_cfg_o,
     output frame_info_t                                info_o,
     output sl_plane_t   [ LANES-1:0]                   raw_o,
     output entry_list_t [ LANES-1:0]                   entries_o,
@@ -118,6 +120,7 @@ module fsy_aligner
   logic        [       LANES-1:0]                    queued_report_q;
   lane_code_e  [       LANES-1:0]                    queued_code_q;
   cfg_t                                              queued_cfg_q;
+  calo_cfg_t                                         queued_calo_cfg_q;
   logic                                              queued_table_bank_q;
   logic                                              queued_mask_bank_q;
   logic                                              start;
@@ -126,6 +129,7 @@ module fsy_aligner
   logic        [       LANES-1:0]                    start_report;
   lane_code_e  [       LANES-1:0]                    start_code;
   cfg_t                                              close_cfg;
+  calo_cfg_t                                         close_calo_cfg;
   logic                                              close_table_bank;
   logic                                              close_mask_bank;
 
@@ -152,6 +156,8 @@ module fsy_aligner
   logic                                              expected_known_q;
   cfg_t        [   CFG_DELAY-1:0]                    cfg_pipe_q;
   cfg_t                                              cfg_close_q;
+  calo_cfg_t   [   CFG_DELAY-1:0]                    calo_cfg_pipe_q;
+  calo_cfg_t                                         calo_cfg_close_q;
   logic        [   CFG_DELAY-1:0]                    table_bank_pipe_q;
   logic        [   CFG_DELAY-1:0]                    mask_bank_pipe_q;
   logic                                              table_bank_close_q;
@@ -166,6 +172,7 @@ module fsy_aligner
   logic                                              handover_q;
   logic                                              release_q;
   frame_ctl_t                                        ctl_q;
+  calo_cfg_t                                         calo_cfg_q;
   frame_info_t                                       info_q;
   logic        [       LANES-1:0]                    release_late;
   logic        [       LANES-1:0][    BACKLOG_W-1:0] late_backlog_q;
@@ -213,6 +220,7 @@ module fsy_aligner
 
   // Sample the registers and banks at the close
   assign close_cfg = cfg_pipe_q[CFG_DELAY-1];
+  assign close_calo_cfg = calo_cfg_pipe_q[CFG_DELAY-1];
   assign close_table_bank = table_bank_pipe_q[CFG_DELAY-1];
   assign close_mask_bank = mask_bank_pipe_q[CFG_DELAY-1];
 
@@ -314,6 +322,7 @@ module fsy_aligner
       queued_report_q <= '0;
       queued_code_q <= {LANES{LANE_ABSENT}};
       queued_cfg_q <= default_cfg();
+      queued_calo_cfg_q <= '0;
       queued_table_bank_q <= 1'b0;
       queued_mask_bank_q <= 1'b0;
       waited_q <= '0;
@@ -326,6 +335,8 @@ module fsy_aligner
       expected_known_q <= 1'b0;
       cfg_pipe_q <= {CFG_DELAY{default_cfg()}};
       cfg_close_q <= default_cfg();
+      calo_cfg_pipe_q <= '0;
+      calo_cfg_close_q <= '0;
       table_bank_pipe_q <= '0;
       mask_bank_pipe_q <= '0;
       table_bank_close_q <= 1'b0;
@@ -361,6 +372,7 @@ module fsy_aligner
         queued_report_q <= report;
         queued_code_q <= pending_code_q;
         queued_cfg_q <= close_cfg;
+        queued_calo_cfg_q <= close_calo_cfg;
         queued_table_bank_q <= close_table_bank;
         queued_mask_bank_q <= close_mask_bank;
       end
@@ -384,10 +396,12 @@ module fsy_aligner
         since_q <= since_q + 1'b1;
       end
       cfg_pipe_q <= {cfg_pipe_q[CFG_DELAY-2:0], cfg_i};
+      calo_cfg_pipe_q <= {calo_cfg_pipe_q[CFG_DELAY-2:0], calo_cfg_i};
       table_bank_pipe_q <= {table_bank_pipe_q[CFG_DELAY-2:0], table_bank_i};
       mask_bank_pipe_q <= {mask_bank_pipe_q[CFG_DELAY-2:0], mask_bank_i};
       if (start) begin
         cfg_close_q <= queued_q ? queued_cfg_q : close_cfg;
+        calo_cfg_close_q <= queued_q ? queued_calo_cfg_q : close_calo_cfg;
         table_bank_close_q <= queued_q ? queued_table_bank_q : close_table_bank;
         mask_bank_close_q <= queued_q ? queued_mask_bank_q : close_mask_bank;
       end
@@ -469,6 +483,7 @@ module fsy_aligner
       handover_q <= 1'b0;
       release_q <= 1'b0;
       ctl_q <= '0;
+      calo_cfg_q <= '0;
       info_q <= '0;
       late_backlog_q <= '0;
       late_out_q <= '0;
@@ -493,6 +508,7 @@ module fsy_aligner
         ctl_q.mask_bank <= mask_bank_close_q;
         ctl_q.table_bank <= table_bank_close_q;
         ctl_q.cfg <= cfg_close_q;
+        calo_cfg_q <= calo_cfg_close_q;
         info_q <= decision;
       end
     end
@@ -504,6 +520,7 @@ module fsy_aligner
   assign handover_o = handover_q;
   assign release_o = release_q;
   assign ctl_o = ctl_q;
+  assign calo_cfg_o = calo_cfg_q;
   assign info_o = info_q;
   assign late_o = late_out_q;
   assign skewed_o = skewed_q;

@@ -260,6 +260,7 @@ module fsy_aligner_props
       .buffer_taken_o(buffer_taken),
       .buffer_free_o (buffer_free),
       .cfg_i         (cfg_i),
+      .calo_cfg_i    ('0),
       .table_bank_i  (table_bank_i),
       .mask_bank_i   (mask_bank_i),
       .release_o     (released),
