@@ -44,4 +44,5 @@ rtl/fsy_record_fmt.sv
 rtl/fsy_gap_queue.sv
 rtl/fsy_fifo_store.sv
 rtl/fsy_out_fifo.sv
+rtl/fsy_calo_rx.sv
 rtl/fsy_top.sv
