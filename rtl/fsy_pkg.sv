@@ -128,7 +128,7 @@ package fsy_pkg;
   // Cycles from a refined track, or the refinement's done, to its match or the matching's done. The
   // refinement and the matching together may take the cycles that the tightest frame leaves between
   // the fitter's done and its match beat.
-  localparam int unsigned CALO_DELAY = 10;
+  localparam int unsigned CALO_DELAY = 8;
   localparam int unsigned MATCH_BUDGET = 20;
 
   // Cycle timestamps
