@@ -31,6 +31,10 @@ module fsy_counters
       counter_inc[LANE_COUNTERS*lane+LANE_CNT_SKEWED] = INC_W'(events_i.lane_skewed[lane]);
       counter_inc[LANE_COUNTERS*lane+LANE_CNT_MISALIGNED] = INC_W'(events_i.lane_misaligned[lane]);
     end
+    counter_inc[CALO_LANE_FIRST+LANE_CNT_CRC] = INC_W'(events_i.calo_crc);
+    counter_inc[CALO_LANE_FIRST+LANE_CNT_TIMEOUT] = INC_W'(events_i.calo_timeout);
+    counter_inc[CALO_LANE_FIRST+LANE_CNT_SEQUENCE] = INC_W'(events_i.calo_seq);
+    counter_inc[CALO_LANE_FIRST+LANE_CNT_CADENCE] = INC_W'(events_i.calo_cadence);
     counter_inc[SECTOR_FIRST+CNT_FRAMES_RELEASED] = INC_W'(events_i.released);
     counter_inc[SECTOR_FIRST+CNT_FRAMES_DISCARDED] = INC_W'(events_i.discarded);
     counter_inc[SECTOR_FIRST+CNT_INPUT_GAPS] = INC_W'(events_i.input_gap);
@@ -57,6 +61,10 @@ module fsy_counters
     counter_inc[SECTOR_FIRST+CNT_REPEATS] = events_i.repeats;
     counter_inc[SECTOR_FIRST+CNT_POLAR_SEC] = INC_W'(events_i.polar_sec);
     counter_inc[SECTOR_FIRST+CNT_POLAR_DED] = INC_W'(events_i.polar_ded);
+    counter_inc[SECTOR_FIRST+CNT_CALO_ABSENT] = INC_W'(events_i.calo_absent);
+    counter_inc[SECTOR_FIRST+CNT_CALO_LATE] = INC_W'(events_i.calo_late);
+    counter_inc[SECTOR_FIRST+CNT_CALO_REPLACED] = INC_W'(events_i.calo_replaced);
+    counter_inc[SECTOR_FIRST+CNT_TRACKS_MATCHED] = INC_W'(events_i.track_matched);
     for (int edge_index = 0; edge_index < EDGES; edge_index++) begin
       counter_inc[SHARE_FIRST+SHARE_COUNTERS*edge_index+SHARE_CNT_GOOD] =
           INC_W'(events_i.share[edge_index].good);
@@ -111,5 +119,8 @@ module fsy_counters
               clk_i, rst_ni)
   `FSY_ASSERT(PolarDedCounted, events_i.polar_ded |=> inc_q[SECTOR_FIRST+CNT_POLAR_DED] == 1,
               clk_i, rst_ni)
+
+  `FSY_ASSERT(TrackMatchCounted,
+              events_i.track_matched |=> inc_q[SECTOR_FIRST+CNT_TRACKS_MATCHED] == 1, clk_i, rst_ni)
 
 endmodule

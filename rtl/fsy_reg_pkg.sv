@@ -29,7 +29,8 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SHARE_CTRL = 20'h00054;
   localparam logic [AXIL_ADDR_W-1:0] REG_WINDOW_CTRL = 20'h00058;
   localparam logic [AXIL_ADDR_W-1:0] REG_POLAR_CTRL = 20'h0005C;
-  localparam logic [AXIL_ADDR_W-1:0] REG_LAST = REG_POLAR_CTRL;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CALO_CTRL = 20'h00060;
+  localparam logic [AXIL_ADDR_W-1:0] REG_LAST = REG_CALO_CTRL;
 
   // Register values
   localparam logic [AXIL_DATA_W-1:0] BUILD_VALUE = {VERSION, 8'(SLOPES), 16'(WIRES)};
@@ -52,6 +53,7 @@ package fsy_reg_pkg;
   localparam int unsigned STATUS_SPY_ARMED = 5;
   localparam int unsigned STATUS_SPY_FROZEN = 6;
   localparam int unsigned STATUS_LANES_LOCKED = 8;
+  localparam int unsigned STATUS_CALO_LOCKED = 14;
   localparam int unsigned STATUS_FIFO_FRAMES = 16;
   localparam int unsigned STATUS_FIFO_FRAMES_W = 7;
 
@@ -71,6 +73,11 @@ package fsy_reg_pkg;
 
   // POLAR_CTRL fields
   localparam int unsigned POLAR_EN = 0;
+
+  // CALO_CTRL fields
+  localparam int unsigned CALO_EN = 0;
+  localparam int unsigned CALO_MOM_SHIFT = 4;
+  localparam int unsigned CALO_E_MIN = 16;
 
   // Threshold fields and ranges
   localparam int unsigned SL_MIN_FIELD_W = 3;
@@ -108,7 +115,8 @@ package fsy_reg_pkg;
   localparam int unsigned IRQ_SEQUENCE = 9;
   localparam int unsigned IRQ_CADENCE = 10;
   localparam int unsigned IRQ_HALO = 11;
-  localparam int unsigned IRQ_CAUSES = 12;
+  localparam int unsigned IRQ_CALO = 12;
+  localparam int unsigned IRQ_CAUSES = 13;
 
   // LOG fields
   localparam int unsigned LOG_COUNT_W = 6;
@@ -122,7 +130,7 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] LANE_COUNTER_BASE = 20'h00100;
   localparam int unsigned LANE_COUNTERS = 8;
   localparam logic [AXIL_ADDR_W-1:0] SECTOR_COUNTER_BASE = 20'h00200;
-  localparam int unsigned SECTOR_COUNTERS = 26;
+  localparam int unsigned SECTOR_COUNTERS = 30;
   localparam logic [AXIL_ADDR_W-1:0] SHARE_COUNTER_BASE = 20'h00300;
   localparam int unsigned SHARE_COUNTERS = 5;
 
@@ -161,6 +169,10 @@ package fsy_reg_pkg;
   localparam int unsigned CNT_REPEATS = 23;
   localparam int unsigned CNT_POLAR_SEC = 24;
   localparam int unsigned CNT_POLAR_DED = 25;
+  localparam int unsigned CNT_CALO_ABSENT = 26;
+  localparam int unsigned CNT_CALO_LATE = 27;
+  localparam int unsigned CNT_CALO_REPLACED = 28;
+  localparam int unsigned CNT_TRACKS_MATCHED = 29;
 
   localparam int unsigned SHARE_CNT_GOOD = 0;
   localparam int unsigned SHARE_CNT_BAD = 1;
@@ -168,8 +180,16 @@ package fsy_reg_pkg;
   localparam int unsigned SHARE_CNT_MISSING = 3;
   localparam int unsigned SHARE_CNT_REPLACED = 4;
 
-  // Counter file: lane counters, sector counters, then share counters by receive port
-  localparam int unsigned SECTOR_FIRST = LANES * LANE_COUNTERS;
+  // The cluster lane's block follows the hit lanes' and counts as a hit lane's in its first four
+  // places. The rest of its block reads zero.
+  localparam int unsigned CALO_LANE = LANES;
+  localparam int unsigned CALO_LANE_COUNTERS = 4;
+
+  // Counter file: hit lane counters, the cluster lane's, sector counters, then share counters by
+  // receive port. The cluster lane's counters sit where lane 6's first four would, so a lane
+  // counter's index is its word offset in the lane blocks.
+  localparam int unsigned CALO_LANE_FIRST = LANES * LANE_COUNTERS;
+  localparam int unsigned SECTOR_FIRST = CALO_LANE_FIRST + CALO_LANE_COUNTERS;
   localparam int unsigned SHARE_FIRST = SECTOR_FIRST + SECTOR_COUNTERS;
   localparam int unsigned COUNTERS = SHARE_FIRST + EDGES * SHARE_COUNTERS;
 
@@ -186,6 +206,7 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] COEF_BASE = 20'h40000;
   localparam logic [AXIL_ADDR_W-1:0] POLAR_TABLE_BASE = 20'h60000;
   localparam logic [AXIL_ADDR_W-1:0] POLAR_BINS_BASE = 20'h62000;
+  localparam logic [AXIL_ADDR_W-1:0] PREDICT_BASE = 20'h63000;
 
   // Spy windows
   localparam logic [AXIL_ADDR_W-1:0] SPY_HITS_BASE = 20'h80000;
@@ -194,8 +215,10 @@ package fsy_reg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] SPY_STATUS_BASE = 20'h83000;
   localparam logic [AXIL_ADDR_W-1:0] SPY_ENTRIES_BASE = 20'h84000;
   localparam logic [AXIL_ADDR_W-1:0] SPY_HALOS_BASE = 20'h85000;
+  localparam logic [AXIL_ADDR_W-1:0] SPY_CLUSTERS_BASE = 20'h86000;
   localparam int unsigned SPY_STATUS_WORDS = 4;
   localparam int unsigned SPY_HALO_WORDS = 4;
+  localparam int unsigned SPY_CLUSTER_WORDS = 2 * CLUSTERS;
   localparam int unsigned SPY_ENTRY_WORDS = ENTRY_PLACES * $bits(time_entry_t) / AXIL_DATA_W;
 
   // Window word counts in this build

@@ -20,9 +20,10 @@ module fsy_regs
     output logic [AXIL_DATA_W-1:0] rsp_rdata_o,
 
     // Datapath registers
-    output cfg_t       cfg_o,
-    output logic [5:0] timeout_o,
-    output logic       time_enable_o,
+    output cfg_t            cfg_o,
+    output calo_cfg_t       calo_cfg_o,
+    output logic      [5:0] timeout_o,
+    output logic            time_enable_o,
 
     // Banks and swaps
     output logic       table_bank_next_o,
@@ -31,8 +32,8 @@ module fsy_regs
     input  frame_ctl_t release_ctl_i,
     input  logic       refine_done_i,
     input  frame_ctl_t refine_ctl_i,
-    input  logic       polar_done_i,
-    input  frame_ctl_t polar_ctl_i,
+    input  logic       calo_done_i,
+    input  frame_ctl_t calo_ctl_i,
 
     // Memory initialization
     input logic road_init_done_i,
@@ -53,6 +54,8 @@ module fsy_regs
     input  cfg_rsp_t spy_rsp_i,
     output cfg_req_t polar_req_o,
     input  cfg_rsp_t polar_rsp_i,
+    output cfg_req_t calo_req_o,
+    input  cfg_rsp_t calo_rsp_i,
 
     // Counters
     input count_events_t count_events_i,
@@ -72,6 +75,7 @@ module fsy_regs
 
     // Status
     input logic [LANES-1:0] lane_locked_i,
+    input logic             calo_locked_i,
     input logic [      6:0] fifo_frames_i,
 
     // Spy control and status
@@ -90,7 +94,9 @@ module fsy_regs
     output logic irq_o
 );
 
-  localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
+  // Leave one index past the counters, which reads zero
+  localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS + 1);
+  localparam logic [COUNTER_INDEX_W-1:0] ZERO_COUNTER = COUNTER_INDEX_W'(COUNTERS);
   localparam int unsigned LOG_SOURCES = 4;
   localparam logic [LOG_SUMMARY_W-1:0] LOG_DOUBLE = LOG_SUMMARY_W'(2);
 
@@ -132,6 +138,7 @@ module fsy_regs
   share_cfg_t                                              share_q;
   window_cfg_t                                             window_q;
   logic                                                    polar_en_q;
+  calo_cfg_t                                               calo_q;
   logic          [       SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
   logic          [           REGIONS-1:0][      SUM_W-1:0] region_min_q;
   logic          [           COUNT_W-1:0]                  dead_credit_q;
@@ -243,11 +250,12 @@ module fsy_regs
         is_register = 1'b1;
       end
 
-      // Lane counters
+      // Lane counters, the cluster lane's block last
       if (request_addr[AXIL_ADDR_W-1:8] == LANE_COUNTER_BASE[AXIL_ADDR_W-1:8] &&
-          32'(request_addr[7:5]) < LANES) begin
+          32'(request_addr[7:5]) <= CALO_LANE) begin
         is_counter = 1'b1;
-        counter_index = COUNTER_INDEX_W'(request_addr[7:2]);
+        counter_index = 32'(request_addr[7:2]) < SECTOR_FIRST ?
+            COUNTER_INDEX_W'(request_addr[7:2]) : ZERO_COUNTER;
       end
 
       // Sector counters
@@ -320,6 +328,13 @@ module fsy_regs
         window_mapped = 32'(request_addr[3:2]) < POLAR_BIN_WORDS;
       end
 
+      // Prediction table window, served by the matching unit
+      if (request_addr[AXIL_ADDR_W-1:9] == PREDICT_BASE[AXIL_ADDR_W-1:9]) begin
+        window_target = CFG_CALO;
+        window_bank   = request_addr[8];
+        window_mapped = 1'b1;
+      end
+
       // Spy windows
       if (request_addr[AXIL_ADDR_W-1:15] == SPY_HITS_BASE[AXIL_ADDR_W-1:15]) begin
         window_target = CFG_SPY;
@@ -335,6 +350,7 @@ module fsy_regs
           window_mapped = 32'(request_addr[11:6]) < LANES &&
               32'(request_addr[5:2]) < SPY_ENTRY_WORDS;
           SPY_HALOS_BASE[14:12]: window_mapped = 32'(request_addr[11:2]) < EDGES * SPY_HALO_WORDS;
+          SPY_CLUSTERS_BASE[14:12]: window_mapped = 32'(request_addr[11:2]) <= SPY_CLUSTER_WORDS;
           default: window_mapped = 1'b0;
         endcase
       end
@@ -364,6 +380,7 @@ module fsy_regs
         register_rdata[STATUS_SPY_ARMED] = spy_armed_i;
         register_rdata[STATUS_SPY_FROZEN] = spy_frozen_i;
         register_rdata[STATUS_LANES_LOCKED+:LANES] = lane_locked_i;
+        register_rdata[STATUS_CALO_LOCKED] = calo_locked_i;
         register_rdata[STATUS_FIFO_FRAMES+:STATUS_FIFO_FRAMES_W] = fifo_frames_i;
       end
       REG_SL_MIN: begin
@@ -441,6 +458,12 @@ module fsy_regs
         register_writable = 1'b1;
         register_rdata[POLAR_EN] = polar_en_q;
       end
+      REG_CALO_CTRL: begin
+        register_writable = 1'b1;
+        register_rdata[CALO_EN] = calo_q.enable;
+        register_rdata[CALO_MOM_SHIFT+:MOM_SHIFT_W] = calo_q.mom_shift;
+        register_rdata[CALO_E_MIN+:ENERGY_W] = calo_q.e_min;
+      end
       default: register_mapped = 1'b0;
     endcase
   end
@@ -481,7 +504,7 @@ module fsy_regs
   always_comb begin
     case (window_target)
       CFG_SHIFT, CFG_MASK: bank_writable = !mask_swap_busy && window_bank != mask_bank_q;
-      CFG_ROAD, CFG_COEF, CFG_POLAR:
+      CFG_ROAD, CFG_COEF, CFG_POLAR, CFG_CALO:
       bank_writable = !table_swap_busy && window_bank != table_bank_q;
       default: bank_writable = 1'b0;
     endcase
@@ -519,6 +542,7 @@ module fsy_regs
       share_q <= '0;
       window_q <= '0;
       polar_en_q <= 1'b0;
+      calo_q <= '0;
       sl_min_q <= {SUPERLAYERS{SL_MIN_DEFAULT}};
       region_min_q <= {REGIONS{REGION_MIN_DEFAULT}};
       dead_credit_q <= DEAD_CREDIT_DEFAULT;
@@ -574,6 +598,11 @@ module fsy_regs
             window_q.phi_tol   <= request_wdata[WINDOW_PHI_TOL+:TOL_W];
           end
           REG_POLAR_CTRL: polar_en_q <= request_wdata[POLAR_EN];
+          REG_CALO_CTRL: begin
+            calo_q.enable <= request_wdata[CALO_EN];
+            calo_q.mom_shift <= request_wdata[CALO_MOM_SHIFT+:MOM_SHIFT_W];
+            calo_q.e_min <= request_wdata[CALO_E_MIN+:ENERGY_W];
+          end
           default: ;
         endcase
       end
@@ -597,8 +626,8 @@ module fsy_regs
       .release_i     (release_i),
       .release_bank_i(release_ctl_i.table_bank),
       .release_slot_i(release_ctl_i.slot),
-      .done_i        (polar_done_i),
-      .done_slot_i   (polar_ctl_i.slot),
+      .done_i        (calo_done_i),
+      .done_slot_i   (calo_ctl_i.slot),
       .bank_o        (table_bank_q),
       .bank_next_o   (table_bank_next_o),
       .busy_o        (table_swap_busy)
@@ -635,12 +664,14 @@ module fsy_regs
     coef_req_o  = '0;
     spy_req_o   = '0;
     polar_req_o = '0;
+    calo_req_o  = '0;
     case (forward_target_q)
       CFG_SHIFT: shift_req_o = forward_req;
       CFG_MASK:  mask_req_o = forward_req;
       CFG_ROAD:  road_req_o = forward_req;
       CFG_COEF:  coef_req_o = forward_req;
       CFG_POLAR: polar_req_o = forward_req;
+      CFG_CALO:  calo_req_o = forward_req;
       default:   spy_req_o = forward_req;
     endcase
   end
@@ -652,6 +683,7 @@ module fsy_regs
       CFG_ROAD:  forward_rsp = road_rsp_i;
       CFG_COEF:  forward_rsp = coef_rsp_i;
       CFG_POLAR: forward_rsp = polar_rsp_i;
+      CFG_CALO:  forward_rsp = calo_rsp_i;
       default:   forward_rsp = spy_rsp_i;
     endcase
   end
@@ -811,6 +843,7 @@ module fsy_regs
     irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart);
     irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;
     irq_events[IRQ_HALO] = summary_valid_q && summary_q.halo != '0;
+    irq_events[IRQ_CALO] = summary_valid_q && summary_q.calo != CALO_NONE;
   end
 
   // Set, clear and raise the interrupt, the event winning over the clear
@@ -840,6 +873,7 @@ module fsy_regs
     cfg_o.window = window_q;
   end
 
+  assign calo_cfg_o = calo_q;
   assign timeout_o = timeout_q;
   assign time_enable_o = time_en_q;
   assign spy_arm_o = spy_arm_q;
@@ -851,14 +885,14 @@ module fsy_regs
 
   // Only the slot and banks of a frame's control are needed
   logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
-  assign unused_ctl = {release_ctl_i, refine_ctl_i, polar_ctl_i};
+  assign unused_ctl = {release_ctl_i, refine_ctl_i, calo_ctl_i};
 
   // The slave sends one request at a time
   `FSY_ASSERT(OneRequest, req_valid_i |-> !forward_q && !held_q, clk_i, rst_ni)
   `FSY_ASSERT(PopAnsweredAlone, log_pop_q |-> !request_valid && !forward_q, clk_i, rst_ni)
   `FSY_ASSERT(OneTarget, $onehot0({shift_req_o.valid, mask_req_o.valid, road_req_o.valid,
-                                   coef_req_o.valid, spy_req_o.valid, polar_req_o.valid}), clk_i,
-              rst_ni)
+                                   coef_req_o.valid, spy_req_o.valid, polar_req_o.valid,
+                                   calo_req_o.valid}), clk_i, rst_ni)
   `FSY_ASSERT(ForwardHeld, forward_req.valid && !forward_rsp.ready |=> forward_req.valid && $stable
                            (forward_req), clk_i, rst_ni)
   `FSY_ASSERT(WritableBankOnly, window_forward && request_write |-> window_target != CFG_SPY,
@@ -874,6 +908,15 @@ module fsy_regs
   `FSY_ASSERT(PolarEnableReadBack,
               register_write && request_addr == REG_POLAR_CTRL |=> cfg_o.polar_on == $past
               (request_wdata[POLAR_EN]), clk_i, rst_ni)
+
+  // Prediction table writes reach only a writable bank of the table pair
+  `FSY_ASSERT(
+      CaloWriteWritable,
+      window_forward && request_write && window_target == CFG_CALO |-> !table_swap_busy && window_bank != table_bank_q,
+      clk_i, rst_ni)
+  `FSY_ASSERT(CaloCtrlReadBack,
+              register_write && request_addr == REG_CALO_CTRL |=> calo_cfg_o.e_min == $past
+              (request_wdata[CALO_E_MIN+:ENERGY_W]), clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(OutputsKnown, {rsp_valid_o, irq_o, table_bank_next_o, mask_bank_next_o}, clk_i,
                     rst_ni)
 

@@ -16,7 +16,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 SOURCES = 4
 ENTRIES = 32
 WORD_BITS = 32
-SUMMARY_BITS = 17
+SUMMARY_BITS = 19
 ENTRY_BITS = 3 + SUMMARY_BITS + WORD_BITS
 BUILDS = ["large", "small"]
 LOST_MAX = (1 << 16) - 1
