@@ -38,6 +38,11 @@ module fsy_spy
     input frame_ctl_t halo_ctl_i,
     input halo_pair_t halo_i,
 
+    // Clusters of each frame at its cluster deadline
+    input logic        clusters_valid_i,
+    input frame_ctl_t  clusters_ctl_i,
+    input calo_frame_t clusters_i,
+
     // Status from the formatter
     input logic                                       summary_valid_i,
     input logic     [      SLOT_W-1:0]                summary_slot_i,
@@ -836,6 +841,8 @@ module fsy_spy
   // Unused inputs
   logic [4*$bits(frame_ctl_t)-1:0] unused_ctl;
   assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i, halo_ctl_i};
+  logic unused_clusters;
+  assign unused_clusters = clusters_valid_i ^ (^clusters_ctl_i) ^ (^clusters_i);
 
   `FSY_ASSERT(CopyInTime, copy_start_q |-> !copy_q, clk_i, rst_ni)
   `FSY_ASSERT(CopyAfterInit, copy_write |-> init_done_q, clk_i, rst_ni)
