@@ -650,15 +650,16 @@ three reads, and ``CaloDoneFrame`` checks one matching done a frame, after the r
 late when it launches after its anchor-based time, whichever bound held it.
 
 The second bound lies after the first only when the fitter's done comes more than 152 - 2 - ``POLAR_DELAY``
-- ``CALO_DELAY`` = 134 cycles after the anchor stamp, because total cancels in the difference. The tightest
-frame on time has 16 matches from the last two rows, an input-loss gap record and its release 40 cycles after
-its anchor (see Schedule and latency budget). Its 21-beat packet launches 131 cycles after the anchor stamp,
-and its fitter's done comes two cycles before, 129 cycles after the stamp. No frame on time has its fitter's
-done later, since fewer matches or earlier rows end the fit sooner. The second bound of that frame is 126
-cycles after the stamp, so on-time frames never meet the second bound, with 5 cycles to spare. The match beat
-of every frame on time is formed 151 cycles after the stamp, so ``POLAR_DELAY`` + ``CALO_DELAY`` may be up to
-21 without costing a cycle. The package's ``MATCH_BUDGET`` of 20 keeps one cycle of that, and the formatter
-refuses to elaborate when the two delays exceed it. The small build's fitter is done 8 cycles earlier.
+- ``CALO_DELAY`` = 136 cycles after the anchor stamp (with ``POLAR_DELAY`` = 6 and ``CALO_DELAY`` = 8),
+because total cancels in the difference. The tightest frame on time has 16 matches from the last two rows, an
+input-loss gap record and its release 40 cycles after its anchor (see Schedule and latency budget). Its
+21-beat packet launches 131 cycles after the anchor stamp, and its fitter's done comes two cycles before, 129
+cycles after the stamp. No frame on time has its fitter's done later, since fewer matches or earlier rows end
+the fit sooner. The second bound of that frame is 124 cycles after the stamp, so on-time frames never meet the
+second bound, with 7 cycles to spare. The match beat of every frame on time is formed 151 cycles after the
+stamp, so ``POLAR_DELAY`` + ``CALO_DELAY`` may be up to 21 without costing a cycle. The package's
+``MATCH_BUDGET`` of 20 keeps one cycle of that, and the formatter refuses to elaborate when the two delays
+exceed it. The small build's fitter is done 8 cycles earlier.
 
 The FIFO's store holds 1,408 beats, 22 places a frame slot, so that 64 packets of 20 beats fit beside the 128
 gap records. Its even and odd banks have 704 rows of 84 bits each, which ``fsy_sp_ram`` maps to three

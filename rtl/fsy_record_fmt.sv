@@ -93,10 +93,10 @@ module fsy_record_fmt
 
   // The tightest frame on time (16 tracks and an input-loss gap record, 21 beats, released 40
   // cycles after its anchor) has its fitter's done 129 cycles after the anchor stamp and launches at
-  // LAUNCH_OFFSET - 21 = 131, while its bound is 129 + RESULT_LEAD - 21 = 126. The match beat of
-  // every frame on time is formed LAUNCH_OFFSET - 1 = 151 cycles after the stamp, so the matching's
-  // done may come up to 150, and POLAR_DELAY + CALO_DELAY may be up to 21, without holding back a
-  // launch. MATCH_BUDGET keeps one cycle of that in hand.
+  // LAUNCH_OFFSET - 21 = 131, while its bound is 129 + RESULT_LEAD - 21, at most 130 within
+  // MATCH_BUDGET. The match beat of every frame on time is formed LAUNCH_OFFSET - 1 = 151 cycles
+  // after the stamp, so the matching's done may come up to 150, and POLAR_DELAY + CALO_DELAY may be
+  // up to 21, without holding back a launch. MATCH_BUDGET keeps one cycle of that in hand.
   localparam int unsigned TIGHT_FIT_DONE = 129;
   localparam int unsigned MATCH_BEAT_OFFSET = LAUNCH_OFFSET - TRAILER_BEATS;
 
