@@ -46,7 +46,10 @@ module fsy_top
     input  logic                 share_lower_valid_i,
     input  logic [BEAT_BITS-1:0] share_lower_data_i,
     input  logic                 share_upper_valid_i,
-    input  logic [BEAT_BITS-1:0] share_upper_data_i
+    input  logic [BEAT_BITS-1:0] share_upper_data_i,
+
+    input logic                 calo_valid_i,
+    input logic [BEAT_BITS-1:0] calo_data_i
 );
 
   // Reset synchronizer
@@ -71,6 +74,7 @@ module fsy_top
 
   // Register outputs used across the pipeline
   cfg_t cfg;
+  calo_cfg_t calo_cfg;
   logic time_enable;
   logic [5:0] lane_timeout;
   logic table_bank_next;
@@ -110,6 +114,7 @@ module fsy_top
   logic window_handover;
   logic release_pulse;
   frame_ctl_t release_ctl;
+  calo_cfg_t release_calo;
   frame_info_t release_info;
   sl_plane_t [LANES-1:0] raw_frame;
   entry_list_t [LANES-1:0] raw_entries;
@@ -128,12 +133,14 @@ module fsy_top
       .buffer_taken_o(buffer_taken),
       .buffer_free_o (buffer_free),
       .cfg_i         (cfg),
+      .calo_cfg_i    (calo_cfg),
       .table_bank_i  (table_bank_next),
       .mask_bank_i   (mask_bank_next),
       .close_o       (window_close),
       .handover_o    (window_handover),
       .release_o     (release_pulse),
       .ctl_o         (release_ctl),
+      .calo_cfg_o    (release_calo),
       .info_o        (release_info),
       .raw_o         (raw_frame),
       .entries_o     (raw_entries),
@@ -414,6 +421,45 @@ module fsy_top
     );
   end
 
+  // Cluster lane
+  logic clusters_valid;
+  frame_ctl_t clusters_ctl;
+  calo_frame_t clusters;
+  logic calo_locked;
+  logic calo_crc;
+  logic calo_timeout;
+  logic calo_seq;
+  logic calo_cadence;
+  logic calo_absent;
+  logic calo_late;
+  logic calo_replaced;
+
+  fsy_calo_rx u_calo_rx (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .valid_i         (calo_valid_i),
+      .data_i          (calo_data_i),
+      .now_i           (now_q),
+      .timeout_i       (lane_timeout),
+      .release_i       (release_pulse),
+      .release_ctl_i   (release_ctl),
+      .release_calo_i  (release_calo),
+      .deadline_i      (share_deadline),
+      .deadline_ctl_i  (share_deadline_ctl),
+      .deadline_frame_i(share_deadline_frame),
+      .clusters_valid_o(clusters_valid),
+      .clusters_ctl_o  (clusters_ctl),
+      .clusters_o      (clusters),
+      .locked_o        (calo_locked),
+      .crc_o           (calo_crc),
+      .timeout_o       (calo_timeout),
+      .seq_o           (calo_seq),
+      .cadence_o       (calo_cadence),
+      .absent_o        (calo_absent),
+      .late_o          (calo_late),
+      .replaced_o      (calo_replaced)
+  );
+
   // Road linker
   cfg_req_t road_req;
   cfg_rsp_t road_rsp;
@@ -548,6 +594,34 @@ module fsy_top
       .ded_o        (polar_ded)
   );
 
+  // Cluster matching
+  cfg_req_t calo_req;
+  cfg_rsp_t calo_rsp;
+  logic calo_done;
+  frame_ctl_t calo_ctl;
+  calo_result_t calo_result;
+  logic track_matched;
+
+  fsy_calo_match u_calo_match (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .clusters_valid_i(clusters_valid),
+      .clusters_ctl_i  (clusters_ctl),
+      .clusters_i      (clusters),
+      .track_valid_i   (polar_track_valid),
+      .track_index_i   (polar_track_index),
+      .track_i         (polar_track),
+      .track_ctl_i     (polar_track_ctl),
+      .done_i          (polar_done),
+      .ctl_i           (polar_ctl),
+      .done_o          (calo_done),
+      .ctl_o           (calo_ctl),
+      .result_o        (calo_result),
+      .matched_o       (track_matched),
+      .cfg_req_i       (calo_req),
+      .cfg_rsp_o       (calo_rsp)
+  );
+
   // Record formatter
   logic beat_valid;
   beat_t beat;
@@ -591,6 +665,9 @@ module fsy_top
       .polar_done_i       (polar_done),
       .polar_ctl_i        (polar_ctl),
       .polar_flags_i      (polar_flags),
+      .calo_done_i        (calo_done),
+      .calo_ctl_i         (calo_ctl),
+      .calo_result_i      (calo_result),
       .beat_valid_o       (beat_valid),
       .beat_o             (beat),
       .summary_valid_o    (summary_valid),
@@ -679,43 +756,46 @@ module fsy_top
   log_entry_t spy_log;
 
   fsy_spy u_spy (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .tables_ready_i (road_init_done && coef_init_done && polar_init_done),
-      .arm_i          (spy_arm),
-      .request_i      (spy_request),
-      .trigger_i      (spy_trigger),
-      .close_i        (window_close),
-      .handover_i     (window_handover),
-      .release_i      (release_pulse),
-      .release_ctl_i  (release_ctl),
-      .raw_i          (window_raw),
-      .entries_i      (raw_entries),
-      .seg_done_i     (seg_done[0]),
-      .seg_ctl_i      (seg_ctl[0]),
-      .seg_i          (seg_bitmap),
-      .list_done_i    (list_done),
-      .list_ctl_i     (list_ctl),
-      .list_i         (region_lists),
-      .halo_valid_i   (halo_valid[EDGE_LOWER]),
-      .halo_ctl_i     (halo_ctl[EDGE_LOWER]),
-      .halo_i         (halo),
-      .summary_valid_i(summary_valid),
-      .summary_slot_i (summary_slot),
-      .summary_i      (summary),
-      .summary_frame_i(summary_frame),
-      .status_i       (status_beats),
-      .cfg_req_i      (spy_req),
-      .cfg_rsp_o      (spy_rsp),
-      .init_done_o    (spy_init_done),
-      .armed_o        (spy_armed),
-      .frozen_o       (spy_frozen),
-      .freeze_o       (spy_freeze),
-      .frame_o        (spy_frame),
-      .sec_o          (spy_sec),
-      .ded_o          (spy_ded),
-      .log_valid_o    (spy_log_valid),
-      .log_o          (spy_log)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .tables_ready_i  (road_init_done && coef_init_done && polar_init_done),
+      .arm_i           (spy_arm),
+      .request_i       (spy_request),
+      .trigger_i       (spy_trigger),
+      .close_i         (window_close),
+      .handover_i      (window_handover),
+      .release_i       (release_pulse),
+      .release_ctl_i   (release_ctl),
+      .raw_i           (window_raw),
+      .entries_i       (raw_entries),
+      .seg_done_i      (seg_done[0]),
+      .seg_ctl_i       (seg_ctl[0]),
+      .seg_i           (seg_bitmap),
+      .list_done_i     (list_done),
+      .list_ctl_i      (list_ctl),
+      .list_i          (region_lists),
+      .halo_valid_i    (halo_valid[EDGE_LOWER]),
+      .halo_ctl_i      (halo_ctl[EDGE_LOWER]),
+      .halo_i          (halo),
+      .clusters_valid_i(clusters_valid),
+      .clusters_ctl_i  (clusters_ctl),
+      .clusters_i      (clusters),
+      .summary_valid_i (summary_valid),
+      .summary_slot_i  (summary_slot),
+      .summary_i       (summary),
+      .summary_frame_i (summary_frame),
+      .status_i        (status_beats),
+      .cfg_req_i       (spy_req),
+      .cfg_rsp_o       (spy_rsp),
+      .init_done_o     (spy_init_done),
+      .armed_o         (spy_armed),
+      .frozen_o        (spy_frozen),
+      .freeze_o        (spy_freeze),
+      .frame_o         (spy_frame),
+      .sec_o           (spy_sec),
+      .ded_o           (spy_ded),
+      .log_valid_o     (spy_log_valid),
+      .log_o           (spy_log)
   );
 
   // Counter events
@@ -768,6 +848,14 @@ module fsy_top
     count_events.union_missed = union_missed;
     count_events.repeats = link_repeats;
     count_events.share = share_events;
+    count_events.calo_crc = calo_crc;
+    count_events.calo_timeout = calo_timeout;
+    count_events.calo_seq = calo_seq;
+    count_events.calo_cadence = calo_cadence;
+    count_events.calo_absent = calo_absent;
+    count_events.calo_late = calo_late;
+    count_events.calo_replaced = calo_replaced;
+    count_events.track_matched = track_matched;
   end
 
   // Register bus
@@ -825,6 +913,7 @@ module fsy_top
       .rsp_error_o      (rsp_error),
       .rsp_rdata_o      (rsp_rdata),
       .cfg_o            (cfg),
+      .calo_cfg_o       (calo_cfg),
       .timeout_o        (lane_timeout),
       .time_enable_o    (time_enable),
       .table_bank_next_o(table_bank_next),
@@ -833,8 +922,8 @@ module fsy_top
       .release_ctl_i    (release_ctl),
       .refine_done_i    (refine_done),
       .refine_ctl_i     (refine_ctl),
-      .polar_done_i     (polar_done),
-      .polar_ctl_i      (polar_ctl),
+      .calo_done_i      (calo_done),
+      .calo_ctl_i       (calo_ctl),
       .road_init_done_i (road_init_done),
       .coef_init_done_i (coef_init_done),
       .spy_init_done_i  (spy_init_done),
@@ -851,6 +940,8 @@ module fsy_top
       .spy_rsp_i        (spy_rsp),
       .polar_req_o      (polar_req),
       .polar_rsp_i      (polar_rsp),
+      .calo_req_o       (calo_req),
+      .calo_rsp_i       (calo_rsp),
       .count_events_i   (count_events),
       .summary_valid_i  (summary_valid),
       .summary_i        (summary),
@@ -862,6 +953,7 @@ module fsy_top
       .fifo_ded_i       (fifo_ded),
       .fifo_ded_addr_i  (AXIL_DATA_W'(fifo_ded_addr)),
       .lane_locked_i    (lane_locked),
+      .calo_locked_i    (calo_locked),
       .fifo_frames_i    (fifo_frames),
       .spy_arm_o        (spy_arm),
       .spy_request_o    (spy_request),
@@ -936,6 +1028,60 @@ module fsy_top
   `FSY_ASSERT(polar_track_of_fit, polar_track_valid |-> $past(track_valid, POLAR_DELAY), clk_i,
               rst_n)
   `FSY_ASSERT(polar_counts_one_word, !(polar_sec && polar_ded), clk_i, rst_n)
+
+  // Every refined frame leaves the matching in order, a fixed time later
+  logic [SLOT_W-1:0] calo_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      calo_slot_q <= '0;
+    end else if (calo_done) begin
+      calo_slot_q <= calo_slot_q + 1'b1;
+    end
+  end
+
+  `FSY_ASSERT(calo_done_after_polar, polar_done |-> ##CALO_DELAY calo_done, clk_i, rst_n)
+  `FSY_ASSERT(calo_done_of_polar, calo_done |-> $past(polar_done, CALO_DELAY), clk_i, rst_n)
+  `FSY_ASSERT(calo_ctl_of_polar, calo_done |-> calo_ctl == $past(polar_ctl, CALO_DELAY), clk_i,
+              rst_n)
+  `FSY_ASSERT(calo_done_in_release_order, calo_done |-> calo_ctl.slot == calo_slot_q, clk_i, rst_n)
+
+  // Every released frame gets its clusters at its deadline, in release order, before its first
+  // refined track or its refinement's done reaches the matching
+  logic [SLOT_W-1:0] clusters_slot_q;
+  logic [ SLOTS-1:0] clusters_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      clusters_slot_q <= '0;
+      clusters_seen_q <= '0;
+    end else begin
+      if (release_pulse) begin
+        clusters_seen_q[release_ctl.slot] <= 1'b0;
+      end
+      if (clusters_valid) begin
+        clusters_slot_q <= clusters_slot_q + 1'b1;
+        clusters_seen_q[clusters_ctl.slot] <= 1'b1;
+      end
+    end
+  end
+
+  `FSY_ASSERT(clusters_in_release_order, clusters_valid |-> clusters_ctl.slot == clusters_slot_q,
+              clk_i, rst_n)
+  `FSY_ASSERT(clusters_before_track, polar_track_valid |-> clusters_seen_q[polar_track_ctl.slot],
+              clk_i, rst_n)
+  `FSY_ASSERT(clusters_before_done, polar_done |-> clusters_seen_q[polar_ctl.slot], clk_i, rst_n)
+
+  // Cluster lane held in reset, checked from the second edge in reset as for the share ports
+  logic [6:0] calo_events;
+
+  assign calo_events = {
+    calo_crc, calo_timeout, calo_seq, calo_cadence, calo_absent, calo_late, calo_replaced
+  };
+
+  `FSY_ASSERT(calo_ignored_in_reset,
+              !rst_n ##1 !rst_n |-> !clusters_valid && !calo_locked && calo_events == '0, clk_i,
+              1'b1)
 
   // Port invariants
   `FSY_ASSERT(stream_stable, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
