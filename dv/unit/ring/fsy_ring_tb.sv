@@ -48,6 +48,10 @@ module fsy_ring_tb
     output logic b0_share_upper_valid_o,
     output logic [BEAT_BITS-1:0] b0_share_upper_data_o,
 
+    // Cluster lane, low while the bench leaves it undriven
+    input tri0 logic b0_calo_valid_i,
+    input tri0 logic [BEAT_BITS-1:0] b0_calo_data_i,
+
     input logic [LANES-1:0] b1_lane_valid_i,
     input logic [LANES-1:0][BEAT_BITS-1:0] b1_lane_data_i,
 
@@ -84,6 +88,10 @@ module fsy_ring_tb
     output logic b1_share_upper_valid_o,
     output logic [BEAT_BITS-1:0] b1_share_upper_data_o,
 
+    // Cluster lane, low while the bench leaves it undriven
+    input tri0 logic b1_calo_valid_i,
+    input tri0 logic [BEAT_BITS-1:0] b1_calo_data_i,
+
     input logic [LANES-1:0] b2_lane_valid_i,
     input logic [LANES-1:0][BEAT_BITS-1:0] b2_lane_data_i,
 
@@ -118,7 +126,11 @@ module fsy_ring_tb
     output logic b2_share_lower_valid_o,
     output logic [BEAT_BITS-1:0] b2_share_lower_data_o,
     output logic b2_share_upper_valid_o,
-    output logic [BEAT_BITS-1:0] b2_share_upper_data_o
+    output logic [BEAT_BITS-1:0] b2_share_upper_data_o,
+
+    // Cluster lane, low while the bench leaves it undriven
+    input tri0 logic b2_calo_valid_i,
+    input tri0 logic [BEAT_BITS-1:0] b2_calo_data_i
 );
 
   localparam int unsigned Blocks = 3;
@@ -172,7 +184,9 @@ module fsy_ring_tb
       .share_lower_valid_i(lower_recv_valid[0]),
       .share_lower_data_i(lower_recv_data[0]),
       .share_upper_valid_i(upper_recv_valid[0]),
-      .share_upper_data_i(upper_recv_data[0])
+      .share_upper_data_i(upper_recv_data[0]),
+      .calo_valid_i(b0_calo_valid_i),
+      .calo_data_i(b0_calo_data_i)
   );
 
   assign b0_share_lower_valid_o = lower_send_valid[0];
@@ -217,7 +231,9 @@ module fsy_ring_tb
       .share_lower_valid_i(lower_recv_valid[1]),
       .share_lower_data_i(lower_recv_data[1]),
       .share_upper_valid_i(upper_recv_valid[1]),
-      .share_upper_data_i(upper_recv_data[1])
+      .share_upper_data_i(upper_recv_data[1]),
+      .calo_valid_i(b1_calo_valid_i),
+      .calo_data_i(b1_calo_data_i)
   );
 
   assign b1_share_lower_valid_o = lower_send_valid[1];
@@ -262,7 +278,9 @@ module fsy_ring_tb
       .share_lower_valid_i(lower_recv_valid[2]),
       .share_lower_data_i(lower_recv_data[2]),
       .share_upper_valid_i(upper_recv_valid[2]),
-      .share_upper_data_i(upper_recv_data[2])
+      .share_upper_data_i(upper_recv_data[2]),
+      .calo_valid_i(b2_calo_valid_i),
+      .calo_data_i(b2_calo_data_i)
   );
 
   assign b2_share_lower_valid_o = lower_send_valid[2];
