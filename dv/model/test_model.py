@@ -353,11 +353,11 @@ def lone_lane_stream(offset, number=2):
     return lanes, close
 
 
-@pytest.mark.parametrize("offset, number, late", [
-    (-1, 2, True), (0, 2, True), (1, 2, True), (2, 2, True), (3, 2, False),
-    (3, 3, True), (4, 3, False)])
-def test_lone_lane_after_close_enters_behind_previous_frame(offset, number,
-                                                            late):
+@pytest.mark.parametrize("offset, number", [
+    (-1, 2), (0, 2), (1, 2), (2, 2), (3, 2), (4, 2), (4, 3), (5, 3)])
+def test_lone_lane_after_close_enters_behind_previous_frame(offset, number):
+    # Late when the anchors lie less than the packet's length, gap record included, apart
+    late = offset < R.packet_beats(0) + int(number > 2)
     lanes, close = lone_lane_stream(offset, number)
     released, stats = S.run_lanes(lanes, P.LARGE, F.Tables(P.LARGE),
                                   P.default_config())
@@ -493,15 +493,15 @@ def test_register_reset_values_and_access():
                 RG.SPY_TRIGGER: 0, RG.SPY_FRAME: 0, RG.LOG_STATUS: 0,
                 RG.LOG_HEAD0: 0, RG.LOG_HEAD1: 0, RG.DRIFT_CTRL: 0,
                 RG.SHARE_CTRL: 0, RG.WINDOW_CTRL: 0, RG.POLAR_CTRL: 0,
-                RG.sector_counter_address(25): 0,
-                RG.lane_counter_address(5, 7): 0}
+                RG.CALO_CTRL: 0, RG.sector_counter_address(29): 0,
+                RG.lane_counter_address(6, 7): 0}
     for address, value in expected.items():
         assert rf.read(address) == (value, RG.OKAY), hex(address)
     small = RG.RegisterFile(P.SMALL)
     assert small.read(RG.BUILD)[0] == 0x14080080
     assert small.read(RG.SIZES)[0] == 0x04000800
-    for address in (0x060, 0x0FC, RG.lane_counter_address(6, 0),
-                    0x1FC, RG.sector_counter_address(26), 0x800):
+    for address in (0x064, 0x0FC, RG.lane_counter_address(7, 0),
+                    0x1FC, RG.sector_counter_address(30), 0x800):
         assert rf.read(address) == (0, RG.SLVERR), hex(address)
         assert rf.write(address, 1) == RG.SLVERR
     for address in (RG.ID, RG.STATUS, RG.LOG_HEAD1,
@@ -564,7 +564,7 @@ def test_interrupt_w1c_event_wins_and_level():
     rf.irq_event(RG.IRQ_FIFO_DROP)
     rf.irq_event(RG.IRQ_LATE_FRAME)
     assert rf.read(RG.IRQ_STATUS)[0] == 0x104 and not rf.irq
-    rf.write(RG.IRQ_ENABLE, 0xFFFFF004)
+    rf.write(RG.IRQ_ENABLE, 0xFFFFE004)
     assert rf.read(RG.IRQ_ENABLE)[0] == 0x004 and rf.irq
 
     # Clear one cause while the other's event repeats in the same cycle
@@ -572,7 +572,7 @@ def test_interrupt_w1c_event_wins_and_level():
     rf.irq_event(RG.IRQ_LATE_FRAME)
     rf.end_cycle()
     assert rf.read(RG.IRQ_STATUS)[0] == 0x100 and not rf.irq
-    rf.write(RG.IRQ_STATUS, 0x7FF)
+    rf.write(RG.IRQ_STATUS, 0x1FFF)
     assert rf.read(RG.IRQ_STATUS)[0] == 0
 
 
@@ -589,7 +589,7 @@ def test_counters_saturate_and_clear():
     rf.count("released")
     rf.end_cycle()
     assert rf.sector_counters == [0] * len(RG.SECTOR_COUNTERS)
-    assert rf.lane_counters == [[0] * 8] * 6
+    assert rf.lane_counters == [[0] * 8] * 7
     rf.count("released")
     assert rf.read(RG.sector_counter_address(0))[0] == 1
 
@@ -1578,15 +1578,15 @@ def test_share_registers_counters_and_summary():
     rf.write(RG.CTRL, RG.COUNTER_CLEAR)
     rf.end_cycle()
     assert rf.share_counter(1, "replaced") == 0
-    assert rf.write(RG.SPY_TRIGGER, 0x3FFFF) == RG.OKAY
-    assert rf.read(RG.SPY_TRIGGER)[0] == 0x1FFFF
+    assert rf.write(RG.SPY_TRIGGER, 0xFFFFF) == RG.OKAY
+    assert rf.read(RG.SPY_TRIGGER)[0] == 0x7FFFF
     assert rf.write(RG.IRQ_ENABLE, 0xFFFF) == RG.OKAY
-    assert rf.read(RG.IRQ_ENABLE)[0] == 0xFFF
+    assert rf.read(RG.IRQ_ENABLE)[0] == 0x1FFF
     status = R.Status(3, halo_complete=[True, False])
     beat1 = status.pack()[1]
     assert beat1 >> 61 == 1
     assert R.Status.unpack(*status.pack()).halo_complete == [True, False]
-    print("SHARE_CTRL, share counters, 15 summary bits and 12 causes")
+    print("SHARE_CTRL, share counters, 19 summary bits and 13 causes")
 
 
 def share_run(build, cfg, share, frames=4):

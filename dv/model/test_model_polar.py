@@ -182,21 +182,22 @@ def test_double_bit_error_keeps_coef_ded_apart(large_tables, track_frames):
 def test_frame_packet_ends_with_the_trailer(count):
     tracks = [track(i, -i) for i in range(count)]
     beats = R.frame_packet(R.Status(5, track_count=count), tracks, R.Trailer(True, True))
-    assert len(beats) == R.packet_beats(count) == count + 3
-    assert [b.last for b in beats] == [False] * (count + 2) + [True]
+    assert len(beats) == R.packet_beats(count) == count + 4
+    assert [b.last for b in beats] == [False] * (count + 3) + [True]
     assert [R.split_tuser(b.user)[0] for b in beats] == \
-        [R.KIND_STATUS] * 2 + [R.KIND_TRACK] * count + [R.KIND_STATUS]
+        [R.KIND_STATUS] * 2 + [R.KIND_TRACK] * count + [R.KIND_STATUS] * 2
     assert beats[-1].data == 3 and R.Trailer.unpack(beats[-1].data) == R.Trailer(True, True)
+    assert beats[-2].data == 0
     assert R.frame_packet(R.Status(5), [])[-1].data == 0
-    assert R.MAX_PACKET_BEATS == 19
-    assert S.FIFO_BEATS == 64 * 19 + 128 == 1344
+    assert R.MAX_PACKET_BEATS == 20
+    assert S.FIFO_BEATS == 64 * 20 + 128 == 1408
 
 
 def test_latency_and_entry_of_a_full_packet():
     anchor = 1000
-    assert S.LATENCY == 156
-    assert S.entry_cycle(anchor, R.packet_beats(16)) == anchor + S.LATENCY - 16 - 2 - 3
-    assert S.entry_cycle(anchor, R.packet_beats(0)) == anchor + S.LATENCY - 2 - 3
+    assert S.LATENCY == 157
+    assert S.entry_cycle(anchor, R.packet_beats(16)) == anchor + S.LATENCY - 20 - 2
+    assert S.entry_cycle(anchor, R.packet_beats(0)) == anchor + S.LATENCY - 4 - 2
 
 
 def released_frame(number, anchor, gap=None):
@@ -240,7 +241,7 @@ def test_fifo_holds_64_full_packets_and_their_gap_records():
     want.append((R.KIND_GAP_FIFO, (138, 138)))
     assert kinds == want
     beats = sum(len(p.beats) for p in sent)
-    assert beats == 64 * 19 + 75 <= S.FIFO_BEATS
+    assert beats == 64 * 20 + 75 <= S.FIFO_BEATS
     assert all(p.beats[-1].data == 1 for p in held)
     print(f"{len(held)} full packets held with {len(sent) - len(held)} gap records, {beats} beats")
 
@@ -259,7 +260,7 @@ def test_table_and_bin_windows_with_the_bank_rule():
     assert rf.write(B.polar_bins_address(1, 1), 0xFFFFFF7A) == RG.OKAY
     assert rf.read(B.polar_bins_address(1, 1)) == (0x7A, RG.OKAY)
     assert rf.write(B.polar_bins_address(0, 1), 0x11) == RG.SLVERR
-    for address in (0x62008, 0x6200C, 0x62018, 0x62020, 0x63000):
+    for address in (0x62008, 0x6200C, 0x62018, 0x62020, 0x62FFC, 0x63200):
         assert rf.read(address) == (0, RG.SLVERR), hex(address)
         assert rf.write(address, 0) == RG.SLVERR, hex(address)
     tables = banks.tables(1, 0)
@@ -332,7 +333,7 @@ def test_register_polar_ctrl_counters_and_summary():
     rf.count("polar_ded")
     assert rf.read(RG.sector_counter_address(24)) == (3, RG.OKAY)
     assert rf.read(RG.sector_counter_address(25)) == (1, RG.OKAY)
-    assert rf.read(RG.sector_counter_address(26)) == (0, RG.SLVERR)
+    assert rf.read(RG.sector_counter_address(30)) == (0, RG.SLVERR)
     result = F.FrameResult([0] * 6, [[], [], []], [0] * 3, [False] * 3,
                            polar_sec_words=2, polar_ded_words=1)
     summary = RG.frame_summary(released_frame(1, 10), result)

@@ -146,7 +146,7 @@ class Scoreboard:
         model_beats = []
         for released, status, result in frames:
             model_beats.append([(b.data, b.user, int(b.last))
-                                for b in R.frame_packet(status, result.tracks, result.trailer)])
+                                for b in R.result_packet(status, result)])
 
         # Match frame packets to released frames in order
         position = 0

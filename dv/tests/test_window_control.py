@@ -211,7 +211,7 @@ def received_by_number(packets):
 def model_packet(expected, number):
     for released, status, result in expected.frames:
         if released.frame == number:
-            return [(b.data, b.user, int(b.last)) for b in R.frame_packet(status, result.tracks, result.trailer)]
+            return [(b.data, b.user, int(b.last)) for b in R.result_packet(status, result)]
     return None
 
 

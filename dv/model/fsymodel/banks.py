@@ -4,6 +4,7 @@ import copy
 
 import numpy as np
 
+from . import calo as CA
 from . import drift as DR
 from . import frame as F
 from . import params as P
@@ -110,6 +111,10 @@ def decode_window(address, build):
     if POLAR_BINS_BASE <= address < POLAR_BINS_BASE + 2 * POLAR_BINS_STRIDE:
         bank, j = divmod((address - POLAR_BINS_BASE) >> 2, POLAR_BINS_STRIDE >> 2)
         return ("table", bank, "polar_bins", j) if j < 2 else None
+    predict = CA.decode_address(address)
+    if predict is not None:
+        bank, entry, j = predict
+        return ("table", bank, "predict", (entry, j))
     return None
 
 
@@ -149,6 +154,11 @@ def polar_address(bank, polar_bin, azimuth_bin):
                                                         + azimuth_bin)
 
 
+def predict_address(bank, entry, j):
+    """Prediction table word j (0 offsets, 1 half-windows) of an entry."""
+    return CA.predict_address(bank, entry, j)
+
+
 def polar_bins_address(bank, j):
     """Bin word j (0 bases, 1 shifts) of a bank."""
     return POLAR_BINS_BASE + POLAR_BINS_STRIDE * bank + 4 * j
@@ -186,6 +196,7 @@ class TableBanks:
         self.polar_bins = [[0, 0] for _ in range(2)]
         self.polar_errors = [np.zeros(PL.WORDS, dtype=np.int8)
                              for _ in range(2)]
+        self.predict = [CA.empty_table() for _ in range(2)]
 
     def copy(self):
         return copy.deepcopy(self)
@@ -205,7 +216,8 @@ class TableBanks:
                         polar=self.polar[table_bank].copy(),
                         polar_bins=PL.Bins.from_words(
                             *self.polar_bins[table_bank]),
-                        polar_errors=self.polar_errors[table_bank].copy())
+                        polar_errors=self.polar_errors[table_bank].copy(),
+                        predict=list(self.predict[table_bank]))
 
     def store(self, address, data):
         """Write a window word with no bank check; False when unmapped."""
@@ -236,6 +248,11 @@ class TableBanks:
         elif store == "polar_bins":
             self.polar_bins[bank][index] = data if index == 0 \
                 else data & PL.BINS_WORD1_MASK
+        elif store == "predict":
+            entry, j = index
+            words = list(self.predict[bank][entry].words())
+            words[j] = data
+            self.predict[bank][entry] = CA.Prediction.from_words(*words)
         else:
             class_id, j = index
             low, high = data & 0xFFFF, data >> 16 & 0xFFFF
@@ -271,6 +288,9 @@ class TableBanks:
             return int(self.polar[bank][index])
         if store == "polar_bins":
             return self.polar_bins[bank][index]
+        if store == "predict":
+            entry, j = index
+            return self.predict[bank][entry].words()[j]
         class_id, j = index
         row = self.coefs[bank][class_id].astype(np.int32) & 0xFFFF
         high = int(row[2 * j + 1]) if 2 * j + 1 < P.COEFS else 0
@@ -293,13 +313,15 @@ class TableBanks:
 
     def window_writes(self, bank, roads=None, coefs=None, shift=None,
                       nominal=None, distance=None, mode=None, polar=None,
-                      polar_bins=None):
+                      polar_bins=None, predict=None):
         """Return [(address, word)] that load whole tables into a bank.
 
-        polar holds the 1,024 refinement table words and polar_bins a
-        polar.Bins.
+        polar holds the 1,024 refinement table words, polar_bins a
+        polar.Bins and predict the 32 calo.Predictions.
         """
         writes = []
+        if predict is not None:
+            writes += CA.table_writes(bank, predict)
         if polar_bins is not None:
             writes += [(polar_bins_address(bank, j), word)
                        for j, word in enumerate(polar_bins.words())]

@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import calo as CA
 from . import drift as DR
 from . import params as P
 from . import polar as PL
@@ -482,6 +483,7 @@ class Tables:
     polar: np.ndarray = None
     polar_bins: PL.Bins = None
     polar_errors: np.ndarray = None
+    predict: list = None
 
     def __post_init__(self):
         b = self.build
@@ -517,6 +519,8 @@ class Tables:
             self.polar_bins = PL.Bins()
         if self.polar_errors is None:
             self.polar_errors = np.zeros(PL.WORDS, dtype=np.int8)
+        if self.predict is None:
+            self.predict = CA.empty_table()
 
     def road_uncorrectable(self):
         """Road entries that read with a double-bit error."""
@@ -581,6 +585,7 @@ class FrameResult:
     polar_reads: list = field(default_factory=list)
     polar_sec_words: int = 0
     polar_ded_words: int = 0
+    matching: CA.Matching = field(default_factory=CA.Matching)
 
     @property
     def repeats(self):
@@ -604,7 +609,19 @@ class FrameResult:
 
     @property
     def trailer(self):
-        return R.Trailer(self.polar_on, self.polar_ded)
+        matching = self.matching
+        return R.Trailer(self.polar_on, self.polar_ded, matching.enable, matching.present,
+                         matching.cause, matching.count, matching.mask)
+
+    @property
+    def match_beat(self):
+        return self.matching.match_beat()
+
+    def match_clusters(self, register, table, control):
+        """Match the tracks with a ClusterRegister; fill `matching`."""
+        self.matching = CA.match_frame(self.tracks, register, table, control,
+                                       not self.tracking_off)
+        return self.matching
 
 
 def count_reads(result, tables, matches):

@@ -162,7 +162,7 @@ def play_output(frames, ready=None, until=None):
     arrivals = []
     order = EntryOrder()
     for index, (released, status, result) in enumerate(frames):
-        beats = R.frame_packet(status, result.tracks, result.trailer)
+        beats = R.result_packet(status, result)
         entry, _ = order.place(released, len(beats))
         earliest = entry + ENTRY_LEAD
         packet = Packet(R.KIND_STATUS, beats, earliest, frame=released.frame,

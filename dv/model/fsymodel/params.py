@@ -100,6 +100,7 @@ def default_config():
         "polar_on": False,
         "share_ctrl": 0,
         "window_ctrl": 0,
+        "calo_ctrl": 0,
     }
 
 
@@ -122,7 +123,8 @@ def unpack_shift_pattern(word):
 
 REGISTER_DEFAULTS = {"SL_MIN": 0x24924, "REGION_MIN": 0x888, "DEAD_CREDIT": 2,
                      "FILTER": 0x22, "SLOPE_TOL": 7, "CTRL": 0, "DRIFT_CTRL": 0,
-                     "SHARE_CTRL": 0, "WINDOW_CTRL": 0, "POLAR_CTRL": 0}
+                     "SHARE_CTRL": 0, "WINDOW_CTRL": 0, "POLAR_CTRL": 0,
+                     "CALO_CTRL": 0}
 
 # DRIFT_CTRL bits
 TIME_EN = 1 << 0
@@ -130,6 +132,9 @@ REFINE_EN = 1 << 1
 
 # POLAR_CTRL bits
 POLAR_EN = 1 << 0
+
+# CALO_CTRL: EN in bit 0, MOM_SHIFT in bits 7:4, E_MIN in bits 31:16
+CALO_CTRL_MASK = 0xFFFF00F1
 
 # SHARE_CTRL: SEND_EN, RECV_LOWER_EN, RECV_UPPER_EN
 SHARE_CTRL_MASK = 0x7
@@ -171,4 +176,5 @@ def config_from_registers(registers, init_done=True):
         "polar_on": bool(values["POLAR_CTRL"] & POLAR_EN),
         "share_ctrl": values["SHARE_CTRL"] & SHARE_CTRL_MASK,
         "window_ctrl": values["WINDOW_CTRL"] & WINDOW_CTRL_MASK,
+        "calo_ctrl": values["CALO_CTRL"] & CALO_CTRL_MASK,
     }

@@ -135,21 +135,37 @@ class Beat:
 
 @dataclass
 class Trailer:
-    """Trailer beat of a frame packet."""
+    """Trailer beat of a frame packet.
+
+    The matching fields are zero when calo_on is clear.
+    """
 
     polar_on: bool = False
     polar_ded: bool = False
+    calo_on: bool = False
+    calo_present: bool = False
+    calo_cause: int = 0
+    calo_count: int = 0
+    matched: int = 0
 
     def pack(self):
-        return int(self.polar_on) | int(self.polar_ded) << 1
+        beat = int(self.polar_on) | int(self.polar_ded) << 1
+        if self.calo_on:
+            beat |= (1 << 2 | int(self.calo_present) << 3 | (self.calo_cause & 3) << 4
+                     | (self.calo_count & 0x1F) << 6 | (self.matched & 0xFFFF) << 16)
+        return beat
 
     @classmethod
     def unpack(cls, beat):
-        return cls(bool(beat & 1), bool(beat >> 1 & 1))
+        return cls(bool(beat & 1), bool(beat >> 1 & 1), bool(beat >> 2 & 1),
+                   bool(beat >> 3 & 1), beat >> 4 & 3, beat >> 6 & 0x1F, beat >> 16 & 0xFFFF)
 
 
-# Beats of a frame packet besides its tracks: two status beats and the trailer
-FRAME_OVERHEAD = 3
+# Trailer bits that are zero in every frame packet
+TRAILER_RESERVED = ~((1 << 11) - 1 | 0xFFFF << 16) & (1 << 64) - 1
+
+# Beats of a frame packet besides its tracks: two status beats, the match beat and the trailer
+FRAME_OVERHEAD = 4
 MAX_PACKET_BEATS = FRAME_OVERHEAD + P.TRACK_CAP
 
 
@@ -158,16 +174,30 @@ def packet_beats(tracks):
     return FRAME_OVERHEAD + tracks
 
 
-def frame_packet(status, tracks, trailer=None):
-    """Return the beats of a frame packet; trailer defaults to Trailer()."""
+def match_beat(indexes):
+    """Track t's cluster index in bits 4t+3 to 4t, zero for a track without a match."""
+    return sum((index or 0) << (4 * t) for t, index in enumerate(indexes))
+
+
+def frame_packet(status, tracks, trailer=None, match=0):
+    """Return the beats of a frame packet; trailer defaults to Trailer().
+
+    match is the match beat, zero with the matching off.
+    """
     beat0, beat1 = status.pack()
     trailer = trailer if trailer is not None else Trailer()
     beats = [Beat(beat0, tuser(KIND_STATUS), False),
              Beat(beat1, tuser(KIND_STATUS), False)]
     beats += [Beat(pack_track(track), tuser(KIND_TRACK), False)
               for track in tracks]
+    beats.append(Beat(match, tuser(KIND_STATUS), False))
     beats.append(Beat(trailer.pack(), tuser(KIND_STATUS), True))
     return beats
+
+
+def result_packet(status, result):
+    """The frame packet of a status and a frame.FrameResult."""
+    return frame_packet(status, result.tracks, result.trailer, result.match_beat)
 
 
 def gap_packet(kind, first, last, merged=False):

@@ -3,6 +3,7 @@
 from collections import deque
 from dataclasses import dataclass
 
+from . import calo as CA
 from . import params as P
 from . import records as R
 from . import share as SH
@@ -38,6 +39,7 @@ DRIFT_CTRL = 0x050
 SHARE_CTRL = SH.CTRL_ADDRESS
 WINDOW_CTRL = 0x058
 POLAR_CTRL = 0x05C
+CALO_CTRL = CA.CTRL_ADDRESS
 LANE_COUNTER_BASE = 0x100
 LANE_COUNTER_STRIDE = 0x20
 SECTOR_COUNTER_BASE = 0x200
@@ -72,6 +74,11 @@ PHI_TOL_SHIFT = P.PHI_TOL_SHIFT
 # POLAR_CTRL bits
 POLAR_EN = P.POLAR_EN
 
+# CALO_CTRL fields
+CALO_EN = CA.EN
+MOM_SHIFT_SHIFT = CA.MOM_SHIFT_SHIFT
+E_MIN_SHIFT = CA.E_MIN_SHIFT
+
 # STATUS bits
 INIT_DONE = 1 << 0
 TABLE_SWAP_PENDING = 1 << 1
@@ -80,6 +87,9 @@ TABLE_BANK = 1 << 3
 MASK_BANK = 1 << 4
 SPY_ARMED = 1 << 5
 SPY_FROZEN = 1 << 6
+LANES_LOCKED_SHIFT = 8
+CALO_LOCKED = 1 << 14
+FIFO_FRAMES_SHIFT = 16
 
 # Interrupt causes
 IRQ_LANE_ERROR = 0
@@ -94,7 +104,8 @@ IRQ_LATE_FRAME = 8
 IRQ_SEQUENCE = 9
 IRQ_CADENCE = 10
 IRQ_HALO = 11
-IRQ_CAUSES = 12
+IRQ_CALO = 12
+IRQ_CAUSES = 13
 IRQ_MASK = (1 << IRQ_CAUSES) - 1
 
 # Frame summary bits
@@ -114,7 +125,9 @@ SUM_UPPER_HALO = 13
 SUM_HALO_MASK = 0xF << SUM_LOWER_HALO
 SUM_POLAR_SEC = 15
 SUM_POLAR_DED = 16
-SUMMARY_BITS = 17
+SUM_CALO = 17
+SUM_CALO_MASK = 3 << SUM_CALO
+SUMMARY_BITS = 19
 SUMMARY_MASK = (1 << SUMMARY_BITS) - 1
 
 # Error log
@@ -133,7 +146,10 @@ SECTOR_COUNTERS = (
     "road_ded", "coef_sec", "coef_ded", "fifo_sec", "fifo_ded", "spy_sec",
     "spy_ded", "scrub_sec", "scrub_ded", "late_frames", "frames_sent",
     "tracks_sent", "union_frames", "union_misses", "repeats", "polar_sec",
-    "polar_ded")
+    "polar_ded", "calo_absent", "calo_late", "calo_replaced", "tracks_matched")
+
+# Lanes with counters: the six hit lanes and the cluster lane
+COUNTED_LANES = P.LANES + 1
 
 LANE_ERROR_CODES = (R.LANE_CRC, R.LANE_TIMEOUT, R.LANE_LATE, R.LANE_SKEWED,
                     R.LANE_MISALIGNED, R.LANE_OVERRUN)
@@ -212,6 +228,7 @@ REGISTERS = (
     Register("SHARE_CTRL", SHARE_CTRL, "RW", 0, P.SHARE_CTRL_MASK),
     Register("WINDOW_CTRL", WINDOW_CTRL, "RW", 0, P.WINDOW_CTRL_MASK),
     Register("POLAR_CTRL", POLAR_CTRL, "RW", 0, POLAR_EN),
+    Register("CALO_CTRL", CALO_CTRL, "RW", 0, CA.CTRL_MASK),
 )
 BY_OFFSET = {r.offset: r for r in REGISTERS}
 BY_NAME = {r.name: r for r in REGISTERS}
@@ -271,6 +288,9 @@ def frame_summary(released, result, late=None):
     halos = getattr(released, "halos", None) or ()
     for halo, bit in zip(halos, (SUM_LOWER_HALO, SUM_UPPER_HALO)):
         summary |= halo.cause << bit
+    matching = getattr(result, "matching", None)
+    if matching is not None:
+        summary |= matching.summary_cause << SUM_CALO
     return summary
 
 
@@ -315,10 +335,11 @@ class RegisterFile:
         self.spy = spy
         self.values = register_reset(build)
         self.lane_counters = [[0] * len(LANE_COUNTERS)
-                              for _ in range(P.LANES)]
+                              for _ in range(COUNTED_LANES)]
         self.sector_counters = [0] * len(SECTOR_COUNTERS)
         self.share_counters = [[0] * len(SH.COUNTERS)
                                for _ in range(SH.EDGES)]
+        self.calo_locked = False
         self.log = deque()
         self.log_lost = 0
         self.init_done = True
@@ -390,7 +411,7 @@ class RegisterFile:
 
     def register_value(self, address):
         """Value of a register-space address, None when unmapped."""
-        lane_end = lane_counter_address(P.LANES, 0)
+        lane_end = lane_counter_address(COUNTED_LANES, 0)
         if LANE_COUNTER_BASE <= address < lane_end:
             lane, k = divmod(address - LANE_COUNTER_BASE, LANE_COUNTER_STRIDE)
             k //= 4
@@ -427,8 +448,9 @@ class RegisterFile:
         return (int(self.init_done) | int(self.pending["table"]) << 1
                 | int(self.pending["mask"]) << 2 | self.bank["table"] << 3
                 | self.bank["mask"] << 4 | int(armed) << 5 | int(frozen) << 6
-                | (self.lanes_locked & 0x3F) << 8
-                | (self.fifo_frames & 0x7F) << 16)
+                | (self.lanes_locked & 0x3F) << LANES_LOCKED_SHIFT
+                | int(self.calo_locked) * CALO_LOCKED
+                | (self.fifo_frames & 0x7F) << FIFO_FRAMES_SHIFT)
 
     @property
     def irq(self):
@@ -486,7 +508,7 @@ class RegisterFile:
         """Close a cycle: a counter clear wins over the cycle's events."""
         if self.clear_due:
             self.lane_counters = [[0] * len(LANE_COUNTERS)
-                                  for _ in range(P.LANES)]
+                                  for _ in range(COUNTED_LANES)]
             self.sector_counters = [0] * len(SECTOR_COUNTERS)
             self.share_counters = [[0] * len(SH.COUNTERS)
                                    for _ in range(SH.EDGES)]

@@ -5,6 +5,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from . import calo as CA
 from . import frame as F
 from . import lanes as LN
 from . import params as P
@@ -21,7 +22,7 @@ HANDOVER_DELAY = 5
 CADENCE_MIN = 26
 # UNION_FRAMES and UNION_MISSES count a frame this many edges after its release
 UNION_COUNT_DELAY = 11
-LATENCY = 156
+LATENCY = 157
 RELEASE_RESERVE = 40
 FIFO_FRAMES = 64
 GAP_PLACES = 128
@@ -198,6 +199,9 @@ class Released:
     two_frame: bool = False
     union: bool = False
     handover: int = None
+    calo_ctrl: int = 0
+    predict: list = None
+    clusters: CA.ClusterRegister = None
 
 
 class Aligner:
@@ -477,7 +481,7 @@ def sharing_requested(cfg):
 
 
 def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
-              time_en=False, share=None):
+              time_en=False, share=None, calo=None):
     """Receive and align; return (released frames with their results, stats).
 
     lanes holds per-lane lists of [cycle, beat]. cfg may be a dict or a
@@ -485,13 +489,16 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
     mask bank) for frames whose register snapshot changes mid-run. time_en
     is DRIFT_CTRL.TIME_EN, a bool or a function of the header's cycle.
     share, a share.ShareInput, runs both receive ports on the neighbours'
-    beats and links every frame with its halos at its deadline.
+    beats and links every frame with its halos at its deadline. calo holds
+    the cluster lane's [cycle, beat] samples; every frame is matched with the
+    clusters its deadline copies, whatever the lane delivers.
     """
     if share is None and sharing_requested(cfg):
         share = SH.ShareInput()
     if share is not None:
-        return run_shared(lanes, build, tables, cfg, timeout, until,
-                          time_en, share)
+        frames, stats = run_shared(lanes, build, tables, cfg, timeout, until,
+                                   time_en, share)
+        return match_clusters(frames, stats, calo, timeout)
     by_cycle = LN.merge_cycles(lanes)
     enable = time_en if callable(time_en) else (lambda cycle: bool(time_en))
     receivers = [LaneReceiver(l, build.hit_beats, timeout, enable)
@@ -510,6 +517,7 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
             continue
         snapshot = cfg(cycle) if callable(cfg) else (cfg, tables, 0, 0)
         aligner.form_union(released, snapshot[0])
+        keep_calo(released, snapshot)
         status, result = frame_records(released, snapshot,
                                        previous=previous_result(frames))
         aligner.count_repeats(released, result)
@@ -517,6 +525,45 @@ def run_lanes(lanes, build, tables, cfg, timeout=32, until=None,
                    R.packet_beats(len(result.tracks)))
         frames.append((released, status, result))
     stats = run_stats(aligner, receivers)
+    return match_clusters(frames, stats, calo, timeout)
+
+
+def keep_calo(released, snapshot):
+    """Keep the frame's CALO_CTRL snapshot and its bank's prediction table."""
+    frame_cfg, frame_tables = snapshot[0], snapshot[1]
+    released.calo_ctrl = frame_cfg.get("calo_ctrl", 0) & CA.CTRL_MASK
+    released.predict = getattr(frame_tables, "predict", None) or CA.empty_table()
+
+
+def match_clusters(frames, stats, calo=None, timeout=32):
+    """Run the cluster lane against the frames' deadlines and match every frame.
+
+    Each frame gets its ClusterRegister in released.clusters and its
+    Matching in result.matching. The stats gain the cluster lane's counters
+    (``lanes`` entry 6), its events and the sector counters CALO_ABSENT,
+    CALO_LATE, CALO_REPLACED and TRACKS_MATCHED.
+    """
+    deadlines = [(released.deadline, released.frame) for released, _, _ in frames]
+    registers, lane = CA.run_lane(calo or [], deadlines, timeout)
+    sector = stats["sector"]
+    for name in CA.SECTOR_COUNTERS:
+        sector.setdefault(name, 0)
+    events = []
+    for (released, _, result), register in zip(frames, registers):
+        released.clusters = register
+        control = CA.Control.from_word(released.calo_ctrl)
+        matching = result.match_clusters(register, released.predict, control)
+        if control.enable and not register.present:
+            sector["calo_absent"] += 1
+            events.append((register.deadline, None, "calo_absent"))
+        sector["tracks_matched"] += matching.matched
+    for name in ("calo_late", "calo_replaced"):
+        sector[name] += lane.buffers.counters[name]
+    lanes = stats["lanes"]
+    lanes.append(dict(dict.fromkeys(LANE_COUNTERS, 0), **lane.counters))
+    stats["events"] = sorted(stats["events"] + events + lane.events,
+                             key=lambda e: (e[0], -1 if e[1] is None else e[1]))
+    stats["calo_locked"] = lane.receiver.locked
     return frames, stats
 
 
@@ -553,6 +600,7 @@ def run_shared(lanes, build, tables, cfg, timeout, until, time_en, share):
             snapshot = cfg(cycle) if callable(cfg) else (cfg, tables, 0, 0)
             released.share_ctrl = snapshot[0].get("share_ctrl", 0)
             aligner.form_union(released, snapshot[0])
+            keep_calo(released, snapshot)
             waiting.append((released, snapshot))
 
         # Sample the ports before the cycle's deadline
