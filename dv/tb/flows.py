@@ -37,17 +37,19 @@ async def drive(test, plan, tail=250):
 
 
 def check(test, lanes, cfg=None, timeout=32, exact=True, drops=False, beats=None, tables=None,
-          ready=None, label="", time_en=False):
+          ready=None, label="", time_en=False, calo=None):
     """Check the collected stream against the model; return (expected, packets).
 
     time_en is DRIFT_CTRL.TIME_EN as the receivers take it, a bool or a function of the cycle.
+    calo defaults to every cluster beat the bench drove.
     """
     board = Scoreboard(test.build, test.logger)
     cfg = cfg if cfg is not None else P.default_config()
     if ready is None:
         ready = test.bench.ready_function() if test.bench.ready_mode[0] in ("always", "windows") \
             else None
-    expected = board.expect(lanes, tables, cfg, timeout, ready, time_en=time_en)
+    calo = test.bench.calo_samples() if calo is None else calo
+    expected = board.expect(lanes, tables, cfg, timeout, ready, time_en=time_en, calo=calo)
     packets, partial = split_packets(test.bench.beats if beats is None else beats)
     if partial:
         board.fail(f"{label}{len(partial)} beats left without TLAST")
@@ -112,7 +114,10 @@ async def check_sector_counters(test, expected, names=None):
              "UNION_FRAMES": sector["union_frames"], "UNION_MISSES": sector["union_misses"],
              "REPEATS": sector["repeats"],
              "POLAR_SEC": sum(result.polar_sec_words for _, _, result in expected.frames),
-             "POLAR_DED": sum(result.polar_ded_words for _, _, result in expected.frames)}
+             "POLAR_DED": sum(result.polar_ded_words for _, _, result in expected.frames),
+             "CALO_ABSENT": sector["calo_absent"], "CALO_LATE": sector["calo_late"],
+             "CALO_REPLACED": sector["calo_replaced"],
+             "TRACKS_MATCHED": sector["tracks_matched"]}
     # Accept either count for a frame whose lateness the specification leaves open
     open_late = sum(1 for released, _, _ in expected.frames if released.late_unspecified)
     for name in names or model:
@@ -184,7 +189,8 @@ ERROR_CODES = {R.LANE_CRC, R.LANE_TIMEOUT, R.LANE_LATE, R.LANE_SKEWED, R.LANE_MI
 def summary(released, status, result=None):
     """Frame summary word of the error log and spy trigger.
 
-    The refinement table's bits come from `result` when it is given.
+    The refinement table's bits and the cause of absent clusters come from `result` when it
+    is given.
     """
     bits = [any(code in ERROR_CODES for code in status.lane_code), released.gap is not None,
             status.restart, any(status.lane_seq), any(status.region_overflow),
@@ -193,6 +199,7 @@ def summary(released, status, result=None):
     if result is not None:
         word |= (RG.SUMMARY_POLAR_SEC if result.polar_sec else 0) | \
             (RG.SUMMARY_POLAR_DED if result.polar_ded else 0)
+        word |= result.matching.summary_cause << MR.SUM_CALO
     return word
 
 
@@ -200,7 +207,7 @@ def irq_causes(expected):
     """Interrupt causes that the model's frames and counters raise (ECC and spy aside)."""
     frames = expected.frames
     lanes = expected.stats["lanes"]
-    logged = sum(1 for released, status, _ in frames if summary(released, status))
+    logged = sum(1 for released, status, result in frames if summary(released, status, result))
     causes = [
         any(code in ERROR_CODES for r, _, _ in frames for code in r.lane_code),
         any(r.gap is not None for r, _, _ in frames),
@@ -210,7 +217,10 @@ def irq_causes(expected):
         logged > 32,
         False,
         any(r.late for r, _, _ in frames),
-        any(any(s.lane_seq) or s.restart for _, s, _ in frames),
+        any(any(s.lane_seq) or s.restart for _, s, _ in frames)
+        or any(lane["sequence"] for lane in lanes[P.LANES:]),
         any(lane["cadence"] for lane in lanes),
+        False,
+        any(result.matching.summary_cause for _, _, result in frames),
     ]
     return sum(int(bit) << index for index, bit in enumerate(causes))

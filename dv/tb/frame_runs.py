@@ -64,7 +64,8 @@ class FrameRun:
     def check(self, cfg, tables=None, ready=None, label="", time_en=False):
         """Model every driven beat and check the stream bit-exact with latency; return expected."""
         board = Scoreboard(self.build, self.test.logger)
-        expected = board.expect(self.lanes, tables, cfg, ready=ready, time_en=time_en)
+        expected = board.expect(self.lanes, tables, cfg, ready=ready, time_en=time_en,
+                                calo=self.bench.calo_samples())
         packets, partial = split_packets(self.bench.beats)
         if partial:
             board.fail(f"{label}{len(partial)} beats left without TLAST")

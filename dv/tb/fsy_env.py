@@ -11,6 +11,8 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiLiteReadBus, AxiLiteWrit
 from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
                                          AxiLiteWBus)
 
+from fsymodel import calo as CA
+from fsymodel import lanes as LN
 from fsymodel import params as P
 
 import coverage_points as CV
@@ -73,6 +75,11 @@ class Bench(pyuvm.uvm_component):
         self.lane_driving = False
         self.lane_bits = 0
         self.on_cycle = []
+        self.calo_schedule = {}
+        self.calo_driven = []
+        self.calo_driving = False
+        self.lane_numbers = [None] * P.LANES
+        self.completions = {}
 
     def start(self):
         # Give rst_ni a falling edge at the start, so a random initial state
@@ -82,6 +89,11 @@ class Bench(pyuvm.uvm_component):
         self.dut.lane_valid_i.value = 0
         self.dut.lane_data_i.value = 0
         self.dut.m_axis_tready_i.value = 1
+        self.calo_ports = None
+        if hasattr(self.dut, "calo_valid_i"):
+            self.calo_ports = (self.dut.calo_valid_i, self.dut.calo_data_i)
+            for port in self.calo_ports:
+                port.value = 0
         # Keep the share receive ports quiet unless a test drives them
         for edge in ("lower", "upper"):
             for name in (f"share_{edge}_valid_i", f"share_{edge}_data_i"):
@@ -106,6 +118,55 @@ class Bench(pyuvm.uvm_component):
                 if lane in slot:
                     raise ValueError(f"two beats on lane {lane} in cycle {cycle}")
                 slot[lane] = int(beat)
+            self.note_completions(lane, items)
+
+    def note_completions(self, lane, items):
+        """Keep the latest trailer cycle of each frame number, the anchor of a clean frame."""
+        for cycle, beat in sorted(items, key=lambda item: item[0]):
+            marker = int(beat) >> 48
+            if marker == LN.HEADER_MARKER:
+                self.lane_numbers[lane] = int(beat) & LN.MASK32
+            elif marker == LN.TRAILER_MARKER and self.lane_numbers[lane] is not None:
+                number = self.lane_numbers[lane]
+                self.completions[number] = max(self.completions.get(number, cycle), int(cycle))
+
+    def anchor_of(self, number):
+        """The last trailer cycle driven for a frame number, its t_anchor when every lane is clean."""
+        if number not in self.completions:
+            raise KeyError(f"no lane frame {number:#x} has been driven")
+        return self.completions[number]
+
+    # Cluster lane driver
+    def drive_calo(self, items):
+        """Queue [cycle, beat] items on the cluster lane; every cycle must lie ahead."""
+        if self.calo_ports is None:
+            raise RuntimeError("the toplevel has no cluster lane ports")
+        for cycle, beat in items:
+            cycle = int(cycle)
+            if cycle <= self.cycle:
+                raise ValueError(f"cluster beat for cycle {cycle} is not ahead of {self.cycle}")
+            if cycle in self.calo_schedule:
+                raise ValueError(f"two cluster beats in cycle {cycle}")
+            self.calo_schedule[cycle] = int(beat) & CA.MASK64
+            self.calo_driven.append([cycle, int(beat) & CA.MASK64])
+        return items
+
+    def send_clusters(self, number, clusters, complete_at=None, offset=0, gaps=(), flags=0):
+        """Send a cluster frame whose trailer the block samples in `complete_at`.
+
+        complete_at defaults to the frame's anchor (see anchor_of) plus `offset`. clusters
+        holds up to 16 calo.Cluster, tuples or beats, and gaps the beat indexes that follow an
+        idle cycle. Return the [cycle, beat] items driven.
+        """
+        if complete_at is None:
+            complete_at = self.anchor_of(number) + offset
+        beats = CA.cluster_frame(number, clusters, flags)
+        return self.drive_calo(CA.frame_samples(beats, complete_at, gaps))
+
+    def calo_samples(self, start=None, end=None):
+        """The driven cluster beats in cycle order, as the model's calo input."""
+        return sorted([c, b] for c, b in self.calo_driven
+                      if (start is None or c >= start) and (end is None or c <= end))
 
     # Stream sink
     def set_ready(self, mode, *args):
@@ -267,6 +328,17 @@ class Bench(pyuvm.uvm_component):
                 dut.lane_valid_i.value = 0
                 self.lane_driving = False
 
+            # Drive the cluster lane, zero between beats
+            beat = self.calo_schedule.pop(cycle, None)
+            if beat is not None:
+                self.calo_ports[0].value = 1
+                self.calo_ports[1].value = beat
+                self.calo_driving = True
+            elif self.calo_driving:
+                self.calo_ports[0].value = 0
+                self.calo_ports[1].value = 0
+                self.calo_driving = False
+
             # Drive TREADY
             ready = self.ready(cycle)
             if ready != self.ready_now:
@@ -354,6 +426,21 @@ class RegMaster(pyuvm.uvm_component):
     async def write_ok(self, address, value):
         response = await self.write(address, value)
         assert response == OKAY, f"write of {value:#x} to {address:#x} got response {response}"
+
+    async def set_calo(self, enable=True, mom_shift=0, e_min=0):
+        """Write CALO_CTRL; return the response code."""
+        return await self.write(RG.CALO["CALO_CTRL"], RG.calo_ctrl(enable, mom_shift, e_min))
+
+    async def calo_counters(self):
+        """CALO_ABSENT, CALO_LATE, CALO_REPLACED and TRACKS_MATCHED by name."""
+        regs = self.load_regs()
+        return {name: await self.read_ok(RG.calo_counter(regs, name)) for name in RG.CALO_COUNTERS}
+
+    async def spy_clusters(self):
+        """The spy's cluster rows: 16 (half 0, half 1) pairs and the present word."""
+        pairs = [(await self.read_ok(CA.SPY_BASE + 8 * index),
+                  await self.read_ok(CA.SPY_BASE + 8 * index + 4)) for index in range(CA.CLUSTERS)]
+        return pairs, await self.read_ok(CA.SPY_PRESENT)
 
     async def lane_counters(self, lane):
         regs = self.load_regs()

@@ -3,6 +3,8 @@
 import re
 from pathlib import Path
 
+from fsymodel import calo as CA
+
 REPO = Path(__file__).resolve().parents[2]
 HEADER = REPO / "sw" / "fsy_regs.h"
 
@@ -121,16 +123,50 @@ SECTOR_COUNTERS = ("FRAMES_RELEASED", "FRAMES_DISCARDED", "INPUT_GAPS", "RESTART
                    "ROAD_SEC", "ROAD_DED", "COEF_SEC", "COEF_DED", "FIFO_SEC", "FIFO_DED",
                    "SPY_SEC", "SPY_DED", "SCRUB_SEC", "SCRUB_DED", "LATE_FRAMES", "FRAMES_SENT",
                    "TRACKS_SENT", "UNION_FRAMES", "UNION_MISSES", "REPEATS", "POLAR_SEC",
-                   "POLAR_DED")
+                   "POLAR_DED", "CALO_ABSENT", "CALO_LATE", "CALO_REPLACED", "TRACKS_MATCHED")
+CALO_COUNTERS = SECTOR_COUNTERS[-4:]
 
 # Interrupt causes in bit order
 IRQ_CAUSES = ("lane error", "input-loss gap", "FIFO drop", "overflow", "corrected ECC",
               "uncorrectable ECC", "log entry lost", "spy frozen", "late frame",
-              "sequence or restart", "cadence")
+              "sequence or restart", "cadence", "halo", "clusters absent")
+
+
+class HeaderValues(dict):
+    """Values found in the header, else the specification's value from `defaults`.
+
+    A value that the header gives must equal the default. A name with neither fails where a
+    test first uses it.
+    """
+
+    def __init__(self, header, names, defaults=None):
+        super().__init__()
+        self.header = header
+        self.missing = {}
+        self.from_header = set()
+        defaults = defaults or {}
+        for key, candidates in names.items():
+            try:
+                self[key] = header.find(*candidates)
+                self.from_header.add(key)
+            except KeyError as error:
+                if key in defaults:
+                    self[key] = defaults[key]
+                else:
+                    self.missing[key] = str(error)
+                continue
+            if key in defaults and self[key] != defaults[key]:
+                raise ValueError(f"the register header gives {key} as {self[key]:#x}, the "
+                                 f"specification {defaults[key]:#x}")
+
+    def __missing__(self, key):
+        raise KeyError(self.missing.get(key, f"{key} is not in the register header"))
+
 
 # Bits from the header
 _HEADER = RegisterHeader()
-SECTOR = {name: _HEADER.find(f"CNT_{name}") for name in SECTOR_COUNTERS}
+SECTOR = HeaderValues(_HEADER, {name: (f"CNT_{name}",) for name in SECTOR_COUNTERS},
+                      {name: SECTOR_COUNTERS.index(name) for name in CALO_COUNTERS})
 TRACK_EN = _HEADER.find("CTRL_TRACK_EN")
 TABLE_SWAP = _HEADER.find("CTRL_TABLE_SWAP")
 MASK_SWAP = _HEADER.find("CTRL_MASK_SWAP")
@@ -170,3 +206,33 @@ WINDOW_CTRL_MASK = (TWO_FRAME_EN | _HEADER.find("WINDOW_CTRL_POS_TOL_MASK")
 def window_ctrl(enable=True, pos_tol=1, phi_tol=2):
     """WINDOW_CTRL word of the given fields."""
     return (TWO_FRAME_EN if enable else 0) | pos_tol << POS_TOL_SHIFT | phi_tol << PHI_TOL_SHIFT
+
+# Cluster matching, looked up when first used so that a header without them fails only its users
+CALO = HeaderValues(_HEADER, {
+    "CALO_CTRL": ("CALO_CTRL",),
+    "EN": ("CALO_CTRL_EN",),
+    "MOM_SHIFT_SHIFT": ("CALO_CTRL_MOM_SHIFT_SHIFT",),
+    "E_MIN_SHIFT": ("CALO_CTRL_E_MIN_SHIFT",),
+    "STATUS_CALO_LOCKED": ("STATUS_CALO_LOCKED", "STATUS_CALO_LANE_LOCKED"),
+    "CALO_LANE": ("CALO_LANE", "LANE_CALO"),
+}, {"CALO_CTRL": CA.CTRL_ADDRESS, "EN": CA.EN, "MOM_SHIFT_SHIFT": CA.MOM_SHIFT_SHIFT,
+    "E_MIN_SHIFT": CA.E_MIN_SHIFT, "STATUS_CALO_LOCKED": 1 << 14, "CALO_LANE": CA.LANE_ID})
+
+
+def calo_ctrl(enable=True, mom_shift=0, e_min=0):
+    """CALO_CTRL word of the given fields."""
+    return ((CALO["EN"] if enable else 0) | mom_shift << CALO["MOM_SHIFT_SHIFT"]
+            | e_min << CALO["E_MIN_SHIFT"])
+
+
+def calo_counter(regs, name):
+    """Address of CALO_ABSENT, CALO_LATE, CALO_REPLACED or TRACKS_MATCHED."""
+    return regs.sector_counter(SECTOR[name])
+
+
+def predict_macro(header=_HEADER):
+    """The header's macro of a prediction table word (bank, entry, word)."""
+    macro = header.find_macro("PREDICT_WORD", "CALO_PREDICT_WORD", "PREDICTION_WORD")
+    if macro is None:
+        raise KeyError("the register header has no macro FSY_PREDICT_WORD")
+    return macro

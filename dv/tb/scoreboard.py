@@ -47,15 +47,17 @@ class Scoreboard:
         self.log.error(text)
 
     def expect(self, lanes, tables=None, cfg=None, timeout=32, ready=None, until=None,
-               time_en=False):
+               time_en=False, calo=None):
         """Run the lane, frame and output models.
 
         cfg may be a dict or a function of the close cycle, and time_en (DRIFT_CTRL.TIME_EN) a
-        bool or a function of a header's cycle.
+        bool or a function of a header's cycle. calo holds the cluster lane's [cycle, beat]
+        items.
         """
         tables = tables or F.Tables(self.build)
         cfg = cfg if cfg is not None else P.default_config()
-        frames, stats = S.run_lanes(lanes, self.build, tables, cfg, timeout, until, time_en)
+        frames, stats = S.run_lanes(lanes, self.build, tables, cfg, timeout, until, time_en,
+                                    calo=calo)
         sent, counters = O.run_output(frames, ready)
         CV.sample_frames(frames)
         self.log.info(f"model: {len(frames)} frames released, "

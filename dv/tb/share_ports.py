@@ -536,7 +536,8 @@ class ShareTest(RunTest):
         schedule = schedule or self.schedule
         share = share if share is not None else self.ports.share_input()
         frames, stats = S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
-                                    schedule, time_en=schedule.time_en, share=share)
+                                    schedule, time_en=schedule.time_en, share=share,
+                                    calo=self.bench.calo_samples())
         sent, counters = O.run_output(frames, self.bench.ready_function())
         CV.sample_frames(frames)
         self.logger.info(f"model: {len(frames)} frames released, "

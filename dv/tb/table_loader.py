@@ -3,6 +3,7 @@
 import numpy as np
 from cocotb.triggers import Timer
 
+from fsymodel import calo as CA
 from fsymodel import drift as DR
 from fsymodel import frame as F
 from fsymodel import params as P
@@ -108,6 +109,35 @@ class TableLoader:
         words = {index: await self.bus.read_ok(self.polar_address(bank, index))
                  for index in indexes}
         return PL.Bins.from_words(*values), words
+
+    def predict_address(self, bank, entry, word):
+        """Window address of a prediction table word, checked against the header's macro."""
+        address = CA.predict_address(bank, entry, word)
+        if "FSY_PREDICT_WORD" in self.macro.macros:
+            assert self.macro("FSY_PREDICT_WORD", bank, entry, word) == address, \
+                f"FSY_PREDICT_WORD({bank}, {entry}, {word}) differs from {address:#x}"
+        return address
+
+    async def load_predict(self, bank, table, previous=None):
+        """Write a bank's prediction entries (32 calo.Prediction).
+
+        Only the words that differ from `previous` (the bank's entries, zero after reset) are
+        written.
+        """
+        old = previous or CA.empty_table()
+        for entry, (new, before) in enumerate(zip(table, old)):
+            for word, (value, was) in enumerate(zip(new.words(), before.words())):
+                if value != was:
+                    await self.write(self.predict_address(bank, entry, word), value)
+
+    async def read_predict(self, bank, entries=range(CA.ENTRIES)):
+        """Read back a bank's prediction entries; return {entry: calo.Prediction}."""
+        table = {}
+        for entry in entries:
+            words = [await self.bus.read_ok(self.predict_address(bank, entry, word))
+                     for word in range(CA.ENTRY_WORDS)]
+            table[entry] = CA.Prediction.from_words(*words)
+        return table
 
     async def load_masks(self, bank, dead=None, hot=None):
         """Write the dead and hot mask words of every layer that has a set bit."""
