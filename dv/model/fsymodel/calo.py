@@ -431,10 +431,20 @@ class ClusterReceiver:
         self.bad_cycles = []
         self.counters = dict.fromkeys(RECEIVER_COUNTERS, 0)
         self.events = []
+        self.lock_changes = []
 
     @property
     def locked(self):
         return self.state in (RECEIVE, IDLE)
+
+    def locked_at(self, cycle):
+        """STATUS bit 14 as it stands after the edge of `cycle`."""
+        state = False
+        for when, locked in self.lock_changes:
+            if when > cycle:
+                break
+            state = locked
+        return state
 
     def count(self, name, cycle):
         self.counters[name] = min(self.counters[name] + 1, MASK32)
@@ -444,6 +454,13 @@ class ClusterReceiver:
         self.bad_cycles.append(cycle)
 
     def step(self, cycle, beat):
+        locked = self.locked
+        arrival = self.advance(cycle, beat)
+        if self.locked != locked:
+            self.lock_changes.append((cycle, self.locked))
+        return arrival
+
+    def advance(self, cycle, beat):
         if beat is not None:
             self.last_beat = cycle
             return self.accept(cycle, int(beat) & MASK64)
@@ -597,6 +614,8 @@ class ClusterLane:
         self.previous_deadline = None
 
     def step(self, cycle, beat):
+        """One cycle's beat (None without one), ahead of any deadline of that cycle."""
+        self.buffers.place_waiting(cycle)
         arrival = self.receiver.step(cycle, beat)
         if arrival is not None:
             self.buffers.arrive(arrival)

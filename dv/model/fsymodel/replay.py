@@ -193,6 +193,8 @@ class Replay:
                     rf.irq_event(cause)
             if summary & RG.SUM_HALO_MASK:
                 rf.irq_event(RG.IRQ_HALO)
+            if summary & RG.SUM_CALO_MASK:
+                rf.irq_event(RG.IRQ_CALO)
         return action
 
     def judge(self, index, released, status, result, summary):
@@ -295,6 +297,13 @@ def expected_registers(frames, stats, fifo=None, events=(), build=P.LARGE,
         replay.at(trailer, EVENT_PHASE,
                   replay.judge(index, released, status, result,
                                summaries[index]))
+
+        # Count the matched tracks when the match beat is formed, just ahead of the trailer
+        matched = result.matching.matched
+        if matched:
+            replay.at(trailer, EVENT_PHASE,
+                      lambda cycle, amount=matched: replay.registers.count(
+                          "tracks_matched", amount=amount))
 
     # Output events
     for cycle, _, name in fifo.events:

@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from . import calo as CA
 from . import frame as F
 from . import lanes as LN
 from . import params as P
@@ -97,6 +98,8 @@ def mapped(address, build):
         return row < P.LANES and within < 4 * ENTRY_WORDS
     if base == HALOS_BASE:
         return offset < HALO_STRIDE * SH.EDGES
+    if base == CA.SPY_BASE:
+        return offset < 8 * CA.CLUSTERS or address == CA.SPY_PRESENT
     return False
 
 
@@ -111,6 +114,7 @@ class Capture:
     status: tuple
     entries: list = None
     halos: tuple = None
+    clusters: CA.ClusterRegister = None
 
     def words(self, build):
         """Return {address: word} for every mapped spy window word."""
@@ -141,6 +145,7 @@ class Capture:
         for edge, halo in enumerate(halos):
             for j, word in enumerate(halo_words(halo)):
                 words[halos_address(edge, j)] = word
+        words.update((self.clusters or CA.ABSENT).spy_words())
         return words
 
 
@@ -153,7 +158,8 @@ def capture(released, status, result):
                    np.asarray(result.segments.valid, dtype=bool),
                    [list(kept) for kept in result.region_lists],
                    status.pack(), [list(places) for places in entries],
-                   getattr(released, "halos", None))
+                   getattr(released, "halos", None),
+                   getattr(released, "clusters", None))
 
 
 class Spy:
