@@ -46,7 +46,7 @@ def track_beats(packets):
     beats = {}
     for packet in packets:
         if R.split_tuser(packet[0].user)[0] == R.KIND_STATUS:
-            beats[packet[0].data & 0xFFFFFFFF] = [beat.data for beat in packet[2:-1]]
+            beats[packet[0].data & 0xFFFFFFFF] = [beat.data for beat in packet[R.TRACK_BEATS]]
     return beats
 
 

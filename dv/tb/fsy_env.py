@@ -75,6 +75,7 @@ class Bench(pyuvm.uvm_component):
         self.lane_driving = False
         self.lane_bits = 0
         self.on_cycle = []
+        self.calo_ports = None
         self.calo_schedule = {}
         self.calo_driven = []
         self.calo_driving = False
@@ -89,11 +90,7 @@ class Bench(pyuvm.uvm_component):
         self.dut.lane_valid_i.value = 0
         self.dut.lane_data_i.value = 0
         self.dut.m_axis_tready_i.value = 1
-        self.calo_ports = None
-        if hasattr(self.dut, "calo_valid_i"):
-            self.calo_ports = (self.dut.calo_valid_i, self.dut.calo_data_i)
-            for port in self.calo_ports:
-                port.value = 0
+        self.start_calo()
         # Keep the share receive ports quiet unless a test drives them
         for edge in ("lower", "upper"):
             for name in (f"share_{edge}_valid_i", f"share_{edge}_data_i"):
@@ -102,6 +99,14 @@ class Bench(pyuvm.uvm_component):
         # Start the clock low, so that its first rising edge comes after rst_ni has fallen
         Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False)
         cocotb.start_soon(self.loop())
+
+    def start_calo(self):
+        """Hold the cluster lane at zero, when the toplevel has it, until a test drives it."""
+        self.calo_ports = None
+        if hasattr(self.dut, "calo_valid_i"):
+            self.calo_ports = (self.dut.calo_valid_i, self.dut.calo_data_i)
+            for port in self.calo_ports:
+                port.value = 0
 
     async def assert_reset(self):
         await Timer(1, unit="ps")

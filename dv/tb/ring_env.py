@@ -70,6 +70,7 @@ class BlockBench(Bench):
         self.dut.lane_valid_i.value = 0
         self.dut.lane_data_i.value = 0
         self.dut.m_axis_tready_i.value = 1
+        self.start_calo()
         cocotb.start_soon(self.loop())
 
     def sample_share(self, cycle):
@@ -252,8 +253,10 @@ class RingCheck:
 
     def run_model(self):
         streams = [block.run.lanes for block in self.blocks]
+        calo = [block.bench.calo_samples() for block in self.blocks]
         self.runs = RING.run_ring(streams, self.build, self.tables,
-                                  lambda close: (self.cfg, self.tables, 1, 0), self.link)
+                                  lambda close: (self.cfg, self.tables, 1, 0), self.link,
+                                  calo=calo)
         for block, (frames, stats) in zip(self.blocks, self.runs):
             tracks = sum(len(result.tracks) for _, _, result in frames)
             self.log.info(f"model, block {block.index}: {len(frames)} frames released, {tracks} tracks, "
@@ -326,7 +329,7 @@ class RingCheck:
                     continue
                 matches = frame_matches(self.build, self.tables, result)
                 by_frame[released.frame] = [
-                    match for beat, track, match in zip(packet[2:-1], result.tracks, matches)
+                    match for beat, track, match in zip(packet[R.TRACK_BEATS], result.tracks, matches)
                     if beat.data == R.pack_track(track)]
             reported.append(by_frame)
         return reported

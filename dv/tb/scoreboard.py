@@ -73,7 +73,7 @@ class Scoreboard:
     def check_packets_formed(self, packets):
         """Every packet has the beat kinds and TLAST of its record type.
 
-        A frame packet is two status beats, its track beats and the trailer beat.
+        A frame packet is two status beats, its track beats, the match beat and the trailer beat.
         """
         for index, packet in enumerate(packets):
             kinds = [R.split_tuser(b.user)[0] for b in packet]
@@ -86,13 +86,15 @@ class Scoreboard:
                     or kinds[1] != R.KIND_STATUS:
                 self.fail(f"{where}: frame packet does not start with two status beats: {kinds}")
                 continue
-            if any(k != R.KIND_TRACK for k in kinds[2:-1]) or kinds[-1] != R.KIND_STATUS:
-                self.fail(f"{where}: frame packet is not status, status, tracks, trailer: {kinds}")
+            if any(k != R.KIND_TRACK for k in kinds[R.TRACK_BEATS]) or \
+                    kinds[R.MATCH_BEAT] != R.KIND_STATUS or kinds[-1] != R.KIND_STATUS:
+                self.fail(f"{where}: frame packet is not status, status, tracks, match, trailer: "
+                          f"{kinds}")
             tracks = len(packet) - R.FRAME_OVERHEAD
             status = R.Status.unpack(packet[0].data, packet[1].data)
             if status.track_count != tracks:
                 self.fail(f"{where}: track count {status.track_count} but {tracks} track beats")
-            if packet[-1].data >> 2:
+            if packet[-1].data & R.TRAILER_RESERVED:
                 self.fail(f"{where}: trailer {packet[-1].data:#x} has reserved bits set")
             if any(b.user >> 2 & 1 for b in packet):
                 self.fail(f"{where}: merged bit set in a frame packet")

@@ -125,7 +125,7 @@ def track_records(packets):
     found = {}
     for packet in packets:
         if R.split_tuser(packet[0].user)[0] == R.KIND_STATUS:
-            found[packet[0].data & SP.MASK32] = [R.unpack_track(b.data) for b in packet[2:-1]]
+            found[packet[0].data & SP.MASK32] = [R.unpack_track(b.data) for b in packet[R.TRACK_BEATS]]
     return found
 
 

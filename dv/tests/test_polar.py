@@ -35,7 +35,7 @@ BUILDS = ["large", "small"]
 
 LEAD = 24
 PAUSE = 200
-LATENCY_TARGET = 156
+LATENCY_TARGET = 157
 LATENCY_LIMIT = 160
 DRIFT_ON = RG.TIME_EN | RG.REFINE_EN
 
@@ -46,11 +46,11 @@ def polar_figure(found):
 
 
 def frame_beats(packets):
-    """Track beats of every received frame packet, trailer left out, by frame number."""
+    """Track beats of every received frame packet, by frame number."""
     beats = {}
     for packet in packets:
         if R.split_tuser(packet[0].user)[0] == R.KIND_STATUS:
-            beats[packet[0].data & SP.MASK32] = [beat.data for beat in packet[2:-1]]
+            beats[packet[0].data & SP.MASK32] = [beat.data for beat in packet[R.TRACK_BEATS]]
     return beats
 
 
@@ -178,7 +178,7 @@ class test_polar_latency_all_modes(PR.PolarLoad, WindowTest):
     also carries T = 6 time beats whose entries name its hits, DRIFT_CTRL enables time beats and
     refinement, WINDOW_CTRL two-frame mode, SHARE_CTRL sharing on both edges and POLAR_CTRL the
     refinement, with a refinement word for every bin. Every record must be the model's, and
-    the last beat of every frame packet must leave exactly L = 156 cycles after its anchor.
+    the last beat of every frame packet must leave exactly L = 157 cycles after its anchor.
     """
 
     SEED = 92

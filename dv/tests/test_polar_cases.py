@@ -476,7 +476,7 @@ class test_polar_p2_bins_swap(PR.SpreadTest):
 class test_polar_p3_full_packets_and_gaps(PR.SpreadTest):
     """P3: TREADY held low over 64 full frame packets with every other frame number missing.
 
-    Every frame has 16 tracks and the refinement on, so each packet is 19 beats, and each frame
+    Every frame has 16 tracks and the refinement on, so each packet is 20 beats, and each frame
     after the first brings an input-loss gap record. The output FIFO must keep the first 64
     packets with their 63 gap records, then drop the further frames into drop runs whose
     records, with the input-loss records between them, fill the 128 gap places and the gap
@@ -1006,7 +1006,7 @@ class test_polar_reads_per_track(PR.PolarTest):
 
 @pyuvm.test()
 class test_polar_backpressure_near_full(PR.SpreadTest):
-    """Frame packets of 3 to 19 beats under back-pressure that keeps the output FIFO near full.
+    """Frame packets of 4 to 20 beats under back-pressure that keeps the output FIFO near full.
 
     Frames at one per 32 cycles keep a random share of their inner region's hits, so they carry
     between 0 and 16 tracks, and POLAR_CTRL.EN changes after chosen closes. TREADY is held low

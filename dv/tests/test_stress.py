@@ -622,7 +622,7 @@ class StressTest(FsyTest):
         transfers = {"FRAMES_SENT": ([], []), "TRACKS_SENT": ([], [])}
         for packet in packets:
             if R.split_tuser(packet[0].user)[0] == R.KIND_STATUS and len(packet) > 1:
-                for name, beats in (("FRAMES_SENT", packet[-1:]), ("TRACKS_SENT", packet[2:-1])):
+                for name, beats in (("FRAMES_SENT", packet[-1:]), ("TRACKS_SENT", packet[R.TRACK_BEATS])):
                     transfers[name][0].extend(beat.cycle for beat in beats)
                     transfers[name][1].extend(packet[-1].cycle for _ in beats)
         transfers = {name: (sorted(beats), sorted(ends)) for name, (beats, ends) in transfers.items()}

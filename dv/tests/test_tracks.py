@@ -465,7 +465,7 @@ class test_track_fields(TrackTest):
                                               frames=len(frames))
         addresses = []
         for packet in frame_packets(packets).values():
-            for beat in packet[2:-1]:
+            for beat in packet[R.TRACK_BEATS]:
                 fields = R.unpack_track(beat.data)
                 self.logger.info(f"track beat {beat.data:#018x}: {fields}")
                 assert beat.data >> 63 == 0, f"bit 63 set in {beat.data:#x}"
@@ -504,7 +504,7 @@ class test_shared_class_offsets(TrackTest):
         self.run.send([hits])
         await self.drain()
         expected, packets = self.check_stream(lambda close: (cfg, tables, 1, 0), tables, frames=1)
-        beats = list(frame_packets(packets).values())[0][2:-1]
+        beats = list(frame_packets(packets).values())[0][R.TRACK_BEATS]
         tracks = [R.unpack_track(b.data) for b in beats]
         for track in tracks:
             self.logger.info(f"track {track}")

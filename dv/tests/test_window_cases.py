@@ -123,7 +123,7 @@ def frame_packets(packets):
         if R.split_tuser(packet[0].user)[0] != R.KIND_STATUS:
             continue
         frames.append((packet[0].data & MASK32, packet[0].data, packet[1].data,
-                       [beat.data for beat in packet[2:-1]]))
+                       [beat.data for beat in packet[R.TRACK_BEATS]]))
     return frames
 
 

@@ -166,6 +166,11 @@ TRAILER_RESERVED = ~((1 << 11) - 1 | 0xFFFF << 16) & (1 << 64) - 1
 
 # Beats of a frame packet besides its tracks: two status beats, the match beat and the trailer
 FRAME_OVERHEAD = 4
+
+# Places in a frame packet's beat list
+TRACK_BEATS = slice(2, -2)
+MATCH_BEAT = -2
+TRAILER_BEAT = -1
 MAX_PACKET_BEATS = FRAME_OVERHEAD + P.TRACK_CAP
 
 

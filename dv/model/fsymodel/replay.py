@@ -314,7 +314,7 @@ def expected_registers(frames, stats, fifo=None, events=(), build=P.LARGE,
             continue
         replay.at(packet.cycles[-1], EVENT_PHASE,
                   replay.counter("frames_sent"))
-        for cycle in packet.cycles[2:-1]:
+        for cycle in packet.cycles[R.TRACK_BEATS]:
             replay.at(cycle, EVENT_PHASE, replay.counter("tracks_sent"))
 
     # Test events

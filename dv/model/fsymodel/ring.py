@@ -291,13 +291,14 @@ def port_samples(packets, cycles):
 
 
 def run_ring(streams, build, tables, cfg, link=0, timeout=32, until=None,
-             time_en=False):
+             time_en=False, calo=None):
     """Run every block of a ring with its neighbours' packets.
 
     streams holds per sector the lane lists of ring_streams, and tables and
     cfg are those of stream.run_lanes (shared by every block). A beat sent
-    in cycle c is sampled by the neighbour in cycle c + link. Return per
-    sector the (frames, stats) of stream.run_lanes.
+    in cycle c is sampled by the neighbour in cycle c + link. calo holds per
+    sector the cluster lane's [cycle, beat] items. Return per sector the
+    (frames, stats) of stream.run_lanes.
     """
     sectors = len(streams)
     first = [S.run_lanes(lanes, build, tables, cfg, timeout, until, time_en,
@@ -318,7 +319,8 @@ def run_ring(streams, build, tables, cfg, link=0, timeout=32, until=None,
         above = neighbour_of(sector, SH.UPPER, sectors)
         share = SH.ShareInput(sent[below][SH.UPPER], sent[above][SH.LOWER])
         runs.append(S.run_lanes(lanes, build, tables, cfg, timeout, until,
-                                time_en, share=share))
+                                time_en, share=share,
+                                calo=calo[sector] if calo else None))
     return runs
 
 
