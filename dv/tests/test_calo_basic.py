@@ -1,0 +1,213 @@
+"""Calorimeter cluster matching at the top level, against the model."""
+
+import numpy as np
+import pyuvm
+
+from fsymodel import calo as CA
+from fsymodel import frame as F
+from fsymodel import params as P
+from fsymodel import stream as S
+from fsymodel import tables as TB
+from fsymodel import tracks as T
+
+import fsy_regs as RG
+import share_ports as SP
+import track_stimulus as TS
+from flows import check_lane_counters
+from fsy_env import OKAY
+from table_loader import rows_read, subset_tables
+
+BUILDS = ["large", "small"]
+
+LEAD = 64
+PERIOD = 32
+LATENCY_TARGET = 157
+E_MIN = 20
+MOM_SHIFT = 6
+
+# Cluster frames complete this many cycles before their frame's anchor, 26 or more apart
+EARLY = (0, 3, 1, 5, 2, 0, 4, 1)
+
+
+def generated_frames(build, seed, count, per_frame=3, samples=1500):
+    """Frames of generated tracks with the roads and coefficients that fit them."""
+    roads, coefs, _ = TB.generate(build, samples, seed)
+    rng = np.random.default_rng(seed)
+    noise = np.random.default_rng(seed + 1)
+    frames = []
+    for _ in range(count):
+        hits = TS.empty_plane(build)
+        for _ in range(per_frame):
+            T.region_track_hits(build, T.draw_region_track(rng, build), noise, 0.05, hits)
+        frames.append(T.add_noise(noise, hits, 0.001))
+    return F.Tables(build, roads=roads, coefs=coefs), frames
+
+
+def prediction_table(rng):
+    """Offsets of a few hundred codes and half-windows of 30 to 80."""
+    return [CA.Prediction(int(rng.integers(-300, 301)), int(rng.integers(-300, 301)),
+                          int(rng.integers(30, 81)), int(rng.integers(30, 81)))
+            for _ in range(CA.ENTRIES)]
+
+
+def frame_clusters(rng, tracks, table, tie=False):
+    """Clusters for a frame's tracks: one in each window, and decoys that must not match.
+
+    The decoys are a cluster just below E_MIN, an invalid one and one just past a window edge,
+    each at a track's prediction. With `tie` the first track gets two in-window clusters at the
+    same distance.
+    """
+    clusters = []
+    for index, track in enumerate(tracks):
+        entry = table[CA.entry_index(track.momentum, MOM_SHIFT)]
+        polar = track.polar + entry.polar_offset
+        azimuth = track.azimuth + entry.azimuth_offset
+        near = (polar + int(rng.integers(-entry.polar_window // 2, entry.polar_window // 2 + 1)),
+                azimuth + int(rng.integers(-entry.azimuth_window // 2,
+                                           entry.azimuth_window // 2 + 1)))
+        clusters.append(CA.Cluster(True, int(rng.integers(E_MIN, 1000)), near[1], near[0]))
+        if index == 0:
+            clusters.append(CA.Cluster(True, E_MIN - 1, azimuth, polar))
+            clusters.append(CA.Cluster(False, 500, azimuth, polar))
+            clusters.append(CA.Cluster(True, 500, azimuth, polar + entry.polar_window + 1))
+            if tie:
+                clusters.append(CA.Cluster(True, E_MIN, azimuth + 2, polar - 1))
+                clusters.append(CA.Cluster(True, E_MIN, azimuth - 1, polar + 2))
+    order = rng.permutation(len(clusters))
+    return [clusters[i] for i in order][:CA.CLUSTERS]
+
+
+class CaloTest(SP.ShareTest):
+    """Generated tracks, a loaded prediction table and the cluster lane, all through the model."""
+
+    SEED = 91
+    FRAMES = 8
+
+    async def setup_tables(self):
+        self.start_share()
+        cfg = SP.tracking_config()
+        full, self.frames = generated_frames(self.build, self.SEED, self.FRAMES)
+        self.tables = subset_tables(self.build, full.roads, full.coefs,
+                                    rows_read(self.frames, full, cfg))
+        self.tables.predict = prediction_table(self.rng)
+        loader = SP.RecordedLoader(self)
+        await self.wait_init()
+        await loader.load_predict(1, self.tables.predict)
+        self.logger.info(f"{loader.writes} prediction table words into bank 1")
+        await self.load_tables(self.tables, SP.ABSOLUTE)
+        await self.swap_done()
+        readback = await loader.read_predict(1)
+        assert [readback[e] for e in range(CA.ENTRIES)] == self.tables.predict, \
+            "the prediction table reads back other entries"
+        self.tracks = [F.run_frame(hits, self.tables, cfg).tracks for hits in self.frames]
+        self.logger.info(f"tracks per frame {[len(t) for t in self.tracks]}")
+
+    async def calo_ctrl(self, enable, mom_shift=MOM_SHIFT, e_min=E_MIN):
+        cycle = await self.write_ok(RG.CALO["CALO_CTRL"], CA.calo_ctrl(enable, mom_shift, e_min))
+        self.logger.info(f"CALO_CTRL EN {int(enable)}, MOM_SHIFT {mom_shift}, E_MIN {e_min} "
+                         f"answered in cycle {cycle}")
+        await self.bench.wait_cycles(SP.CLEAR)
+
+    def send_with_clusters(self, skip=(), corrupt=(), tie=True):
+        """Send every frame and a cluster frame for each; return the frame numbers.
+
+        Frames in `skip` get no cluster frame and those in `corrupt` one with a wrong CRC.
+        """
+        numbers, _ = self.run.send(self.frames, start=self.bench.cycle + LEAD, period=PERIOD)
+        for index, number in enumerate(numbers):
+            if index in skip:
+                continue
+            clusters = frame_clusters(self.rng, self.tracks[index], self.tables.predict,
+                                      tie and index == 0)
+            complete = self.bench.anchor_of(number) - EARLY[index % len(EARLY)]
+            items = CA.frame_samples(CA.cluster_frame(number, clusters), complete)
+            if index in corrupt:
+                items = CA.bad_crc(items)
+            self.bench.drive_calo(items)
+        return numbers
+
+    async def check_all(self, frames):
+        expected, packets = await self.check(frames=frames)
+        await check_lane_counters(self, expected, lanes=range(P.LANES + 1))
+        matched = sum(r.matching.matched for _, _, r in expected.frames)
+        present = sum(r.matching.present for _, _, r in expected.frames)
+        self.logger.info(f"{len(expected.frames)} frames, {present} with clusters present and the "
+                         f"matching on, {matched} tracks matched, cluster lane counters "
+                         f"{expected.stats['lanes'][P.LANES]}")
+        return expected
+
+
+@pyuvm.test()
+class test_calo_basic_matching(CaloTest):
+    """Frames of generated tracks with clusters, with the matching on, off and on again.
+
+    The prediction table of bank 1 is loaded and read back. With CALO_CTRL.EN set, every frame's
+    cluster frame completes up to 5 cycles before the frame's anchor and holds a cluster in each
+    track's window, a tie, and decoys below E_MIN, invalid and one past a window edge. The same
+    frames then go with EN clear and again with EN set, one frame without a cluster frame and
+    one with a CRC error. Every record, the lane and sector counters, IRQ_STATUS and the error
+    log must equal the model's, and every frame packet must leave L = 157 cycles after its
+    anchor.
+    """
+
+    async def body(self):
+        await self.setup_tables()
+        assert CA.FRAME_BEATS == 18
+
+        await self.calo_ctrl(True)
+        self.send_with_clusters()
+        await self.drain()
+        await self.calo_ctrl(False)
+        self.send_with_clusters()
+        await self.drain()
+        await self.calo_ctrl(True)
+        self.send_with_clusters(skip=(2,), corrupt=(5,))
+        await self.drain()
+
+        assert S.LATENCY == LATENCY_TARGET, f"the model's L is {S.LATENCY}"
+        expected = await self.check_all(3 * self.FRAMES)
+        frames = expected.frames
+        on = [r for _, _, r in frames[:self.FRAMES]]
+        off = [r for _, _, r in frames[self.FRAMES:2 * self.FRAMES]]
+        last = [r for _, _, r in frames[2 * self.FRAMES:]]
+        problems = []
+        if not all(r.matching.present and r.matching.matched == len(r.tracks) for r in on):
+            problems.append("the first frames do not match every track in the model")
+        if any(r.trailer.pack() >> 2 or r.match_beat for r in off):
+            problems.append("a frame with EN clear has matching fields in the model")
+        if [r.matching.cause for r in last[2:6:3]] != [CA.CAUSE_MISSING, CA.CAUSE_BAD]:
+            problems.append(f"absent causes {[r.matching.cause for r in last]}")
+        counters = await self.bus.calo_counters()
+        self.logger.info(f"calo counters {counters}")
+        if counters["CALO_ABSENT"] != 2:
+            problems.append(f"CALO_ABSENT {counters['CALO_ABSENT']}, want 2")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_calo_basic_reset_value(CaloTest):
+    """With CALO_CTRL at its reset value, cluster frames change no record but the match beat's zero.
+
+    The cluster lane still receives and counts, so its lane counters and the absent, late and
+    replaced counters follow the model, and a cluster frame sent after its frame's deadline
+    counts as late.
+    """
+
+    SEED = 92
+    FRAMES = 4
+
+    async def body(self):
+        await self.setup_tables()
+        value = await self.bus.read_ok(RG.CALO["CALO_CTRL"])
+        assert value == 0, f"CALO_CTRL reads {value:#x} after reset"
+        numbers = self.send_with_clusters(tie=False)
+        deadline = {r.frame: r.deadline for r in self.timing()}[numbers[-1]]
+        self.bench.drive_calo(CA.frame_samples(CA.cluster_frame(numbers[-1], []), deadline + 2))
+        await self.drain()
+        expected = await self.check_all(self.FRAMES)
+        if expected.stats["sector"]["calo_late"] != 1:
+            self.fail_on([f"the model counts {expected.stats['sector']['calo_late']} late frames"])
+        response = await self.bus.write(RG.CALO["CALO_CTRL"], 0xFFFFFFFF)
+        value = await self.bus.read_ok(RG.CALO["CALO_CTRL"])
+        assert response == OKAY and value == P.CALO_CTRL_MASK, \
+            f"CALO_CTRL write of all ones answered {response}, reads {value:#x}"
