@@ -911,7 +911,7 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
    * -
      - ``test_polar_p3_full_packets_and_gaps``
      - TREADY held low over 112 frames of 16 tracks with every other number missing, then released: 64
-       packets of 19 beats are held and every frame and gap record follows the model (P3)
+       packets of 20 beats are held and every frame and gap record follows the model (P3)
    * -
      - ``test_polar_p4_unloaded_table``
      - The scrubber on from reset at interval 1 for a full pass of the refinement store that software never
@@ -940,7 +940,7 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
        ``POLAR_SEC`` and ``POLAR_DED``
    * -
      - ``test_polar_backpressure_near_full``
-     - Packets of 3 to 19 beats under random TREADY that keeps the output FIFO near full, with drops and
+     - Packets of 4 to 20 beats under random TREADY that keeps the output FIFO near full, with drops and
        ``EN`` changes: every packet ends with its trailer and every record follows the model
    * -
      - ``test_polar_swap_pending_at_reset``
@@ -976,6 +976,43 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
 
 The ring test (``make test TESTS=ring BUILD=small``) and the gate-level tests run with the refinement on,
 and every frame packet must end with its trailer.
+
+Calorimeter cluster matching tests
+----------------------------------
+
+The top-level modules below run on both builds. They load the prediction table over the bus, set the
+matching through ``CALO_CTRL`` and drive cluster frames on ``calo_valid_i`` and ``calo_data_i`` with
+``Bench.send_clusters``, placed against each hit frame's anchor, or raw beats with ``Bench.drive_calo``. The
+model sees every driven cluster beat, and every record, the match beat and trailer included, the lane
+counters of the cluster lane, the sector counters, ``IRQ_STATUS`` and the error log are checked against it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - What it checks
+   * - ``test_calo_basic``
+     - ``test_calo_basic_matching``
+     - Eight frames of generated tracks, sent with ``CALO_CTRL.EN`` set, then clear, then set again. Each
+       cluster frame completes up to 5 cycles before its frame's anchor and holds a cluster in every
+       track's window, a tie, and decoys below ``E_MIN``, invalid and one past a window edge. In the last
+       round one frame has no cluster frame and one a CRC error, so that the causes missing and bad reach
+       the summary, the log, cause 12 and ``CALO_ABSENT``. The prediction table reads back as written and
+       every frame leaves at L = 157
+   * -
+     - ``test_calo_basic_reset_value``
+     - With ``CALO_CTRL`` at its reset value, cluster frames leave every trailer and match beat zero above
+       bit 1 while the lane still counts, and a frame sent after its deadline counts in ``CALO_LATE``.
+       ``CALO_CTRL`` keeps only its defined bits
+
+The model's own tests (``make test-model``, ``dv/model/test_model_calo.py``) hold the rules that the
+top-level tests reach only in part: the five buffer rules and the late check against the last two deadlines,
+freeing at the fourth deadline after an arrival, causes judged on the right frame (bad from the previous
+deadline up to and with this one, and since reset), the frame's own ``E_MIN`` snapshot, ``MOM_SHIFT`` 0 and 15,
+both charges, bins 0 and 15 with ``|-32768|``, ties, the window edge and one past it, predictions beyond 16
+bits, all 16 clusters qualifying, none valid, ``coef_error``, the enable clear (C5), tracking off, the
+packet of 4 + n beats, the receiver's states and counters, and the spy's cluster rows.
 
 Netlist checks
 --------------
