@@ -95,10 +95,14 @@ class CaloTest(SP.ShareTest):
         await loader.load_predict(1, self.tables.predict)
         self.logger.info(f"{loader.writes} prediction table words into bank 1")
         await self.load_tables(self.tables, SP.ABSOLUTE)
+
+        # Release a frame, without which the swap stays pending
+        self.run.send([TS.empty_plane(self.build)], start=self.bench.cycle + LEAD)
         await self.swap_done()
         readback = await loader.read_predict(1)
-        assert [readback[e] for e in range(CA.ENTRIES)] == self.tables.predict, \
-            "the prediction table reads back other entries"
+        wrong = [(e, readback[e], want) for e, want in enumerate(self.tables.predict)
+                 if readback[e] != want]
+        assert not wrong, f"{len(wrong)} prediction entries read back otherwise, first {wrong[0]}"
         self.tracks = [F.run_frame(hits, self.tables, cfg).tracks for hits in self.frames]
         self.logger.info(f"tracks per frame {[len(t) for t in self.tracks]}")
 
@@ -165,8 +169,8 @@ class test_calo_basic_matching(CaloTest):
         await self.drain()
 
         assert S.LATENCY == LATENCY_TARGET, f"the model's L is {S.LATENCY}"
-        expected = await self.check_all(3 * self.FRAMES)
-        frames = expected.frames
+        expected = await self.check_all(3 * self.FRAMES + 1)
+        frames = expected.frames[1:]
         on = [r for _, _, r in frames[:self.FRAMES]]
         off = [r for _, _, r in frames[self.FRAMES:2 * self.FRAMES]]
         last = [r for _, _, r in frames[2 * self.FRAMES:]]
@@ -204,7 +208,7 @@ class test_calo_basic_reset_value(CaloTest):
         deadline = {r.frame: r.deadline for r in self.timing()}[numbers[-1]]
         self.bench.drive_calo(CA.frame_samples(CA.cluster_frame(numbers[-1], []), deadline + 2))
         await self.drain()
-        expected = await self.check_all(self.FRAMES)
+        expected = await self.check_all(self.FRAMES + 1)
         if expected.stats["sector"]["calo_late"] != 1:
             self.fail_on([f"the model counts {expected.stats['sector']['calo_late']} late frames"])
         response = await self.bus.write(RG.CALO["CALO_CTRL"], 0xFFFFFFFF)
