@@ -563,7 +563,7 @@ def match_clusters(frames, stats, calo=None, timeout=32):
     lanes.append(dict(dict.fromkeys(LANE_COUNTERS, 0), **lane.counters))
     stats["events"] = sorted(stats["events"] + events + lane.events,
                              key=lambda e: (e[0], -1 if e[1] is None else e[1]))
-    stats["calo_locked"] = lane.receiver.locked
+    stats["calo_lane"] = lane
     return frames, stats
 
 
