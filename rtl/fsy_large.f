@@ -39,6 +39,7 @@ rtl/fsy_scrubber.sv
 rtl/fsy_spy.sv
 rtl/fsy_polar_store.sv
 rtl/fsy_polar_refine.sv
+rtl/fsy_predict_table.sv
 rtl/fsy_calo_match.sv
 rtl/fsy_record_fmt.sv
 rtl/fsy_gap_queue.sv
