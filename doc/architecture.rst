@@ -568,6 +568,87 @@ assertions ``WriteBusyTable`` and ``WriteBusyBins`` fail on a bus write to a ban
 The register block's bank rule keeps them silent, because it refuses writes to the active bank and, while a
 swap is pending, to both, and the swap completes only at this unit's done.
 
+Cluster matching (``fsy_calo_match``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``clusters_valid_i``, ``clusters_ctl_i``, ``clusters_i``
+     - 1, ``frame_ctl_t``, ``calo_frame_t``
+     - The deadline copy of one frame, written into the cluster register of ``clusters_ctl_i.slot``
+   * - ``track_valid_i``, ``track_index_i``, ``track_i``, ``track_ctl_i``, ``done_i``, ``ctl_i``
+     - 1, 4, ``track_t``, ``frame_ctl_t``, 1, ``frame_ctl_t``
+     - Refined tracks and the refinement's done, every frame. The done may come in the cycle of the last
+       track
+   * - ``done_o``, ``ctl_o``, ``result_o``
+     - 1, ``frame_ctl_t``, ``calo_result_t``
+     - Exactly ``CALO_DELAY`` = 8 cycles after ``done_i``, with the frame's matches and cluster state
+   * - ``matched_o``
+     - 1
+     - One pulse for each matched track, ``CALO_DELAY`` cycles after it entered
+   * - ``cfg_req_i``, ``cfg_rsp_o``
+     - ``cfg_req_t``, ``cfg_rsp_t``
+     - Prediction table of both banks (``CFG_CALO``)
+
+Each of the eight slots has a cluster register that keeps what the matching and the result need from the
+copy: the qualify bits, the 16 polar and azimuth codes, present, cause, count, ``EN`` and ``MOM_SHIFT``. The
+energies and ``E_MIN`` are not kept, because the qualify bits were formed under the frame's snapshot before
+the copy. The register is read while its frame is in the unit and is written again only for the frame
+released eight frames later.
+
+Tracks and dones travel together down one token pipeline, and the tracks of a frame enter before its done
+or with it, so one accumulator gathers the matched mask and indices of the frame in release order. A track
+with ``coef_error`` set, or of a frame with ``EN`` clear or absent clusters, has no candidate cluster and
+only rides along. The stages count from the cycle a track enters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - ``|m|`` in 17 bits and the charge, and ``MOM_SHIFT`` of the frame's slot
+   * - 1
+     - ``min(15, |m| >> MOM_SHIFT)`` and the table row ``{bank, charge, bin}``
+   * - 2
+     - The prediction entry read into a register, and the slot's codes and candidate mask (the qualify bits
+       when ``EN`` and present) selected into registers
+   * - 3
+     - ``|dp|`` and ``|da|`` of all 16 clusters
+   * - 4
+     - The windows tested and ``|dp| + |da|`` summed
+   * - 5, 6
+     - A tournament of 16 candidates, two levels a stage
+   * - 7
+     - The match placed in the frame's mask and indices, and at the done the frame's result formed, all zero
+       when ``EN`` is clear, into the output registers
+
+Stage 3 forms ``P - c = p + O - c`` without a separate prediction stage. The three terms ``p``, ``O`` and
+``~c`` are reduced in carry-save form, and two adders resolve the pair, one with a carry-in of 1 for
+``P - c`` and one without for ``P - c - 1``, which is the complement of ``c - P``. The sign of ``P - c``
+selects between them, so the magnitude takes one adder's delay. All sums are exact, in 18 bits. A distance
+of a cluster in the window is at most 131,070, so it is kept in 17 bits. In the tournament a candidate of
+the upper half wins only with a smaller distance, so a tie keeps the lower index.
+
+The table sits in ``fsy_predict_table``, 2 banks of 32 entries of ``predict_t`` in flip-flops reset to zero,
+with row ``{bank, entry}``. A pipeline read is a register after a 64-way select. A bus access is taken
+into a request register, performed in the next cycle, and answered in the cycle after that, two cycles after
+the request was presented. Every address of the window maps to a word, so no access
+gets an error. The unit marks each slot in use from its frame's first track or done in to its done out,
+with the frame's bank. The assertion ``WriteBusyBank`` fails on a bus write to a bank that such a frame
+reads. As for the refinement table, the register block's bank rule keeps it silent, since the table swap
+completes at this unit's done.
+
+Other assertions check that every track and done leaves after exactly its delay, that frames enter whole
+and in release order with their tracks numbered from 0, that a slot's copy arrives before its frame's first
+track or done and is never written while the frame is in the unit, that the copy's cause, qualify bits and
+count agree, that a result with ``EN`` clear is zero, that an index is set only beside its matched bit and
+only for places below the frame's track count, and that ``matched_o`` pulses once for each bit of the mask.
+``POLAR_DELAY + CALO_DELAY`` must not pass ``MATCH_BUDGET``, which elaboration checks.
+
 Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
 
 .. list-table::

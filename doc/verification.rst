@@ -977,6 +977,50 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
 The ring test (``make test TESTS=ring BUILD=small``) and the gate-level tests run with the refinement on,
 and every frame packet must end with its trailer.
 
+Cluster matching unit bench
+---------------------------
+
+The unit bench ``calo_match`` (``dv/unit/calo_match``) drives the matching unit at its ports on the large
+build and checks it against a reference of the matching table written in the bench. It checks ``done_o``
+and ``matched_o`` in every cycle, the whole of ``ctl_o`` and ``result_o`` at each done and every window
+response, so a missing, extra or late event fails as well as a wrong value. Idle inputs carry random values.
+A slot's copy comes 1 to 48 cycles before its frame's first track, and a window write never reaches a bank
+that a frame in the unit reads, as the register block's bank rule promises.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_window_rule``
+     - A cluster on each window edge and one past it on each side, offsets of -32768 and 32767 with
+       windows of 65535 (predictions of -65536 and 65534, differences up to 98,303), an all-zero entry, and
+       60 random frames with clusters at and next to the window edges
+   * - ``test_nearest_and_ties``
+     - Ties within a pair, across the tournament's halves and among three, a nearer upper index beating a
+       lower one, all 16 clusters at one place, 16 tracks each matching another cluster and five tracks on
+       one cluster
+   * - ``test_entry_select``
+     - Every ``MOM_SHIFT`` from 0 to 15 with momentum codes of 0, 1, -1, -32768, 32767 and both sides of
+       each bin edge, in both banks, with each entry predicting its own place, so the matched index names
+       the entry that was read
+   * - ``test_frame_state``
+     - Energies one below ``E_MIN`` and at it, an invalid cluster of full energy, ``E_MIN`` of 0 and
+       65535, all 16 qualifying, none valid, a track with ``coef_error`` between two that match, zero
+       tracks, absent clusters of either cause and ``EN`` clear with every cluster in the window
+   * - ``test_back_to_back``
+     - 40 frames of 16 tracks with no idle cycle and the done on the last track, some copied in the cycle
+       before their first track, then 24 zero-track frames and 24 frames whose done comes after a gap
+   * - ``test_table_window``
+     - Both banks read zero after reset, every word written and read back, then 200 random writes and
+       reads
+   * - ``test_random_frames``
+     - 24 phases of random frames that swap banks, sometimes in mid-phase, with writes to the idle bank and
+       reads of both beside them
+   * - ``test_reset_in_traffic``
+     - A reset with frames and window writes in flight, a window read presented in the first cycle after it
+       that reads zero, then frames on both banks
+
 Netlist checks
 --------------
 
