@@ -324,10 +324,7 @@ module fsy_calo_match
   // Pick stages: a balanced tournament, two levels a stage
   // The lower half wins a tie, so the lowest index of the nearest clusters is kept.
   function automatic candidate_t pick(input candidate_t low, input candidate_t high);
-    if (high.valid && (!low.valid || high.distance < low.distance)) begin
-      return high;
-    end
-    return low;
+    return high.valid && (!low.valid || high.distance < low.distance) ? high : low;
   endfunction
 
   candidate_t [   HALF_WINNERS-1:0] half_q;
@@ -490,12 +487,11 @@ module fsy_calo_match
   // Does an index field of the result carry a value where no match is?
   function automatic logic stray_index(input logic [TRACK_CAP-1:0] matched,
                                        input logic [TRACK_CAP-1:0][CLUSTER_INDEX_W-1:0] index);
+    logic [TRACK_CAP-1:0] nonzero;
     for (int unsigned t = 0; t < TRACK_CAP; t++) begin
-      if (!matched[t] && index[t] != '0) begin
-        return 1'b1;
-      end
+      nonzero[t] = index[t] != '0;
     end
-    return 1'b0;
+    return |(nonzero & ~matched);
   endfunction
 
   // Pipeline checks
