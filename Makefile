@@ -126,7 +126,8 @@ MUTANT_UNITS = \
 	fifo_store:fifo:rtl/fsy_fifo_store.sv \
 	regs:test_regs:rtl/fsy_regs.sv,rtl/fsy_axil_slave.sv,rtl/fsy_err_log.sv \
 	scrub_spy:test_spy:rtl/fsy_scrubber.sv,rtl/fsy_spy.sv \
-	share:test_share_cases:rtl/fsy_share_tx.sv,rtl/fsy_share_rx.sv
+	share:test_share_cases:rtl/fsy_share_tx.sv,rtl/fsy_share_rx.sv \
+	calo_match:calo_match:rtl/fsy_calo_match.sv,rtl/fsy_predict_table.sv
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --timeout $(MUTANT_TIMEOUT) \
@@ -162,10 +163,11 @@ COVERAGE_DIR = $(BUILD_DIR)/coverage
 # selection. The hit window's unit test was added for the discard of the kept
 # frame, which no other run of the set reaches. test_window and test_window_cases
 # reach no point beyond the set with it. The refinement unit's bench was added for
-# the polar-angle refinement's unit and store.
+# the polar-angle refinement's unit and store, and the matching unit's bench for the
+# cluster matching unit and its prediction table.
 COVERAGE_TESTS ?= test_regs test_spy test_lanes test_drift_cases test_drift_coverage \
 	test_drift_mutants test_drift_mutants_lanes seg fifo test_share_cases test_share_latency \
-	compactor hit_window polar_refine
+	compactor hit_window polar_refine calo_match
 COVERAGE_TESTS_SMALL ?= linker test_scrub
 COVERAGE_RUN = $(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
 	BUILD_DIR=$(COVERAGE_DIR)
@@ -239,8 +241,8 @@ EQUIV_BOXES ?=
 # design.
 EQUIV_UNITS ?= fsy_reset_sync fsy_lane_rx fsy_aligner fsy_hit_window fsy_wire_mask fsy_noise_filter \
 	fsy_shift_table fsy_seg_finder fsy_suppressor fsy_region_pairer fsy_compactor \
-	fsy_drift_refine fsy_road_linker fsy_track_fitter fsy_polar_refine fsy_record_fmt fsy_out_fifo \
-	fsy_scrubber fsy_spy fsy_axil_slave fsy_regs fsy_share_tx fsy_share_rx
+	fsy_drift_refine fsy_road_linker fsy_track_fitter fsy_polar_refine fsy_calo_match fsy_record_fmt \
+	fsy_out_fifo fsy_scrubber fsy_spy fsy_axil_slave fsy_regs fsy_share_tx fsy_share_rx
 EQUIV_VARIANTS ?= $(foreach lane,1 2 3 4 5,fsy_lane_rx:LANE=$(lane)) \
 	$(foreach superlayer,1 2 3 4 5,fsy_suppressor:SUPERLAYER=$(superlayer)) \
 	$(foreach region,1 2,fsy_region_pairer:REGION=$(region)) fsy_share_rx:EDGE=1
@@ -323,7 +325,7 @@ gatelevel:
 PNR_UNITS ?= fsy_lane_rx fsy_out_fifo fsy_track_fitter fsy_axil_slave fsy_scrubber \
 	fsy_shift_table fsy_spy fsy_seg_finder fsy_suppressor fsy_drift_refine fsy_road_linker \
 	fsy_regs fsy_record_fmt fsy_compactor fsy_aligner fsy_noise_filter fsy_region_pairer \
-	fsy_wire_mask fsy_share_tx fsy_share_rx fsy_hit_window fsy_polar_refine
+	fsy_wire_mask fsy_share_tx fsy_share_rx fsy_hit_window fsy_polar_refine fsy_calo_match
 PNR_UNIT ?=
 PNR_CORES ?= 4
 # The whole build is laid out like a unit (PNR_UNIT=fsy_top), but its routed
