@@ -127,8 +127,8 @@ MUTANT_UNITS = \
 	regs:test_regs:rtl/fsy_regs.sv,rtl/fsy_axil_slave.sv,rtl/fsy_err_log.sv \
 	scrub_spy:test_spy:rtl/fsy_scrubber.sv,rtl/fsy_spy.sv \
 	share:test_share_cases:rtl/fsy_share_tx.sv,rtl/fsy_share_rx.sv \
-	calo_rx:test_calo_cases:rtl/fsy_calo_rx.sv \
-	calo_match:calo_match:rtl/fsy_calo_match.sv
+	calo_rx:calo_rx:rtl/fsy_calo_rx.sv \
+	calo_match:calo_match:rtl/fsy_calo_match.sv,rtl/fsy_predict_table.sv
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --timeout $(MUTANT_TIMEOUT) \
