@@ -79,16 +79,21 @@ module fsy_spy
   localparam int unsigned HIT_WORDS = LANES * BEAT_BITS / WORD_W;
   localparam int unsigned HIT_WORD_W = $clog2(HIT_WORDS);
 
-  // Segment RAM: six bitmap rows, six list rows, one status row and one halo row per slot
+  // Segment RAM: six bitmap rows, six list rows, one status row, one halo row, four cluster rows
+  // and one cluster state row per slot
   localparam int unsigned SEG_WORDS = 8;
   localparam int unsigned SEG_WORD_W = $clog2(SEG_WORDS);
-  localparam int unsigned SEG_ROW_W = 4;
-  localparam int unsigned SEG_ROWS = SLOTS * (2 ** SEG_ROW_W);
-  localparam int unsigned SEG_ADDR_W = $clog2(SEG_ROWS);
   localparam int unsigned LIST_ROW = SUPERLAYERS;
   localparam int unsigned LIST_ROWS = 2 * REGIONS;
   localparam int unsigned STATUS_ROW = LIST_ROW + LIST_ROWS;
   localparam int unsigned HALO_ROW = STATUS_ROW + 1;
+  localparam int unsigned CLUSTERS_PER_ROW = SEG_WORDS / 2;
+  localparam int unsigned CLUSTER_ROW = HALO_ROW + 1;
+  localparam int unsigned CLUSTER_ROWS = CLUSTERS / CLUSTERS_PER_ROW;
+  localparam int unsigned CLUSTER_STATE_ROW = CLUSTER_ROW + CLUSTER_ROWS;
+  localparam int unsigned SEG_ROW_W = $clog2(CLUSTER_STATE_ROW + 1);
+  localparam int unsigned SEG_ROWS = SLOTS * (2 ** SEG_ROW_W);
+  localparam int unsigned SEG_ADDR_W = $clog2(SEG_ROWS);
   localparam int unsigned HALO_BAND_WORDS = BAND_BITS / WORD_W;
   localparam int unsigned ENTRIES_PER_ROW = SEG_WORDS / 2;
   localparam int unsigned BURST_W = 3;
@@ -181,6 +186,14 @@ module fsy_spy
   logic                                                            halo_pending_q;
   logic       [        SLOT_W-1:0]                                 halo_slot_q;
   logic       [     SEG_WORDS-1:0][     WORD_W-1:0]                halo_row;
+  logic                                                            cluster_burst_q;
+  logic       [        SLOT_W-1:0]                                 cluster_slot_q;
+  logic       [       BURST_W-1:0]                                 cluster_row_q;
+  cluster_t   [      CLUSTERS-1:0]                                 cluster_q;
+  logic                                                            cluster_present_q;
+  logic                                                            cluster_capture;
+  logic                                                            cluster_write;
+  logic       [     SEG_WORDS-1:0][     WORD_W-1:0]                cluster_row;
 
   // Bus reads
   bus_state_e                                                      bus_state_q;
@@ -469,7 +482,20 @@ module fsy_spy
       status_q <= '0;
       halo_pending_q <= 1'b0;
       halo_slot_q <= '0;
+      cluster_burst_q <= 1'b0;
+      cluster_slot_q <= '0;
+      cluster_row_q <= '0;
     end else begin
+      if (cluster_write) begin
+        cluster_row_q   <= cluster_row_q + 1'b1;
+        cluster_burst_q <= 32'(cluster_row_q) != CLUSTER_ROWS;
+      end
+      if (cluster_capture) begin
+        cluster_burst_q <= 1'b1;
+        cluster_slot_q  <= clusters_ctl_i.slot;
+        cluster_row_q   <= '0;
+      end
+
       if (halo_pending_q && !status_pending_q && !list_burst_q && !seg_burst_q) begin
         halo_pending_q <= 1'b0;
       end
@@ -539,6 +565,43 @@ module fsy_spy
     end
   end
 
+  // Keep the clusters of a captured frame until their rows are written, zero when absent, and hand
+  // the rows over four clusters at a time. The deadline copy holds them for one cycle only.
+  assign cluster_capture = clusters_valid_i && captured_q[clusters_ctl_i.slot];
+  assign cluster_write = cluster_burst_q && !status_pending_q && !list_burst_q && !seg_burst_q &&
+      !halo_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cluster_present_q <= 1'b0;
+    end else if (cluster_capture) begin
+      cluster_present_q <= clusters_i.present;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cluster_capture) begin
+      cluster_q <= clusters_i.present ? clusters_i.clusters : '0;
+    end else if (cluster_write) begin
+      cluster_q <= cluster_q >> (CLUSTERS_PER_ROW * $bits(cluster_t));
+    end
+  end
+
+  // Lay out a cluster row as cluster beats, bits 62:48 zero, or the state row last
+  always_comb begin
+    cluster_row = '0;
+    if (32'(cluster_row_q) < CLUSTER_ROWS) begin
+      for (int place = 0; place < CLUSTERS_PER_ROW; place++) begin
+        cluster_row[2*place] = {cluster_q[place].azimuth, cluster_q[place].polar};
+        cluster_row[2*place+1] = {
+          cluster_q[place].valid, (WORD_W - 1 - ENERGY_W)'(0), cluster_q[place].energy
+        };
+      end
+    end else begin
+      cluster_row[0] = WORD_W'(cluster_present_q);
+    end
+  end
+
   // Decode the bus address
   always_comb begin
     case (cfg_req_i.addr[14:12])
@@ -561,6 +624,11 @@ module fsy_spy
       end
       SPY_HALOS_BASE[14:12]: begin
         bus_seg_row  = SEG_ROW_W'(HALO_ROW);
+        bus_seg_word = cfg_req_i.addr[4:2];
+      end
+      SPY_CLUSTERS_BASE[14:12]: begin
+        bus_seg_row = cfg_req_i.addr[7] ? SEG_ROW_W'(CLUSTER_STATE_ROW) :
+            SEG_ROW_W'(CLUSTER_ROW + 32'(cfg_req_i.addr[6:5]));
         bus_seg_word = cfg_req_i.addr[4:2];
       end
       SPY_LISTS_BASE[14:12]: begin
@@ -598,7 +666,7 @@ module fsy_spy
     end
   end
 
-  // Segment RAM port: initialization, status, lists, bitmaps, halos, then bus reads
+  // Segment RAM port: initialization, status, lists, bitmaps, halos, clusters, then bus reads
   always_comb begin
     seg_req = 1'b0;
     seg_we = 1'b0;
@@ -632,6 +700,11 @@ module fsy_spy
       seg_we    = 1'b1;
       seg_addr  = {halo_slot_q, SEG_ROW_W'(HALO_ROW)};
       seg_wdata = halo_row;
+    end else if (cluster_burst_q) begin
+      seg_req   = 1'b1;
+      seg_we    = 1'b1;
+      seg_addr  = {cluster_slot_q, SEG_ROW_W'(CLUSTER_ROW + 32'(cluster_row_q))};
+      seg_wdata = cluster_row;
     end else if (bus_state_q == BUS_IDLE && cfg_req_i.valid && frozen_q && !cfg_req_i.write &&
                  bus_ram == SPY_RAM_SEGMENTS) begin
       seg_req = 1'b1;
@@ -839,10 +912,11 @@ module fsy_spy
   assign log_o = log_q;
 
   // Unused inputs
-  logic [4*$bits(frame_ctl_t)-1:0] unused_ctl;
-  assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i, halo_ctl_i};
-  logic unused_clusters;
-  assign unused_clusters = clusters_valid_i ^ (^clusters_ctl_i) ^ (^clusters_i);
+  logic [5*$bits(frame_ctl_t)-1:0] unused_ctl;
+  logic unused_cluster_state;
+  assign unused_ctl = {release_ctl_i, seg_ctl_i, list_ctl_i, halo_ctl_i, clusters_ctl_i};
+  assign unused_cluster_state = ^{clusters_i.cfg, clusters_i.cause, clusters_i.count,
+                                  clusters_i.qualify};
 
   `FSY_ASSERT(CopyInTime, copy_start_q |-> !copy_q, clk_i, rst_ni)
   `FSY_ASSERT(CopyAfterInit, copy_write |-> init_done_q, clk_i, rst_ni)
@@ -855,6 +929,9 @@ module fsy_spy
   `FSY_ASSERT(ListsInTime, list_done_i |-> !list_burst_q, clk_i, rst_ni)
   `FSY_ASSERT(StatusInTime, summary_valid_i |-> !status_pending_q, clk_i, rst_ni)
   `FSY_ASSERT(HaloInTime, halo_valid_i |-> !halo_pending_q, clk_i, rst_ni)
+  `FSY_ASSERT(ClustersInTime, clusters_valid_i |-> !cluster_burst_q, clk_i, rst_ni)
+  `FSY_ASSERT(ClustersBeforeSummary, clusters_valid_i |-> unjudged_q[clusters_ctl_i.slot], clk_i,
+              rst_ni)
   `FSY_ASSERT(RequestHeld, bus_state_q == BUS_READ |-> cfg_req_i.valid && $stable(cfg_req_i),
               clk_i, rst_ni)
   `FSY_ASSERT(FrozenNotArmed, frozen_q |-> !armed_q, clk_i, rst_ni)
@@ -868,6 +945,8 @@ module fsy_spy
                     frozen_q && list_burst_q && list_slot_q == frozen_slot_q, clk_i, rst_ni)
   `FSY_ASSERT_NEVER(FrozenHaloOverwritten,
                     frozen_q && halo_pending_q && halo_slot_q == frozen_slot_q, clk_i, rst_ni)
+  `FSY_ASSERT_NEVER(FrozenClustersOverwritten,
+                    frozen_q && cluster_burst_q && cluster_slot_q == frozen_slot_q, clk_i, rst_ni)
   `FSY_ASSERT(SlotJudged, release_i |-> !unjudged_q[release_ctl_i.slot], clk_i, rst_ni)
   `FSY_ASSERT(SummaryReleased, summary_valid_i |-> unjudged_q[summary_slot_i], clk_i, rst_ni)
   `FSY_ASSERT_NEVER(HandoverAtRelease, handover_i && release_i, clk_i, rst_ni)
