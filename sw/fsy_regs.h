@@ -28,6 +28,8 @@
 #define FSY_POLAR_BINS 32u
 #define FSY_POLAR_WORDS (FSY_POLAR_BINS * FSY_POLAR_BINS)
 #define FSY_POLAR_BIN_WORDS 2u
+#define FSY_CLUSTERS 16u
+#define FSY_PREDICT_ENTRIES 32u
 
 /* Register offsets */
 #define FSY_ID 0x000u
@@ -54,6 +56,7 @@
 #define FSY_SHARE_CTRL 0x054u
 #define FSY_WINDOW_CTRL 0x058u
 #define FSY_POLAR_CTRL 0x05Cu
+#define FSY_CALO_CTRL 0x060u
 
 /* Register values */
 #define FSY_ID_VALUE 0x46535954u
@@ -90,6 +93,7 @@
 #define FSY_STATUS_SPY_FROZEN (1u << 6)
 #define FSY_STATUS_LANES_LOCKED_SHIFT 8u
 #define FSY_STATUS_LANES_LOCKED_MASK 0x00003F00u
+#define FSY_STATUS_CALO_LOCKED (1u << 14)
 #define FSY_STATUS_FIFO_FRAMES_SHIFT 16u
 #define FSY_STATUS_FIFO_FRAMES_MASK 0x007F0000u
 
@@ -115,6 +119,14 @@
 /* POLAR_CTRL: taken by each frame at its release */
 #define FSY_POLAR_CTRL_EN (1u << 0)
 #define FSY_POLAR_CTRL_RESET 0u
+
+/* CALO_CTRL: taken by each frame at its release, momentum shift 0 to 15 */
+#define FSY_CALO_CTRL_EN (1u << 0)
+#define FSY_CALO_CTRL_MOM_SHIFT_SHIFT 4u
+#define FSY_CALO_CTRL_MOM_SHIFT_MASK 0x000000F0u
+#define FSY_CALO_CTRL_E_MIN_SHIFT 16u
+#define FSY_CALO_CTRL_E_MIN_MASK 0xFFFF0000u
+#define FSY_CALO_CTRL_RESET 0u
 
 /* SL_MIN: superlayer s in bits 3s+2 to 3s, 4 to 6 */
 #define FSY_SL_MIN_SHIFT(s) (3u * (s))
@@ -174,7 +186,8 @@
 #define FSY_IRQ_SEQUENCE (1u << 9)
 #define FSY_IRQ_CADENCE (1u << 10)
 #define FSY_IRQ_HALO (1u << 11)
-#define FSY_IRQ_ALL 0x00000FFFu
+#define FSY_IRQ_CALO (1u << 12)
+#define FSY_IRQ_ALL 0x00001FFFu
 
 /* Frame summary bits in SPY_TRIGGER and in frame log entries */
 #define FSY_SUMMARY_LANE_ERROR (1u << 0)
@@ -194,13 +207,20 @@
 #define FSY_SUMMARY_HALO_UPPER_MASK 0x00006000u
 #define FSY_SUMMARY_POLAR_SEC (1u << 15)
 #define FSY_SUMMARY_POLAR_DED (1u << 16)
-#define FSY_SUMMARY_ALL 0x0001FFFFu
+#define FSY_SUMMARY_CALO_SHIFT 17u
+#define FSY_SUMMARY_CALO_MASK 0x00060000u
+#define FSY_SUMMARY_ALL 0x0007FFFFu
 
 /* Halo causes in the summary and the spy halo rows */
 #define FSY_HALO_NONE 0u
 #define FSY_HALO_MISSING 1u
 #define FSY_HALO_BAD 2u
 #define FSY_HALO_DEGRADED 3u
+
+/* Causes of absent clusters in the summary and the trailer */
+#define FSY_CALO_NONE 0u
+#define FSY_CALO_MISSING 1u
+#define FSY_CALO_BAD 2u
 
 /* Error log */
 #define FSY_LOG_ENTRIES 32u
@@ -210,7 +230,7 @@
 #define FSY_LOG_HEAD1_VALID (1u << 31)
 #define FSY_LOG_HEAD1_KIND_SHIFT 28u
 #define FSY_LOG_HEAD1_KIND_MASK 0x70000000u
-#define FSY_LOG_HEAD1_SUMMARY_MASK 0x0001FFFFu
+#define FSY_LOG_HEAD1_SUMMARY_MASK 0x0007FFFFu
 #define FSY_LOG_KIND_FRAME 0u
 #define FSY_LOG_KIND_SCRUB_ROAD 1u
 #define FSY_LOG_KIND_SCRUB_COEF 2u
@@ -234,6 +254,10 @@
 #define FSY_LANE_SKEWED 6u
 #define FSY_LANE_MISALIGNED 7u
 #define FSY_LANE_COUNTERS 8u
+
+/* Cluster lane counters: CRC to CADENCE as a hit lane's, the rest read zero */
+#define FSY_CALO_LANE 6u
+#define FSY_CALO_LANE_COUNTERS 4u
 
 /* Sector counters: counter k */
 #define FSY_SECTOR_COUNTER(k) (0x200u + 4u * (k))
@@ -263,7 +287,11 @@
 #define FSY_CNT_REPEATS 23u
 #define FSY_CNT_POLAR_SEC 24u
 #define FSY_CNT_POLAR_DED 25u
-#define FSY_SECTOR_COUNTERS 26u
+#define FSY_CNT_CALO_ABSENT 26u
+#define FSY_CNT_CALO_LATE 27u
+#define FSY_CNT_CALO_REPLACED 28u
+#define FSY_CNT_TRACKS_MATCHED 29u
+#define FSY_SECTOR_COUNTERS 30u
 
 /* Share counters: receive port e (0 lower, 1 upper), counter k */
 #define FSY_EDGE_LOWER 0u
@@ -298,6 +326,7 @@
 #define FSY_POLAR_WORD(bank, polar_bin, azimuth_bin) \
   (0x60000u + 0x1000u * (bank) + 4u * (32u * (polar_bin) + (azimuth_bin)))
 #define FSY_POLAR_BIN_WORD(bank, j) (0x62000u + 0x10u * (bank) + 4u * (j))
+#define FSY_PREDICT_WORD(bank, entry, j) (0x63000u + 0x100u * (bank) + 8u * (entry) + 4u * (j))
 
 /* Road entry */
 #define FSY_ROAD_VALID (1u << 0)
@@ -336,6 +365,16 @@
 #define FSY_BINS_AZIMUTH_SHIFT_MASK 0x000000F0u
 #define FSY_BINS_SHIFT_HIGH 15u
 
+/* Prediction table entry 16 charge + momentum bin, charge 1 for a negative momentum code.
+   Word 0 holds the signed offsets, word 1 the unsigned half-windows. */
+#define FSY_PREDICT_ENTRY(charge, bin) (16u * (charge) + (bin))
+#define FSY_PREDICT_BIN_HIGH 15u
+#define FSY_PREDICT_OFFSETS 0u
+#define FSY_PREDICT_WINDOWS 1u
+#define FSY_PREDICT_POLAR_MASK 0x0000FFFFu
+#define FSY_PREDICT_AZIMUTH_SHIFT 16u
+#define FSY_PREDICT_AZIMUTH_MASK 0xFFFF0000u
+
 /* Spy windows, read only, zero while nothing is frozen */
 #define FSY_SPY_HIT_WORD(row, lane, half) (0x80000u + 0x40u * (row) + 8u * (lane) + 4u * (half))
 #define FSY_SPY_SEGMENT_WORD(s, j) (0x81000u + 0x40u * (s) + 4u * (j))
@@ -352,6 +391,18 @@
 #define FSY_SPY_HALO_COMPLETE (1u << 1)
 #define FSY_SPY_HALO_CAUSE_SHIFT 2u
 #define FSY_SPY_HALO_CAUSE_MASK 0x0000000Cu
+#define FSY_SPY_CLUSTER_WORD(cluster, half) (0x86000u + 8u * (cluster) + 4u * (half))
+#define FSY_SPY_CLUSTER_STATE 0x86080u
+#define FSY_SPY_CLUSTER_PRESENT (1u << 0)
+
+/* Cluster beat, as sent on the cluster lane and read from the spy cluster window: shift the
+   64-bit beat right, then mask */
+#define FSY_CLUSTER_VALID_BIT 63u
+#define FSY_CLUSTER_ENERGY_SHIFT 32u
+#define FSY_CLUSTER_ENERGY_MASK 0x0000FFFFu
+#define FSY_CLUSTER_AZIMUTH_SHIFT 16u
+#define FSY_CLUSTER_AZIMUTH_MASK 0x0000FFFFu
+#define FSY_CLUSTER_POLAR_MASK 0x0000FFFFu
 
 /* Status beat 1 halo and union bits */
 #define FSY_STATUS1_HALO_LOWER_COMPLETE_BIT 61u
