@@ -675,13 +675,18 @@ decodes the request, holds the registers, counters, interrupt and swap control, 
 on the config bus (one ``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is
 not writable before they reach the target. The window mode words of the road banks go to the road target,
 under the roads' rule for writable banks. The refinement table and its bin words go to the refinement unit
-(``CFG_POLAR``) under the same rule, because they belong to the table bank pair. The table swap completes at
-the refinement unit's done rather than the fitter's, so a table write that waited for the swap never reaches
-a track of a frame on the old bank. ``STATUS.INIT_DONE`` waits for the road, coefficient, refinement and spy
+(``CFG_POLAR``) under the same rule, because they belong to the table bank pair, and so does the prediction
+table, which goes to the matching unit (``CFG_CALO``). The table swap completes at the matching unit's done,
+the last of the table readers, so a table write that waited for the swap never reaches a track of a frame on
+the old bank. ``STATUS.INIT_DONE`` waits for the road, coefficient, refinement and spy
 initializers. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks the road, coefficient and
 refinement table stores, and ``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The
 spy writes both halos of a captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the
-frame's status row, so the halo rows carry SECDED like every other spy word.
+frame's status row, so the halo rows carry SECDED like every other spy word. The clusters of a captured
+frame come from the deadline copy, which holds them for one cycle, so the spy keeps them in a register
+(784 flip-flops, zero when the clusters are absent) and writes them after the halo row as four rows of four
+cluster beats and a state row with the present bit. The segment RAM has 32 rows a slot for them, 256 rows in
+all, which still fits the two 256 x 256 macros that its 128 rows took.
 
 The scrubber keeps a walk of its own for each store and sends a store its next read only after the last
 result of that store has been logged. Results of several stores that arrive together go to the log and to
@@ -719,8 +724,10 @@ that a slot is released again only after its trailer.
      - 1, ``frame_ctl_t``
      - Release strobe and slot of the frame that is captured
 
-The counter file holds the lane counters, then the sector counters, then the five share counters of each
-receive port. Every counter event passes the register block's event stage and the counter file's increment
+The counter file holds the hit lanes' counters, then the cluster lane's four, then the sector counters,
+then the five share counters of each receive port. The cluster lane's counters take the indices of lane 6's
+first four, so a lane counter's index is its word offset from the lane counter base, and lane 6's upper four
+words read an index past the file, which reads zero. Every counter event passes the register block's event stage and the counter file's increment
 stage before it counts.
 
 Schedule and latency budget
