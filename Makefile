@@ -128,7 +128,7 @@ MUTANT_UNITS = \
 	scrub_spy:test_spy:rtl/fsy_scrubber.sv,rtl/fsy_spy.sv \
 	share:test_share_cases:rtl/fsy_share_tx.sv,rtl/fsy_share_rx.sv \
 	calo_rx:test_calo_cases:rtl/fsy_calo_rx.sv \
-	calo_match:calo_match:rtl/fsy_calo_match.sv
+	calo_match:calo_match:rtl/fsy_calo_match.sv,rtl/fsy_predict_table.sv
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table doc/mutants.rst --timeout $(MUTANT_TIMEOUT) \
@@ -164,10 +164,11 @@ COVERAGE_DIR = $(BUILD_DIR)/coverage
 # selection. The hit window's unit test was added for the discard of the kept
 # frame, which no other run of the set reaches. test_window and test_window_cases
 # reach no point beyond the set with it. The refinement unit's bench was added for
-# the polar-angle refinement's unit and store.
+# the polar-angle refinement's unit and store, and the matching unit's bench for the
+# cluster matching unit and its prediction table.
 COVERAGE_TESTS ?= test_regs test_spy test_lanes test_drift_cases test_drift_coverage \
 	test_drift_mutants test_drift_mutants_lanes seg fifo test_share_cases test_share_latency \
-	compactor hit_window polar_refine
+	compactor hit_window polar_refine calo_match
 COVERAGE_TESTS_SMALL ?= linker test_scrub
 COVERAGE_RUN = $(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
 	BUILD_DIR=$(COVERAGE_DIR)
