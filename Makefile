@@ -164,10 +164,11 @@ COVERAGE_DIR = $(BUILD_DIR)/coverage
 # selection. The hit window's unit test was added for the discard of the kept
 # frame, which no other run of the set reaches. test_window and test_window_cases
 # reach no point beyond the set with it. The refinement unit's bench was added for
-# the polar-angle refinement's unit and store.
+# the polar-angle refinement's unit and store, and the unit benches of the
+# cluster receiver and of the matching unit with its prediction table.
 COVERAGE_TESTS ?= test_regs test_spy test_lanes test_drift_cases test_drift_coverage \
 	test_drift_mutants test_drift_mutants_lanes seg fifo test_share_cases test_share_latency \
-	compactor hit_window polar_refine
+	compactor hit_window polar_refine calo_rx calo_match
 COVERAGE_TESTS_SMALL ?= linker test_scrub
 COVERAGE_RUN = $(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
 	BUILD_DIR=$(COVERAGE_DIR)
