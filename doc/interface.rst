@@ -1223,7 +1223,8 @@ deadline:
      - no
      - missing (1)
 
-Late, replaced and out-of-sequence cluster frames are counted only. They give no cause to any frame.
+Late, replaced and out-of-sequence cluster frames are counted. They give no cause to any frame, and only the
+cluster lane's sequence and cadence errors raise interrupt causes (9 and 10, see Interrupt).
 
 A cluster *qualifies* for F when it is valid and its energy is at least ``E_MIN`` of F's snapshot. The
 comparison is made with F's own snapshot, whenever the cluster frame arrived, so a write of ``E_MIN`` between
@@ -1803,8 +1804,8 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
      - TRACKS_MATCHED (tracks with a match, counted by the matching whether or not the packet is kept)
 
 The cluster lane's counters 0 to 3 count as a hit lane's, and its counters 4 to 7 read zero. A cluster frame
-that is late, replaced or out of sequence is counted in CALO_LATE, CALO_REPLACED or the lane's sequence errors
-only. These counters count with the feature off as well.
+that is late, replaced or out of sequence is counted in CALO_LATE, CALO_REPLACED or the lane's sequence errors,
+and is not logged. These counters count with the feature off as well.
 
 Each receive port has five share counters.
 
@@ -1924,9 +1925,9 @@ the event happens. Writing 1 clears a bit, and an event in the same cycle wins, 
    * - 8
      - Late frame
    * - 9
-     - Lane sequence error or restart
+     - Lane sequence error or restart, the cluster lane's sequence errors included
    * - 10
-     - Cadence error
+     - Cadence error on any lane, the cluster lane included
    * - 11
      - Halo not complete on an enabled edge (a frame summary with a halo cause), set with the frame's other
        summary causes
