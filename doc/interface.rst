@@ -1215,13 +1215,19 @@ deadline:
    * - Copied
      - yes
      - none (0)
-   * - None, and the receiver decided a bad frame after the previous frame's deadline and no later than F's
-       (after reset, since the reset)
+   * - None, and the receiver decided a bad frame after the release of the frame released before F and no
+       later than F's release (after reset, since the reset)
      - no
      - bad (2)
    * - None, otherwise
      - no
      - missing (1)
+
+Release cycles are those of Sector frame assembly, so for a frame that waits for no earlier release the
+window of bad decisions ends at its ``t_anchor``. The causes are judged by releases rather than by
+deadlines because a cluster frame of F completes before the deadline of the frame before F under the input
+contract. With frames 32 cycles apart, a bad cluster frame decided exactly 32 cycles before F's ``t_anchor``
+is decided in the release cycle of the frame before F and counts for that frame.
 
 Late, replaced and out-of-sequence cluster frames are counted. They give no cause to any frame, and only the
 cluster lane's sequence and cadence errors raise interrupt causes (9 and 10, see Interrupt).
@@ -2167,8 +2173,8 @@ Error cases
    * - Packet whose lane-OK bits are not all set
      - Halo used, not complete, cause degraded, interrupt cause 11.
    * - Cluster frame with a CRC error, a framing error or a time-out in RECEIVE
-     - Lane counter counted, receiver hunts. A frame whose deadline finds no cluster frame after it gets
-       cause bad.
+     - Lane counter counted, receiver hunts. The first frame released at or after the decision gets cause
+       bad when its clusters are absent.
    * - Good cluster frame for one of the last two frames whose cluster deadline passed
      - Discarded, CALO_LATE counted.
    * - Good cluster frame with all four buffers full, or with the number of a stored frame

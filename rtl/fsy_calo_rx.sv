@@ -33,8 +33,8 @@ module fsy_calo_rx
   // A good frame arrives, and a bad one is decided, in the cycle its beat is at the port. The
   // input register and the judging register show both two cycles later. The send unit strobes the
   // deadline one cycle after the deadline and the strobe is registered here, so an arrival and a
-  // deadline of one cycle meet here in one cycle, and a bad frame decided in a deadline cycle
-  // counts for that deadline. The copy leaves two cycles after the registered deadline.
+  // deadline of one cycle meet here in one cycle. The copy leaves two cycles after the registered
+  // deadline.
   //
   // Four buffers keep a frame that completes 32 cycles before its anchor until a deadline after a
   // release 40 cycles late (t_anchor + 93, or + 85 in the small build) when no more than three
@@ -60,6 +60,13 @@ module fsy_calo_rx
   localparam logic [AGE_W-1:0] AGE_LAST = AGE_W'(BUFFERS - 1);
   localparam logic [BEAT_IDX_W-1:0] TRAILER_BEAT = BEAT_IDX_W'(CLUSTERS);
   localparam logic [GAP_W-1:0] GAP_MAX = '1;
+
+  // The aligner's release strobe follows the spec's release cycle by 8 cycles and a bad decision
+  // shows on bad_q 2 cycles after its cycle, so the decision is delayed by the difference before it
+  // meets the release.
+  localparam int unsigned RELEASE_OFFSET = 8;
+  localparam int unsigned BAD_OFFSET = 2;
+  localparam int unsigned BAD_DELAY = RELEASE_OFFSET - BAD_OFFSET;
 
   typedef enum logic [1:0] {
     RX_HUNT,
@@ -143,7 +150,9 @@ module fsy_calo_rx
   order_t                                           older_q;
   logic          [           PAST-1:0]              past_valid_q;
   logic          [        FRAME_W-1:0]              past_frame_q      [PAST];
+  logic          [   BAD_DELAY-1:0]              bad_pipe_q;
   logic                                             bad_since_q;
+  logic          [          SLOTS-1:0]              slot_bad_q;
 
   // Arrival rules
   logic                                             late;
@@ -416,15 +425,29 @@ module fsy_calo_rx
       age_q <= '0;
       older_q <= first_order();
       past_valid_q <= '0;
-      bad_since_q <= 1'b0;
     end else begin
       buffer_valid_q <= buffer_valid_d;
       age_q <= age_d;
       older_q <= older_d;
       if (deadline_q) begin
         past_valid_q <= {past_valid_q[0], 1'b1};
-        bad_since_q  <= 1'b0;
-      end else if (bad_q) begin
+      end
+    end
+  end
+
+  // Give each released frame the bad decisions since the previous release. A cluster frame of F
+  // completes before F-1's deadline under the input contract, so the deadlines cannot bound it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_pipe_q  <= '0;
+      bad_since_q <= 1'b0;
+      slot_bad_q  <= '0;
+    end else begin
+      bad_pipe_q <= {bad_pipe_q[BAD_DELAY-2:0], bad_q};
+      if (release_i) begin
+        slot_bad_q[release_ctl_i.slot] <= bad_since_q || bad_pipe_q[BAD_DELAY-1];
+        bad_since_q <= 1'b0;
+      end else if (bad_pipe_q[BAD_DELAY-1]) begin
         bad_since_q <= 1'b1;
       end
     end
@@ -454,7 +477,7 @@ module fsy_calo_rx
     end
     if (used) begin
       cause = CALO_NONE;
-    end else if (bad_since_q || bad_q) begin
+    end else if (slot_bad_q[deadline_ctl_q.slot]) begin
       cause = CALO_BAD;
     end else begin
       cause = CALO_MISSING;

@@ -38,6 +38,11 @@ def frame_at(lane, number, last_cycle, clusters=(), edit=None):
     return samples
 
 
+def deadline(lane, cycle, number, offset=53):
+    """F's deadline in `cycle`, F released `offset` cycles before it (the large build's)."""
+    return lane.deadline(cycle, number, cycle - offset)
+
+
 def register(clusters, present=True):
     padded = list(clusters) + [CA.NO_CLUSTER] * (CA.CLUSTERS - len(clusters))
     return CA.ClusterRegister(0, present, CA.CAUSE_NONE if present else CA.CAUSE_MISSING, padded)
@@ -289,7 +294,7 @@ def test_time_en_and_header_flags_are_ignored():
 def test_rule_1_late_against_the_last_two_deadlines():
     lane = CA.ClusterLane()
     for index, number in enumerate((10, 11, 12)):
-        lane.deadline(100 + 32 * index, number)
+        deadline(lane, 100 + 32 * index, number)
     frame_at(lane, 12, 165)
     frame_at(lane, 11, 200)
     frame_at(lane, 10, 240)
@@ -307,7 +312,7 @@ def test_rule_2_used_at_once_and_the_stored_copy_freed():
     lane.step(141, None)
     assert lane.buffers.counters["calo_replaced"] == 1
     frame_at(lane, 20, 180, [cluster(3, 3)])
-    got = lane.deadline(180, 20)
+    got = deadline(lane, 180, 20)
     assert got.present and got.clusters[0] == cluster(3, 3)
     assert lane.buffers.buffers == [None] * 4 and lane.buffers.counters["calo_replaced"] == 1
     print("a frame in its own deadline's cycle is used at once and frees the stored one")
@@ -342,7 +347,7 @@ def test_rule_5_takes_the_buffer_of_the_frame_its_deadline_uses():
     lane = CA.ClusterLane()
     fill(lane, (1, 2, 3, 4))
     frame_at(lane, 5, 300, [cluster(5, 5)])
-    got = lane.deadline(300, 3)
+    got = deadline(lane, 300, 3)
     assert got.present and got.clusters[0] == cluster(3, 3)
     assert [b.number for b in lane.buffers.buffers] == [1, 2, 5, 4]
     assert lane.buffers.counters["calo_replaced"] == 0
@@ -353,7 +358,7 @@ def test_rule_5_with_a_deadline_that_uses_nothing():
     lane = CA.ClusterLane()
     fill(lane, (1, 2, 3, 4))
     frame_at(lane, 5, 300)
-    got = lane.deadline(300, 9)
+    got = deadline(lane, 300, 9)
     assert not got.present and got.cause == CA.CAUSE_MISSING
     assert [b.number for b in lane.buffers.buffers] == [5, 2, 3, 4]
     assert lane.buffers.counters["calo_replaced"] == 1
@@ -363,19 +368,19 @@ def test_rule_5_with_a_deadline_that_uses_nothing():
 def test_unused_frames_are_freed_at_the_fourth_deadline():
     lane = CA.ClusterLane()
     frame_at(lane, 77, 100)
-    lane.deadline(100, 1)
+    deadline(lane, 100, 1)
     for index, number in enumerate((2, 3)):
-        lane.deadline(132 + 32 * index, number)
+        deadline(lane, 132 + 32 * index, number)
         assert [b.number for b in lane.buffers.buffers if b] == [77]
-    lane.deadline(196, 4)
+    deadline(lane, 196, 4)
     assert lane.buffers.buffers == [None] * 4
 
     # One cycle after a deadline counts from the next one
     frame_at(lane, 78, 197)
     for index, number in enumerate((5, 6, 7)):
-        lane.deadline(228 + 32 * index, number)
+        deadline(lane, 228 + 32 * index, number)
     assert [b.number for b in lane.buffers.buffers if b] == [78]
-    lane.deadline(324, 8)
+    deadline(lane, 324, 8)
     assert lane.buffers.buffers == [None] * 4
     print("a frame nobody uses holds its buffer up to the fourth deadline after its arrival")
 
@@ -385,9 +390,9 @@ def test_frame_replaced_in_the_cycle_of_its_fourth_deadline_is_counted():
     frame_at(lane, 50, 100)
     fill(lane, (51, 52, 53), 110)
     for index, number in enumerate((1, 2, 3)):
-        lane.deadline(200 + 32 * index, number)
+        deadline(lane, 200 + 32 * index, number)
     frame_at(lane, 54, 296)
-    lane.deadline(296, 4)
+    deadline(lane, 296, 4)
     assert lane.buffers.counters["calo_replaced"] == 1
     assert [b.number for b in lane.buffers.buffers if b] == [54]
     print("replacing a frame that the same deadline frees still counts")
@@ -395,26 +400,28 @@ def test_frame_replaced_in_the_cycle_of_its_fourth_deadline_is_counted():
 
 def test_causes_fall_on_the_right_frame():
     lane = CA.ClusterLane()
-    regs = [lane.deadline(100, 1)]
-    frame_at(lane, 2, 120, edit=CA.bad_crc)
-    regs.append(lane.deadline(132, 2))
-    frame_at(lane, 3, 164, edit=CA.bad_crc)
-    regs.append(lane.deadline(164, 3))
-    frame_at(lane, 5, 190, edit=CA.bad_crc)
-    frame_at(lane, 4, 195)
-    regs.append(lane.deadline(196, 4))
-    regs.append(lane.deadline(228, 5))
+    regs = [deadline(lane, 100, 1)]
+    frame_at(lane, 2, 70, edit=CA.bad_crc)
+    regs.append(deadline(lane, 132, 2))
+    frame_at(lane, 3, 111, edit=CA.bad_crc)
+    regs.append(deadline(lane, 164, 3))
+    frame_at(lane, 4, 120, edit=CA.bad_crc)
+    frame_at(lane, 4, 140)
+    regs.append(deadline(lane, 196, 4))
+    frame_at(lane, 5, 144, edit=CA.bad_crc)
+    regs.append(deadline(lane, 228, 5))
+    regs.append(deadline(lane, 260, 6))
     assert [(r.present, r.cause) for r in regs] == [
         (False, CA.CAUSE_MISSING), (False, CA.CAUSE_BAD), (False, CA.CAUSE_BAD),
-        (True, CA.CAUSE_NONE), (False, CA.CAUSE_MISSING)]
-    print("bad counts from after the previous deadline up to and with this one")
+        (True, CA.CAUSE_NONE), (False, CA.CAUSE_BAD), (False, CA.CAUSE_MISSING)]
+    print("bad counts from after the previous release up to and with this one")
 
 
 def test_cause_bad_since_reset():
     lane = CA.ClusterLane()
-    frame_at(lane, 1, 40, edit=CA.bad_crc)
-    assert lane.deadline(90, 1).cause == CA.CAUSE_BAD
-    print("before the first deadline a bad frame since reset counts")
+    frame_at(lane, 1, 30, edit=CA.bad_crc)
+    assert deadline(lane, 90, 1).cause == CA.CAUSE_BAD
+    print("before the first release a bad frame since reset counts")
 
 
 # Whole runs
@@ -490,8 +497,8 @@ def test_frame_takes_e_min_of_its_own_snapshot(sector_frames, tables):
 def test_absent_clusters_reach_summary_log_irq_and_counter(sector_frames, tables):
     cfg = dict(P.default_config(), track_on=True, calo_ctrl=CA.calo_ctrl(True))
     frames, stats = run(sector_frames[:3], tables, cfg, [])
-    first = frames[0][0]
-    bad = CA.bad_crc(CA.frame_samples(CA.cluster_frame(first.frame, []), first.deadline + 5))
+    second = frames[1][0]
+    bad = CA.bad_crc(CA.frame_samples(CA.cluster_frame(second.frame, []), second.release - 10))
     frames, stats = run(sector_frames[:3], tables, cfg, bad)
     causes = [r.matching.cause for _, _, r in frames]
     assert causes == [CA.CAUSE_MISSING, CA.CAUSE_BAD, CA.CAUSE_MISSING]

@@ -611,7 +611,7 @@ class ClusterLane:
     def __init__(self, timeout=32):
         self.receiver = ClusterReceiver(timeout)
         self.buffers = ClusterBuffers()
-        self.previous_deadline = None
+        self.previous_release = None
 
     def step(self, cycle, beat):
         """One cycle's beat (None without one), ahead of any deadline of that cycle."""
@@ -620,14 +620,18 @@ class ClusterLane:
         if arrival is not None:
             self.buffers.arrive(arrival)
 
-    def deadline(self, cycle, number):
-        """F's deadline in `cycle`; return its ClusterRegister."""
+    def deadline(self, cycle, number, release):
+        """F's deadline in `cycle`, F released in `release`; return its ClusterRegister.
+
+        A bad frame counts for the first frame released at or after its decision, because
+        a cluster frame of F completes before the deadline of the frame before F.
+        """
         used = self.buffers.deadline(cycle, number)
-        since = self.previous_deadline
-        bad = any((since is None or since < when) and when <= cycle
+        since = self.previous_release
+        bad = any((since is None or since < when) and when <= release
                   for when in self.receiver.bad_cycles)
-        self.receiver.bad_cycles = [when for when in self.receiver.bad_cycles if when > cycle]
-        self.previous_deadline = cycle
+        self.receiver.bad_cycles = [when for when in self.receiver.bad_cycles if when > release]
+        self.previous_release = release
         if used is not None:
             return ClusterRegister(number, True, CAUSE_NONE, list(used.clusters), cycle)
         return ClusterRegister(number, False, CAUSE_BAD if bad else CAUSE_MISSING, deadline=cycle)
@@ -645,7 +649,7 @@ class ClusterLane:
 
 
 def run_lane(samples, deadlines, timeout=32, until=None):
-    """Play [cycle, beat] samples and (cycle, frame number) deadlines in cycle order.
+    """Play [cycle, beat] samples and (cycle, frame number, release) deadlines in cycle order.
 
     Return (ClusterRegister of every deadline, the ClusterLane).
     """
@@ -654,8 +658,8 @@ def run_lane(samples, deadlines, timeout=32, until=None):
         assert int(cycle) not in beats, f"two cluster beats in cycle {cycle}"
         beats[int(cycle)] = int(beat)
     by_cycle = {}
-    for cycle, number in deadlines:
-        by_cycle.setdefault(int(cycle), []).append(number)
+    for cycle, number, release in deadlines:
+        by_cycle.setdefault(int(cycle), []).append((number, release))
     starts = list(beats) + list(by_cycle)
     lane = ClusterLane(timeout)
     registers = []
@@ -664,7 +668,7 @@ def run_lane(samples, deadlines, timeout=32, until=None):
     last = max(starts) if until is None else until
     for cycle in range(min(starts), last + timeout + 1):
         lane.step(cycle, beats.get(cycle))
-        for number in by_cycle.get(cycle, ()):
-            registers.append(lane.deadline(cycle, number))
+        for number, release in by_cycle.get(cycle, ()):
+            registers.append(lane.deadline(cycle, number, release))
     lane.finish()
     return registers, lane

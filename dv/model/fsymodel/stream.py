@@ -543,7 +543,8 @@ def match_clusters(frames, stats, calo=None, timeout=32):
     (``lanes`` entry 6), its events and the sector counters CALO_ABSENT,
     CALO_LATE, CALO_REPLACED and TRACKS_MATCHED.
     """
-    deadlines = [(released.deadline, released.frame) for released, _, _ in frames]
+    deadlines = [(released.deadline, released.frame, released.release)
+                 for released, _, _ in frames]
     registers, lane = CA.run_lane(calo or [], deadlines, timeout)
     sector = stats["sector"]
     for name in CA.SECTOR_COUNTERS:

@@ -4,8 +4,8 @@
 The reference below follows the specification's cluster lane, buffer and deadline rules cycle by
 cycle on the specification's own cycles: a beat is at the port in cycle t, a good frame arrives in
 the cycle its trailer is sampled, a bad frame is decided in the cycle of its trailer, of its framing
-error or of the last cycle of its time-out, and a frame's deadline in cycle t is strobed by the send
-unit in cycle t + 1. Copies are compared in order, and the counter events by their totals.
+error or of the last cycle of its time-out, a frame's deadline in cycle t is strobed by the send
+unit in cycle t + 1, and a frame released in cycle t is strobed by the aligner in cycle t + 8. Copies are compared in order, and the counter events by their totals.
 """
 
 import random
@@ -34,6 +34,8 @@ CALO_CFG_W = 21
 CTL_W = 59
 SLOT_LSB = 56
 COPY_LIMIT = 8
+RELEASE_OFFSET = 8
+RELEASE_GAP = 58
 
 EVENTS = ["crc", "timeout", "seq", "cadence", "absent", "late", "replaced"]
 
@@ -105,6 +107,7 @@ class Reference:
         self.serial = 0
         self.past = []
         self.bad_since = False
+        self.slot_bad = {}
         self.slots = {}
         self.copies = []
         self.locked = []
@@ -178,9 +181,15 @@ class Reference:
         self.serial += 1
         return {"number": number, "clusters": clusters, "serial": self.serial, "seen": 0}
 
-    def cycle(self, cycle, beat, deadline):
+    def cycle(self, cycle, beat, deadline, release_slot=None):
         arrival, bad = self.receive(cycle, beat)
         used, written, rule_two = None, None, False
+
+        # Give a released frame the bad decisions since the previous release
+        self.bad_since |= bad
+        if release_slot is not None:
+            self.slot_bad[release_slot] = self.bad_since
+            self.bad_since = False
 
         # Apply the arrival rules with the deadline of the same cycle
         if arrival is not None:
@@ -212,7 +221,6 @@ class Reference:
                     self.rules["earliest"] += 1
 
         if deadline is None:
-            self.bad_since |= bad
             return
 
         # Copy the frame's clusters and free its buffer
@@ -233,7 +241,7 @@ class Reference:
         cfg = self.slots[deadline.slot]
         if used is not None:
             cause = CAUSE_NONE
-        elif self.bad_since or bad:
+        elif self.slot_bad.get(deadline.slot, False):
             cause = CAUSE_BAD
         else:
             cause = CAUSE_MISSING
@@ -242,7 +250,6 @@ class Reference:
             self.events["absent"] += 1
         self.copies.append((cycle, deadline, cfg, used, cause))
         self.past = [deadline.frame] + self.past[:1]
-        self.bad_since = False
 
 
 def expected_copy(cfg, used, cause):
@@ -291,7 +298,7 @@ class Plan:
         ctl = (rng.getrandbits(CTL_W) & ~(7 << SLOT_LSB)) | (slot << SLOT_LSB)
         if cfg is None:
             cfg = CaloCfg(int(rng.random() < 0.8), rng.randrange(0x400), rng.randrange(16))
-        self.releases[cycle - 50] = (slot, cfg, ctl)
+        self.releases[cycle - RELEASE_GAP + RELEASE_OFFSET] = (slot, cfg, ctl)
         self.deadlines[cycle] = Deadline(frame, slot, ctl)
 
 
@@ -337,7 +344,9 @@ class Bench:
             if strobe is not None:
                 dut.deadline_ctl_i.value = strobe.ctl
                 dut.deadline_frame_i.value = strobe.frame
-            reference.cycle(cycle, beat, plan.deadlines.get(cycle))
+            released = plan.releases.get(cycle + RELEASE_OFFSET)
+            reference.cycle(cycle, beat, plan.deadlines.get(cycle),
+                            None if released is None else released[0])
             await RisingEdge(dut.clk_i)
             await FallingEdge(dut.clk_i)
             if int(dut.clusters_valid_o.value):
@@ -414,7 +423,7 @@ async def test_arrival_rules(dut):
 
 @cocotb.test()
 async def test_causes(dut):
-    """Bad frames decided before, in and after a deadline cycle, and time-outs in RECEIVE and IDLE."""
+    """Bad frames decided in and after a release cycle, and time-outs in RECEIVE and IDLE."""
     bench = Bench(dut, 2, timeout=10)
     await bench.start()
     rng, plan = bench.rng, Plan()
@@ -423,31 +432,33 @@ async def test_causes(dut):
     for k, frame in enumerate(frames):
         plan.deadline(rng, first + period * k, frame)
 
-    dut._log.info("a CRC error in the deadline cycle, a wrong marker a cycle after it")
-    plan.send_ending(first, frame_beats(rng, frames[0], "crc"))
-    plan.send_ending(first + period + 1, frame_beats(rng, frames[1], "marker"))
+    def release(k):
+        return first + period * k - RELEASE_GAP
+
+    dut._log.info("a CRC error in a release cycle, a wrong marker a cycle after the next one")
+    plan.send_ending(release(0), frame_beats(rng, frames[0], "crc"))
+    plan.send_ending(release(1) + 1, frame_beats(rng, frames[1], "marker"))
 
     dut._log.info("a good frame, then a beat in IDLE that is no header: a framing error")
-    end = plan.send_ending(first + 2 * period + 5, frame_beats(rng, frames[3]))
+    end = plan.send_ending(release(3) - 5, frame_beats(rng, frames[3]))
     plan.send(end + 3, [0x1234])
 
     dut._log.info("a header and five clusters, then silence: a time-out in RECEIVE")
-    plan.send(first + 4 * period - 30, frame_beats(rng, frames[4])[:6])
+    plan.send(release(4) - 30, frame_beats(rng, frames[4])[:6])
 
     dut._log.info("a good frame and silence: a time-out in IDLE, which decides nothing")
-    plan.send_ending(first + 5 * period - 30, frame_beats(rng, frames[6]))
+    plan.send_ending(release(6) - 30, frame_beats(rng, frames[6]))
 
-    dut._log.info("a time-out in RECEIVE whose last cycle is a deadline cycle")
-    start = first + 7 * period - 10 - 3
-    plan.send(start, frame_beats(rng, frames[7])[:4])
+    dut._log.info("a time-out in RECEIVE whose last cycle is a release cycle")
+    plan.send_ending(release(7) - 10, frame_beats(rng, frames[7])[:4])
 
     dut._log.info("a wrong lane id in a trailer and a header on another lane id, ignored in HUNT")
-    plan.send_ending(first + 8 * period - 8, frame_beats(rng, frames[8], "lane"))
-    plan.send(first + 9 * period - 30, [header_beat(frames[9], lane=5)])
-    plan.send_ending(first + 9 * period - 2, frame_beats(rng, frames[9]))
+    plan.send_ending(release(8) - 8, frame_beats(rng, frames[8], "lane"))
+    plan.send(release(9) - 30, [header_beat(frames[9], lane=5)])
+    plan.send_ending(release(9) - 2, frame_beats(rng, frames[9]))
 
     dut._log.info("trailers closer than 26 cycles and a sequence jump")
-    end = plan.send_ending(first + 10 * period - 20, frame_beats(rng, frames[10] + 7))
+    end = plan.send_ending(release(10) - 20, frame_beats(rng, frames[10] + 7))
     plan.send(end + 1, frame_beats(rng, frames[10]))
     await bench.run(plan, first + 13 * period)
     events = bench.reference.events
