@@ -150,7 +150,7 @@ module fsy_calo_rx
   order_t                                           older_q;
   logic          [           PAST-1:0]              past_valid_q;
   logic          [        FRAME_W-1:0]              past_frame_q      [PAST];
-  logic          [   BAD_DELAY-1:0]              bad_pipe_q;
+  logic          [      BAD_DELAY-1:0]              bad_pipe_q;
   logic                                             bad_since_q;
   logic          [          SLOTS-1:0]              slot_bad_q;
 
