@@ -495,7 +495,7 @@ def test_absent_clusters_reach_summary_log_irq_and_counter(sector_frames, tables
     frames, stats = run(sector_frames[:3], tables, cfg, bad)
     causes = [r.matching.cause for _, _, r in frames]
     assert causes == [CA.CAUSE_MISSING, CA.CAUSE_BAD, CA.CAUSE_MISSING]
-    assert stats["sector"]["calo_absent"] == 3 and stats["lanes"][6]["crc"] == 1
+    assert stats["sector"]["calo_absent"] == 3 and stats["calo"]["crc"] == 1
     state = RP.expected_registers(frames, stats, build=P.LARGE)
     assert [s >> RG.SUM_CALO for s in state.summaries] == causes
     assert state.registers.irq_status >> RG.IRQ_CALO & 1

@@ -93,12 +93,17 @@ def statuses(expected):
     return [status for _, status, _ in expected.frames]
 
 
+def lane_stats(stats):
+    """The model's counters of the six hit lanes and, as lane 6, the cluster lane."""
+    return stats["lanes"] + ([stats["calo"]] if "calo" in stats else [])
+
+
 async def check_lane_counters(test, expected, lanes=range(P.LANES)):
-    """Lane counters equal the model's."""
+    """Lane counters equal the model's; lane 6 is the cluster lane."""
     names = ("crc", "timeout", "sequence", "cadence", "overrun", "late", "skewed", "misaligned")
     for lane in lanes:
         got = await test.bus.lane_counters(lane)
-        want = [expected.stats["lanes"][lane][name] for name in names]
+        want = [lane_stats(expected.stats)[lane][name] for name in names]
         assert got == want, f"lane {lane} counters {dict(zip(names, got))}, model {dict(zip(names, want))}"
 
 
@@ -206,7 +211,7 @@ def summary(released, status, result=None):
 def irq_causes(expected):
     """Interrupt causes that the model's frames and counters raise (ECC and spy aside)."""
     frames = expected.frames
-    lanes = expected.stats["lanes"]
+    lanes = lane_stats(expected.stats)
     logged = sum(1 for released, status, result in frames if summary(released, status, result))
     causes = [
         any(code in ERROR_CODES for r, _, _ in frames for code in r.lane_code),

@@ -137,7 +137,7 @@ class CaloTest(SP.ShareTest):
         present = sum(r.matching.present for _, _, r in expected.frames)
         self.logger.info(f"{len(expected.frames)} frames, {present} with clusters present and the "
                          f"matching on, {matched} tracks matched, cluster lane counters "
-                         f"{expected.stats['lanes'][P.LANES]}")
+                         f"{expected.stats['calo']}")
         return expected
 
 

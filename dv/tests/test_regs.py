@@ -91,9 +91,9 @@ class test_error_responses(FsyTest):
         build = self.build
 
         # Unmapped reads
-        unmapped = [0x060, 0x0FC, regs.lane_counter(6, 0), regs.sector_counter(26), 0x314,
+        unmapped = [0x064, 0x0FC, regs.lane_counter(7, 0), regs.sector_counter(30), 0x314,
                     0x334, 0x340, 0x30008, 0x010C0, 0x01088, regs.shift_word(2, 0), 0x62008,
-                    0x6201C, 0x62020, 0x63000, 0xFFFFC]
+                    0x6201C, 0x62020, 0x63200, 0x86084, 0xFFFFC]
         if build.slopes < 16:
             unmapped.append(regs.shift_word(0, build.slopes))
         for address in unmapped:

@@ -540,8 +540,8 @@ def match_clusters(frames, stats, calo=None, timeout=32):
 
     Each frame gets its ClusterRegister in released.clusters and its
     Matching in result.matching. The stats gain the cluster lane's counters
-    (``lanes`` entry 6), its events and the sector counters CALO_ABSENT,
-    CALO_LATE, CALO_REPLACED and TRACKS_MATCHED.
+    (``calo``, under the lane counter names), its events and the sector
+    counters CALO_ABSENT, CALO_LATE, CALO_REPLACED and TRACKS_MATCHED.
     """
     deadlines = [(released.deadline, released.frame) for released, _, _ in frames]
     registers, lane = CA.run_lane(calo or [], deadlines, timeout)
@@ -559,8 +559,7 @@ def match_clusters(frames, stats, calo=None, timeout=32):
         sector["tracks_matched"] += matching.matched
     for name in ("calo_late", "calo_replaced"):
         sector[name] += lane.buffers.counters[name]
-    lanes = stats["lanes"]
-    lanes.append(dict(dict.fromkeys(LANE_COUNTERS, 0), **lane.counters))
+    stats["calo"] = dict(dict.fromkeys(LANE_COUNTERS, 0), **lane.counters)
     stats["events"] = sorted(stats["events"] + events + lane.events,
                              key=lambda e: (e[0], -1 if e[1] is None else e[1]))
     stats["calo_lane"] = lane
