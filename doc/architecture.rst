@@ -35,7 +35,7 @@ backpressures. The initiation interval of every unit is at most 24 cycles, the a
 
 Each frame takes the next of eight context slots at release (the release count modulo 8). A frame is released
 no earlier than its anchor, and its last record beat leaves the block L cycles after the anchor, so it holds
-its slot for at most L = 156 cycles and a few cycles of internal strobe delay. Eight releases take at least
+its slot for at most L = 157 cycles and a few cycles of internal strobe delay. Eight releases take at least
 8 x 24 = 192 cycles, so a slot is never reused while its frame is in flight. The record formatter keeps the frame information, the unit flags and the tracks by slot.
 
 A free-running 16-bit cycle counter ``now`` stamps completions. A completion's stamp is the value of ``now``
@@ -568,6 +568,87 @@ assertions ``WriteBusyTable`` and ``WriteBusyBins`` fail on a bus write to a ban
 The register block's bank rule keeps them silent, because it refuses writes to the active bank and, while a
 swap is pending, to both, and the swap completes only at this unit's done.
 
+Cluster matching (``fsy_calo_match``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``clusters_valid_i``, ``clusters_ctl_i``, ``clusters_i``
+     - 1, ``frame_ctl_t``, ``calo_frame_t``
+     - The deadline copy of one frame, written into the cluster register of ``clusters_ctl_i.slot``
+   * - ``track_valid_i``, ``track_index_i``, ``track_i``, ``track_ctl_i``, ``done_i``, ``ctl_i``
+     - 1, 4, ``track_t``, ``frame_ctl_t``, 1, ``frame_ctl_t``
+     - Refined tracks and the refinement's done, every frame. The done may come in the cycle of the last
+       track
+   * - ``done_o``, ``ctl_o``, ``result_o``
+     - 1, ``frame_ctl_t``, ``calo_result_t``
+     - Exactly ``CALO_DELAY`` = 8 cycles after ``done_i``, with the frame's matches and cluster state
+   * - ``matched_o``
+     - 1
+     - One pulse for each matched track, ``CALO_DELAY`` cycles after it entered
+   * - ``cfg_req_i``, ``cfg_rsp_o``
+     - ``cfg_req_t``, ``cfg_rsp_t``
+     - Prediction table of both banks (``CFG_CALO``)
+
+Each of the eight slots has a cluster register that keeps what the matching and the result need from the
+copy: the qualify bits, the 16 polar and azimuth codes, present, cause, count, ``EN`` and ``MOM_SHIFT``. The
+energies and ``E_MIN`` are not kept, because the qualify bits were formed under the frame's snapshot before
+the copy. The register is read while its frame is in the unit and is written again only for the frame
+released eight frames later.
+
+Tracks and dones travel together down one token pipeline, and the tracks of a frame enter before its done
+or with it, so one accumulator gathers the matched mask and indices of the frame in release order. A track
+with ``coef_error`` set, or of a frame with ``EN`` clear or absent clusters, has no candidate cluster and
+only rides along. The stages count from the cycle a track enters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - ``|m|`` in 17 bits and the charge, and ``MOM_SHIFT`` of the frame's slot
+   * - 1
+     - ``min(15, |m| >> MOM_SHIFT)`` and the table row ``{bank, charge, bin}``
+   * - 2
+     - The prediction entry read into a register, and the slot's codes and candidate mask (the qualify bits
+       when ``EN`` and present) selected into registers
+   * - 3
+     - ``|dp|`` and ``|da|`` of all 16 clusters
+   * - 4
+     - The windows tested and ``|dp| + |da|`` summed
+   * - 5, 6
+     - A tournament of 16 candidates, two levels a stage
+   * - 7
+     - The match placed in the frame's mask and indices, and at the done the frame's result formed, all zero
+       when ``EN`` is clear, into the output registers
+
+Stage 3 forms ``P - c = p + O - c`` without a separate prediction stage. The three terms ``p``, ``O`` and
+``~c`` are reduced in carry-save form, and two adders resolve the pair, one with a carry-in of 1 for
+``P - c`` and one without for ``P - c - 1``, which is the complement of ``c - P``. The sign of ``P - c``
+selects between them, so the magnitude takes one adder's delay. All sums are exact, in 18 bits. A distance
+of a cluster in the window is at most 131,070, so it is kept in 17 bits. In the tournament a candidate of
+the upper half wins only with a smaller distance, so a tie keeps the lower index.
+
+The table sits in ``fsy_predict_table``, 2 banks of 32 entries of ``predict_t`` in flip-flops reset to zero,
+with row ``{bank, entry}``. A pipeline read is a register after a 64-way select. A bus access is taken
+into a request register, performed in the next cycle, and answered in the cycle after that, two cycles after
+the request was presented. Every address of the window maps to a word, so no access
+gets an error. The unit marks each slot in use from its frame's first track or done in to its done out,
+with the frame's bank. The assertion ``WriteBusyBank`` fails on a bus write to a bank that such a frame
+reads. As for the refinement table, the register block's bank rule keeps it silent, since the table swap
+completes at this unit's done.
+
+Other assertions check that every track and done leaves after exactly its delay, that frames enter whole
+and in release order with their tracks numbered from 0, that a slot's copy arrives before its frame's first
+track or done and is never written while the frame is in the unit, that the copy's cause, qualify bits and
+count agree, that a result with ``EN`` clear is zero, that an index is set only beside its matched bit and
+only for places below the frame's track count, and that ``matched_o`` pulses once for each bit of the mask.
+``POLAR_DELAY + CALO_DELAY`` must not pass ``MATCH_BUDGET``, which elaboration checks.
+
 Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
 
 .. list-table::
@@ -602,6 +683,9 @@ Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
    * - ``polar_done_i``, ``polar_ctl_i``, ``polar_flags_i``
      - 1, ``frame_ctl_t``, ``polar_flags_t``
      - The refinement's done with the frame's flags, for the trailer and the summary
+   * - ``calo_done_i``, ``calo_ctl_i``, ``calo_result_i``
+     - 1, ``frame_ctl_t``, ``calo_result_t``
+     - The matching's done with the frame's result, for the match beat, the trailer and the summary
    * - ``beat_valid_o``, ``beat_o`` (formatter)
      - 1, ``beat_t``
      - Packets into the FIFO, beats of a packet on consecutive cycles
@@ -622,35 +706,44 @@ Record formatter (``fsy_record_fmt``) and output FIFO (``fsy_out_fifo``)
      -
      - Occupancy and counter pulses
 
-The formatter keeps each frame's context, tracks and refinement flags by slot. At the fitter's done it sets
-the frame's launch time to the anchor stamp + 151 - total, where total counts the packet's beats with its
-input-loss gap record and its trailer, so that the trailer leaves L = 156 cycles after the anchor. The launch
-time therefore stays where it was before the trailer, since L and the packet both grew by one beat. A launch
-puts one beat a cycle on ``beat_o``: the gap record, the two status beats, the track beats and the trailer.
-The status beats come from the slot's context, the track beats from the refined tracks, and the trailer from
-the frame's snapshot (``polar_on``) and the refinement's flags (``polar_ded``, zero with tracking off). The
-summary is given with the trailer, when the refinement's flags are known. Its ``late`` bit and ``late_o`` are
-judged at the launch.
+The formatter keeps each frame's context, tracks, refinement flags and matching result by slot. At the
+fitter's done it sets the frame's launch time to the anchor stamp + 152 - total, where total counts the
+packet's beats with its input-loss gap record, its match beat and its trailer, so that the trailer leaves
+L = 157 cycles after the anchor. The launch time therefore stays where it was in the two releases before,
+since L and the packet grew by one beat each time. A launch puts one beat a cycle on ``beat_o``: the gap
+record, the two status beats, the track beats, the match beat and the trailer. The status beats come from the
+slot's context, the track beats from the refined tracks, the match beat from the matching's cluster indexes
+(zero with tracking off), and the trailer from the frame's snapshot (``polar_on``), the refinement's flags
+(``polar_ded``, zero with tracking off) and the matching's result (enable, cluster state and count, and the
+matched mask, zero with tracking off). The matching unit gives a result that is all zero when its enable is
+clear, and the formatter asserts it (``CaloOffClear``). The summary is given with the trailer, when the
+refinement's flags and the matching's cause are known. Its ``late`` bit and ``late_o`` are judged at the
+launch.
 
-The launch does not wait for the refinement, but it has a second bound. Refined tracks and the refinement's
-done come ``POLAR_DELAY`` cycles after the fitter's, beat i of a packet is formed i + 1 cycles after the
-launch, and the fitter's last track can come with its done. A launch no earlier than the fitter's done +
-``POLAR_DELAY`` + 2 - total therefore finds every refined track written before its beat is formed and the
-refinement's done one cycle before the trailer is formed. The assertions ``TrackRefined`` and
-``PolarBeforeTrailer`` check both. The frame is late when it launches after its anchor-based time, whichever
-bound held it.
+The launch does not wait for the refinement or the matching, but it has a second bound. Refined tracks and
+the refinement's done come ``POLAR_DELAY`` cycles after the fitter's, the matching's done comes
+``CALO_DELAY`` cycles after the refinement's, beat i of a packet is formed i + 1 cycles after the launch, and
+the fitter's last track can come with its done. A launch no earlier than the fitter's done + ``POLAR_DELAY``
++ ``CALO_DELAY`` + 2 - total therefore finds the matching's done one cycle before the match beat is formed.
+The refinement alone would need its done + ``POLAR_DELAY`` + 3 - total, which is never later, so one bound
+serves both. The assertions ``TrackRefined``, ``PolarBeforeTrailer`` and ``MatchBeforeMatchBeat`` check the
+three reads, and ``CaloDoneFrame`` checks one matching done a frame, after the refinement's. The frame is
+late when it launches after its anchor-based time, whichever bound held it.
 
-The second bound lies after the first only when the fitter's done comes more than 151 - ``POLAR_DELAY`` - 2 =
-143 cycles after the anchor stamp, because total cancels in the difference. The tightest frame on time has
-16 matches from the last two rows, an input-loss gap record and its release 40 cycles after its anchor (see
-Schedule and latency budget). Its 20-beat packet launches 131 cycles after the anchor stamp, and its
-fitter's done comes two cycles before, 129 cycles after the stamp. No frame on time has its fitter's done
-later, since fewer matches or earlier rows end the fit sooner. The second bound of that frame is 117 cycles
-after the stamp, so on-time frames never meet the second bound, with 14 cycles to spare, and a
-``POLAR_DELAY`` of up to 20 would cost no cycle. The small build's fitter is done 8 cycles earlier.
+The second bound lies after the first only when the fitter's done comes more than 152 - 2 - ``POLAR_DELAY``
+- ``CALO_DELAY`` = 136 cycles after the anchor stamp (with ``POLAR_DELAY`` = 6 and ``CALO_DELAY`` = 8),
+because total cancels in the difference. The tightest frame on time has 16 matches from the last two rows, an
+input-loss gap record and its release 40 cycles after its anchor (see Schedule and latency budget). Its
+21-beat packet launches 131 cycles after the anchor stamp, and its fitter's done comes two cycles before, 129
+cycles after the stamp. No frame on time has its fitter's done later, since fewer matches or earlier rows end
+the fit sooner. The second bound of that frame is 124 cycles after the stamp, so on-time frames never meet the
+second bound, with 7 cycles to spare. The match beat of every frame on time is formed 151 cycles after the
+stamp, so ``POLAR_DELAY`` + ``CALO_DELAY`` may be up to 21 without costing a cycle. The package's
+``MATCH_BUDGET`` of 20 keeps one cycle of that, and the formatter refuses to elaborate when the two delays
+exceed it. The small build's fitter is done 8 cycles earlier.
 
-The FIFO's store holds 1,344 beats, 21 places a frame slot, so that 64 packets of 19 beats fit beside the 128
-gap records. Its even and odd banks have 672 rows of 84 bits each, which ``fsy_sp_ram`` maps to three
+The FIFO's store holds 1,408 beats, 22 places a frame slot, so that 64 packets of 20 beats fit beside the 128
+gap records. Its even and odd banks have 704 rows of 84 bits each, which ``fsy_sp_ram`` maps to three
 256 x 256 macros per bank, as before. The FIFO's frame accounting does not depend on the packet length.
 
 Config bus and scrub port
@@ -675,13 +768,18 @@ decodes the request, holds the registers, counters, interrupt and swap control, 
 on the config bus (one ``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is
 not writable before they reach the target. The window mode words of the road banks go to the road target,
 under the roads' rule for writable banks. The refinement table and its bin words go to the refinement unit
-(``CFG_POLAR``) under the same rule, because they belong to the table bank pair. The table swap completes at
-the refinement unit's done rather than the fitter's, so a table write that waited for the swap never reaches
-a track of a frame on the old bank. ``STATUS.INIT_DONE`` waits for the road, coefficient, refinement and spy
+(``CFG_POLAR``) under the same rule, because they belong to the table bank pair, and so does the prediction
+table, which goes to the matching unit (``CFG_CALO``). The table swap completes at the matching unit's done,
+the last of the table readers, so a table write that waited for the swap never reaches a track of a frame on
+the old bank. ``STATUS.INIT_DONE`` waits for the road, coefficient, refinement and spy
 initializers. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` walks the road, coefficient and
 refinement table stores, and ``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The
 spy writes both halos of a captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the
-frame's status row, so the halo rows carry SECDED like every other spy word.
+frame's status row, so the halo rows carry SECDED like every other spy word. The clusters of a captured
+frame come from the deadline copy, which holds them for one cycle, so the spy keeps them in a register
+(784 flip-flops, zero when the clusters are absent) and writes them after the halo row as four rows of four
+cluster beats and a state row with the present bit. The segment RAM has 32 rows a slot for them, 256 rows in
+all, which still fits the two 256 x 256 macros that its 128 rows took.
 
 The scrubber keeps a walk of its own for each store and sends a store its next read only after the last
 result of that store has been logged. Results of several stores that arrive together go to the log and to
@@ -696,9 +794,9 @@ are held in the spy until its hand-over, which comes after the previous frame's 
 The spy decides whether a captured frame freezes at the frame's summary, which comes with its trailer beat.
 Until then the slot holds the frame's copies (hits, entries, segments, lists, halos, and the status row
 written at the summary) and its capture, request, re-arm and trigger marks. An on-time frame's summary comes
-L - 3 = 153 cycles after its anchor, so at most 153 cycles after its release. A late frame's comes at most 21
-cycles after its fitter's done or 20 cycles after the previous frame's summary, which came at least 24
-cycles before its release, so it is also within 153 cycles of the release. The slot's next release comes at
+L - 3 = 154 cycles after its anchor, so at most 154 cycles after its release. A late frame's comes at most 22
+cycles after its fitter's done or 21 cycles after the previous frame's summary, which came at least 24
+cycles before its release, so it is also within 154 cycles of the release. The slot's next release comes at
 least 8 x 24 = 192 cycles after the frame's own, so no later frame reuses a slot before its frame is judged.
 The assertions ``SlotJudged`` and ``SummaryReleased`` check this, and the formatter's ``ReleaseFree`` checks
 that a slot is released again only after its trailer.
@@ -719,8 +817,10 @@ that a slot is released again only after its trailer.
      - 1, ``frame_ctl_t``
      - Release strobe and slot of the frame that is captured
 
-The counter file holds the lane counters, then the sector counters, then the five share counters of each
-receive port. Every counter event passes the register block's event stage and the counter file's increment
+The counter file holds the hit lanes' counters, then the cluster lane's four, then the sector counters,
+then the five share counters of each receive port. The cluster lane's counters take the indices of lane 6's
+first four, so a lane counter's index is its word offset from the lane counter base, and lane 6's upper four
+words read an index past the file, which reads zero. Every counter event passes the register block's event stage and the counter file's increment
 stage before it counts.
 
 Schedule and latency budget
@@ -753,13 +853,14 @@ Planned budget from the anchor trailer at the port:
    * - Fitter, 16 tracks, 8 cycles from a match to its track (carry-save products), done with the last
        track
      - 23
-   * - Formatter and FIFO, up to 20 beats with the gap record and the trailer
-     - 25
+   * - Formatter and FIFO, up to 21 beats with the gap record, the match beat and the trailer
+     - 26
    * - Total
-     - 155 planned, L = 156
+     - 156 planned, L = 157
 
 The formatter absorbs the difference: a frame whose data is ready early waits in its slot until its time.
-The polar-angle refinement has no row, because it runs while the status beats leave (see Record formatter).
+The polar-angle refinement and the cluster matching have no row, because they run while the status and
+track beats leave (see Record formatter).
 The large build has one cycle to spare. A frame with 16 matches from its last two inner rows, an input-loss
 gap record and its release 40 cycles after the anchor has its fitter done two cycles before the formatter
 launches it, so a second cycle added between the compactor and the formatter would make such a frame late.
@@ -866,7 +967,7 @@ smaller ones to flops. Every macro-mapped store carries SECDED.
    * - Coefficients
      - 11 RAMs, row ``{bank, class}``, 39 bits
    * - Output FIFO beats
-     - Two single-port banks of 672 rows of 84 bits (even and odd beats, three 256 x 256 macros each), reads
+     - Two single-port banks of 704 rows of 84 bits (even and odd beats, three 256 x 256 macros each), reads
        first, a one-beat write staging register
    * - Spy hits, spy segments and spy entries
      - Three RAMs, so the hit copy, the entry copy and the segment writes never share a port
