@@ -28,6 +28,12 @@ MOM_SHIFT = 6
 # Cluster frames complete this many cycles before their frame's anchor, 26 or more apart
 EARLY = (0, 3, 1, 5, 2, 0, 4, 1)
 
+# A bad frame is judged at the first deadline from its decision on, and the previous frame's
+# deadline lies 13 (small) or 21 (large) cycles after the anchor of a frame that follows 32
+# cycles later. A bad frame decided in the input contract's cycles therefore falls to the
+# previous frame, so a frame gets cause bad only from one decided after that deadline.
+BAD_AFTER = 30
+
 
 def generated_frames(build, seed, count, per_frame=3, samples=1500):
     """Frames of generated tracks with the roads and coefficients that fit them."""
@@ -112,10 +118,11 @@ class CaloTest(SP.ShareTest):
                          f"answered in cycle {cycle}")
         await self.bench.wait_cycles(SP.CLEAR)
 
-    def send_with_clusters(self, skip=(), corrupt=(), tie=True):
+    def send_with_clusters(self, skip=(), corrupt=(), late_bad=(), tie=True):
         """Send every frame and a cluster frame for each; return the frame numbers.
 
-        Frames in `skip` get no cluster frame and those in `corrupt` one with a wrong CRC.
+        Frames in `skip` get no cluster frame, those in `corrupt` one with a wrong CRC, and those
+        in `late_bad` one with a wrong CRC that completes BAD_AFTER cycles after the anchor.
         """
         numbers, _ = self.run.send(self.frames, start=self.bench.cycle + LEAD, period=PERIOD)
         for index, number in enumerate(numbers):
@@ -124,8 +131,10 @@ class CaloTest(SP.ShareTest):
             clusters = frame_clusters(self.rng, self.tracks[index], self.tables.predict,
                                       tie and index == 0)
             complete = self.bench.anchor_of(number) - EARLY[index % len(EARLY)]
+            if index in late_bad:
+                complete = self.bench.anchor_of(number) + BAD_AFTER
             items = CA.frame_samples(CA.cluster_frame(number, clusters), complete)
-            if index in corrupt:
+            if index in corrupt or index in late_bad:
                 items = CA.bad_crc(items)
             self.bench.drive_calo(items)
         return numbers
@@ -148,8 +157,9 @@ class test_calo_basic_matching(CaloTest):
     The prediction table of bank 1 is loaded and read back. With CALO_CTRL.EN set, every frame's
     cluster frame completes up to 5 cycles before the frame's anchor and holds a cluster in each
     track's window, a tie, and decoys below E_MIN, invalid and one past a window edge. The same
-    frames then go with EN clear and again with EN set, one frame without a cluster frame and
-    one with a CRC error. Every record, the lane and sector counters, IRQ_STATUS and the error
+    frames then go with EN clear and again with EN set, one frame without a cluster frame, one
+    with a CRC error in the contract's cycles, which falls to the frame before, and the last
+    with a CRC error 30 cycles after its anchor, which gives it cause bad. Every record, the lane and sector counters, IRQ_STATUS and the error
     log must equal the model's, and every frame packet must leave L = 157 cycles after its
     anchor.
     """
@@ -165,7 +175,7 @@ class test_calo_basic_matching(CaloTest):
         self.send_with_clusters()
         await self.drain()
         await self.calo_ctrl(True)
-        self.send_with_clusters(skip=(2,), corrupt=(5,))
+        self.send_with_clusters(skip=(2,), corrupt=(5,), late_bad=(7,))
         await self.drain()
 
         assert S.LATENCY == LATENCY_TARGET, f"the model's L is {S.LATENCY}"
@@ -179,12 +189,13 @@ class test_calo_basic_matching(CaloTest):
             problems.append("the first frames do not match every track in the model")
         if any(r.trailer.pack() >> 2 or r.match_beat for r in off):
             problems.append("a frame with EN clear has matching fields in the model")
-        if [r.matching.cause for r in last[2:6:3]] != [CA.CAUSE_MISSING, CA.CAUSE_BAD]:
-            problems.append(f"absent causes {[r.matching.cause for r in last]}")
+        causes = [r.matching.cause for r in last]
+        if causes != [0, 0, CA.CAUSE_MISSING, 0, 0, CA.CAUSE_MISSING, 0, CA.CAUSE_BAD]:
+            problems.append(f"absent causes {causes} in the model")
         counters = await self.bus.calo_counters()
         self.logger.info(f"calo counters {counters}")
-        if counters["CALO_ABSENT"] != 2:
-            problems.append(f"CALO_ABSENT {counters['CALO_ABSENT']}, want 2")
+        if counters["CALO_ABSENT"] != 3:
+            problems.append(f"CALO_ABSENT {counters['CALO_ABSENT']}, want 3")
         self.fail_on(problems)
 
 
