@@ -1050,6 +1050,11 @@ counters of the cluster lane, the sector counters, ``IRQ_STATUS`` and the error 
      - With ``CALO_CTRL`` at its reset value, cluster frames leave every trailer and match beat zero above
        bit 1 while the lane still counts, and a frame sent after its deadline counts in ``CALO_LATE``.
        ``CALO_CTRL`` keeps only its defined bits
+   * -
+     - ``test_calo_basic_spy``
+     - A spy request ahead of four frames freezes the first, whose cluster rows match the model with bits
+       62:48 of every cluster dropped and the present word set. STATUS bit 14 reads set between cluster
+       frames and clear after the lane has timed out
 
 The model's own tests (``make test-model``, ``dv/model/test_model_calo.py``) hold the rules that the
 top-level tests reach only in part: the five buffer rules and the late check against the last two deadlines,

@@ -6,6 +6,7 @@ import pyuvm
 from fsymodel import calo as CA
 from fsymodel import frame as F
 from fsymodel import params as P
+from fsymodel import spy as SPY
 from fsymodel import stream as S
 from fsymodel import tables as TB
 from fsymodel import tracks as T
@@ -33,6 +34,9 @@ EARLY = (0, 3, 1, 5, 2, 0, 4, 1)
 # cycles later. A bad frame decided in the input contract's cycles therefore falls to the
 # previous frame, so a frame gets cause bad only from one decided after that deadline.
 BAD_AFTER = 30
+
+# Cluster beat bits 62:48, carried in the CRC and otherwise ignored
+SPARE = 0x5A5A << 48
 
 
 def generated_frames(build, seed, count, per_frame=3, samples=1500):
@@ -133,7 +137,8 @@ class CaloTest(SP.ShareTest):
             complete = self.bench.anchor_of(number) - EARLY[index % len(EARLY)]
             if index in late_bad:
                 complete = self.bench.anchor_of(number) + BAD_AFTER
-            items = CA.frame_samples(CA.cluster_frame(number, clusters), complete)
+            items = CA.frame_samples(CA.cluster_frame(number, [c.beat() | SPARE for c in clusters]),
+                                     complete)
             if index in corrupt or index in late_bad:
                 items = CA.bad_crc(items)
             self.bench.drive_calo(items)
@@ -226,3 +231,57 @@ class test_calo_basic_reset_value(CaloTest):
         value = await self.bus.read_ok(RG.CALO["CALO_CTRL"])
         assert response == OKAY and value == P.CALO_CTRL_MASK, \
             f"CALO_CTRL write of all ones answered {response}, reads {value:#x}"
+
+
+@pyuvm.test()
+class test_calo_basic_spy(CaloTest):
+    """The spy's cluster rows and STATUS bit 14 against the model.
+
+    A spy request answered ahead of four frames freezes the first of them, whose cluster frame
+    carries energies and codes in every field and spare bits that the spy must drop. STATUS bit
+    14 must read set between cluster frames and clear once the lane has timed out after the last.
+    """
+
+    SEED = 93
+    FRAMES = 4
+
+    async def body(self):
+        await self.setup_tables()
+        await self.calo_ctrl(True)
+        answered = await self.ctrl(RG.SPY_REQUEST)
+        await self.bench.wait_cycles(SP.CLEAR)
+        self.logger.info(f"SPY_REQUEST answered in cycle {answered}")
+        numbers = self.send_with_clusters(tie=False)
+
+        # Read STATUS between the first two cluster frames
+        await self.bench.wait_until(self.bench.anchor_of(numbers[1]) - 8)
+        during = await self.bus.read_ok(self.regs.STATUS)
+        read_during = self.bench.cycle
+        await self.drain()
+        after = await self.bus.read_ok(self.regs.STATUS)
+        read_after = self.bench.cycle
+
+        expected = await self.check_all(self.FRAMES + 1)
+        lane = expected.stats["calo_lane"].receiver
+        problems = []
+        for name, value, cycle in (("during", during, read_during), ("after", after, read_after)):
+            want = lane.locked_at(cycle - 2)
+            if bool(value & RG.CALO["STATUS_CALO_LOCKED"]) != want or want != (name == "during"):
+                problems.append(f"STATUS {value:#x} read {name} the frames in cycle {cycle}, the "
+                                f"model's lane is {'locked' if want else 'not locked'}")
+
+        # Compare the frozen cluster rows with the model's capture of the requested frame
+        released, status, result = expected.frames[1]
+        frozen = await self.spy.frame()
+        pairs, present = await self.bus.spy_clusters()
+        words = SPY.capture(released, status, result).words(self.build)
+        want = [(words[CA.SPY_BASE + 8 * i], words[CA.SPY_BASE + 8 * i + 4])
+                for i in range(CA.CLUSTERS)]
+        self.logger.info(f"spy frozen on frame {frozen:#x}, present word {present}, "
+                         f"{sum(1 for _, high in pairs if high >> 31)} valid clusters")
+        if frozen != released.frame:
+            problems.append(f"SPY_FRAME {frozen:#x}, the request reaches frame {released.frame:#x}")
+        if pairs != want or present != words[CA.SPY_PRESENT]:
+            problems.append(f"spy cluster rows {pairs} present {present}, the model's {want} "
+                            f"present {words[CA.SPY_PRESENT]}")
+        self.fail_on(problems)
