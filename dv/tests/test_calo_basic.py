@@ -29,10 +29,9 @@ MOM_SHIFT = 6
 # Cluster frames complete this many cycles before their frame's anchor, 26 or more apart
 EARLY = (0, 3, 1, 5, 2, 0, 4, 1)
 
-# A bad frame is judged at the first deadline from its decision on, and the previous frame's
-# deadline lies 13 (small) or 21 (large) cycles after the anchor of a frame that follows 32
-# cycles later. A bad frame decided in the input contract's cycles therefore falls to the
-# previous frame, so a frame gets cause bad only from one decided after that deadline.
+# A bad frame counts for the first frame released at or after its decision. One decided within the
+# input contract counts for its own frame, and one decided this many cycles after the anchor counts
+# for the next frame released, so its own frame's clusters are missing.
 BAD_AFTER = 30
 
 # Cluster beat bits 62:48, carried in the CRC and otherwise ignored
@@ -195,7 +194,7 @@ class test_calo_basic_matching(CaloTest):
         if any(r.trailer.pack() >> 2 or r.match_beat for r in off):
             problems.append("a frame with EN clear has matching fields in the model")
         causes = [r.matching.cause for r in last]
-        if causes != [0, 0, CA.CAUSE_MISSING, 0, 0, CA.CAUSE_MISSING, 0, CA.CAUSE_BAD]:
+        if causes != [0, 0, CA.CAUSE_MISSING, 0, 0, CA.CAUSE_BAD, 0, CA.CAUSE_MISSING]:
             problems.append(f"absent causes {causes} in the model")
         counters = await self.bus.calo_counters()
         self.logger.info(f"calo counters {counters}")
