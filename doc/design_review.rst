@@ -369,3 +369,71 @@ showed, each with the fix now in the design and the test that covers it.
      - The summary, the log entry and the spy decision are formed when the trailer beat enters the FIFO, and
        the summary gains the refinement's corrected and uncorrectable bits (15 and 16).
      - ``test_polar_cases::test_polar_p5_ded_last_track``
+
+The plan for the calorimeter cluster matching was reviewed in the same way by one reader, who had the
+requirements and the specification as built. Rows C1 to C5 are the failing cases that the reader showed,
+each with the fix now in the design and the test that covers it. Row C6 is a failing case that the
+top-level tests found in the fix of C2 as planned, with the specification's own timing, and it was not
+reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Cluster frames take the place of their frame number modulo 8, locked from the deadline to the
+       matching's done. The sector number restarts (1007, 1008, 0, 1): frame 0's clusters overwrite 1008's
+       place before its deadline, so 1008 is reported absent, and at 0's deadline the place has two owners.
+       A repeated number uses one cluster frame twice.
+     - High
+     - Four buffers matched by frame-number equality, freed at their frame's deadline or at the fourth
+       deadline after arrival, a held number replaced by a new arrival of the same number, and at the
+       deadline a copy into the frame's own cluster register, which the matching reads.
+     - ``test_calo_cases::test_calo_c1_restart_and_repeat``, ``calo_rx`` unit tests, the proof in
+       ``formal/calo_rx``
+   * - C2
+     - A late cluster frame F sets a pending cause that reaches F+1, whose clusters were on time, and an
+       early frame's CRC error lands on F-2. Whether a late F counts as late or unused depends on F's track
+       count.
+     - Medium
+     - Causes are judged per frame: present, else bad when the lane decided a bad frame in the frame's own
+       window, else missing. Late, replaced and out-of-sequence frames are counted only. Late is judged on
+       arrival against the last two deadlines.
+     - ``test_calo_cases::test_calo_c2_causes``, ``test_calo_basic::test_calo_basic_matching``
+   * - C3
+     - ``E_MIN`` compared when the cluster frame is placed: a frame placed 40 cycles before its anchor
+       under ``E_MIN`` 100 keeps a 150 cluster as qualifying after software writes 200 before the frame's
+       close.
+     - Medium
+     - The buffers keep the energy, and the deadline copy qualifies the clusters under the frame's own
+       snapshot.
+     - ``test_calo_cases::test_calo_c3_emin_snapshot``
+   * - C4
+     - A cluster frame completing 40 cycles after ``t_anchor`` is the frame's last input beat, so the
+       latency from the last input beat is 117 for that frame and 157 for the next.
+     - Medium
+     - The input contract places the cluster frame from 32 cycles before the frame's ``t_anchor`` to
+       ``t_anchor``. A frame up to the deadline is still used, outside the contract.
+     - ``test_calo_cases::test_calo_c4_contract_ends``, ``test_calo::test_calo_contract_ends``
+   * - C5
+     - Matching off with clusters received: the trailer would give present and a count, against the rule
+       that with matching off every record is release 1.4's apart from the match beat.
+     - Low
+     - With matching off every matching field of the trailer is zero, as is the match beat.
+     - ``test_calo_cases::test_calo_c5_matching_off``, ``test_calo_basic::test_calo_basic_reset_value``
+   * - C6
+     - C2's window of bad decisions from the previous frame's deadline to the frame's own deadline does not
+       hold the frame's own cluster frame. The deadline lies 53 cycles (45 in the small build) after the
+       anchor, so a cluster frame of F within the input contract completes before the deadline of F-1, and
+       its CRC error gives F-1 (or F-2) cause bad when their clusters are absent and leaves F missing.
+     - Medium
+     - A bad decision counts for the first frame released at or after it, so the window of F runs from
+       the previous frame's release to F's, which is ``t_anchor`` for a frame that waits for no earlier
+       release.
+     - ``test_calo_basic::test_calo_basic_matching``, ``test_calo_cases::test_calo_c2_causes``,
+       ``calo_rx`` unit test ``test_causes``
