@@ -8,7 +8,7 @@ from fsymodel import drift as DR
 from fsy_env import SLVERR, FsyTest
 from table_loader import TableLoader
 
-SPY_UNUSED_BLOCKS = [0x85020, 0x86000, 0x87000]
+SPY_UNUSED_BLOCKS = [0x85020, 0x86084, 0x87000]
 
 
 @pyuvm.test()
@@ -49,8 +49,8 @@ class test_drift_tables_read_back(FsyTest):
 
 @pyuvm.test()
 class test_spy_unused_blocks(FsyTest):
-    """Each unused block of the spy window, and the halo block past its rows, reads zero with SLVERR
-    and refuses writes."""
+    """Each unused block of the spy window, and the halo and cluster blocks past their rows, reads
+    zero with SLVERR and refuses writes."""
 
     async def body(self):
         await self.wait_init()
