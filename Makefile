@@ -94,7 +94,7 @@ test:
 
 # Reference model self-tests
 test-model:
-	@cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py test_model_window.py test_model_polar.py
+	@cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider test_model.py test_model_window.py test_model_polar.py test_model_calo_tracks.py
 
 # Format
 format-check:
