@@ -3,25 +3,17 @@
 import numpy as np
 import pytest
 
+from fsymodel import calo as CA
 from fsymodel import calo_table as CT
 from fsymodel import calo_tracks as C
 from fsymodel import params as P
 from fsymodel import tracks as T
 
 
-def test_cluster_beat_round_trip():
-    rng = np.random.default_rng(3)
-    for _ in range(200):
-        cluster = C.Cluster(int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768)),
-                            int(rng.integers(0, 1 << 16)), bool(rng.integers(0, 2)),
-                            int(rng.integers(0, 1 << 15)))
-        assert C.Cluster.from_beat(cluster.beat()) == cluster
-    assert C.Cluster(-1, -2, 5).beat() == 1 << 63 | 5 << 32 | 0xFFFE << 16 | 0xFFFF
-
-
 def test_invalid_beats_have_valid_clear():
     rng = np.random.default_rng(4)
     beats = [C.invalid_cluster(rng).beat() for _ in range(100)]
+    assert all(CA.parse_cluster(beat).beat() == beat for beat in beats)
     assert not any(beat >> 63 for beat in beats)
     assert len(set(beats)) == 100
 
@@ -81,15 +73,16 @@ def test_fit_recovers_offsets():
     samples = CT.Samples(momentum, polar, azimuth,
                          polar + 10 + np.round(rng.normal(0, 10, count)).astype(np.int64),
                          azimuth + bend + np.round(rng.normal(0, 10, count)).astype(np.int64))
-    prediction = CT.fit(samples)
-    assert prediction.shift == 7
+    fitted = CT.fit(samples)
+    assert fitted.shift == 7
     for index in (4, 8, 20, 24):
         low = (index % 16) << 7
         middle = 300000 / ((low + 64) * (1 if index < 16 else -1))
-        assert prediction.offsets[index][0] == pytest.approx(10, abs=2)
-        assert prediction.offsets[index][1] == pytest.approx(middle, rel=0.15)
-    assert CT.in_window(samples, prediction).mean() > 0.99
-    assert (prediction.offsets[0] == prediction.offsets[3]).all()
-    words = prediction.words()
-    assert len(words) == 2 * CT.ENTRIES
-    assert words[1] == int(prediction.windows[0][0]) | int(prediction.windows[0][1]) << 16
+        assert fitted.offsets[index][0] == pytest.approx(10, abs=2)
+        assert fitted.offsets[index][1] == pytest.approx(middle, rel=0.15)
+    assert CT.in_window(samples, fitted).mean() > 0.99
+    assert (fitted.offsets[0] == fitted.offsets[3]).all()
+    table = fitted.table()
+    assert len(table) == CA.ENTRIES
+    assert table[20].words()[1] == int(fitted.windows[20][0]) | int(fitted.windows[20][1]) << 16
+    assert all(CA.entry_index(m, 7) == e for m, e in zip(momentum[:50], CT.entry_of(momentum[:50], 7)))

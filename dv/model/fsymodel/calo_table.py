@@ -4,15 +4,16 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from . import calo as CA
 from . import calo_tracks as C
 from . import frame as F
 from . import params as P
 from . import tracks as T
 
 CHUNK = 400
-ENTRIES = 32
-MOMENTUM_BINS = 16
-SHIFT_MAX = 15
+ENTRIES = CA.ENTRIES
+MOMENTUM_BINS = CA.MOMENTUM_BINS
+SHIFT_MAX = CA.MOM_SHIFT_MASK
 WINDOW_MAX = (1 << 16) - 1
 
 # Half-windows: this quantile of the distance from the offset, times the
@@ -43,27 +44,18 @@ class Samples:
 
 
 @dataclass
-class Prediction:
-    """The 32 entries (charge c, momentum bin b at 16 c + b) and MOM_SHIFT.
-
-    offsets[e] holds (Op, Oa) and windows[e] (Hp, Ha).
+class Fit:
+    """A fitted prediction table: offsets[e] holds (Op, Oa) and windows[e] (Hp, Ha) of entry e
+    (charge c and momentum bin b at 16 c + b), and shift the MOM_SHIFT it is binned with.
     """
 
     offsets: np.ndarray
     windows: np.ndarray
     shift: int
 
-    def words(self):
-        """Window words of the table, two an entry: (Op, Oa) then (Hp, Ha)."""
-        words = []
-        for (op, oa), (hp, ha) in zip(self.offsets, self.windows):
-            words.append((int(op) & 0xFFFF) | (int(oa) & 0xFFFF) << 16)
-            words.append(int(hp) | int(ha) << 16)
-        return words
-
-    def entries(self):
-        """(Op, Oa, Hp, Ha) of every entry."""
-        return [(int(op), int(oa), int(hp), int(ha))
+    def table(self):
+        """The 32 entries as calo.Prediction."""
+        return [CA.Prediction(int(op), int(oa), int(hp), int(ha))
                 for (op, oa), (hp, ha) in zip(self.offsets, self.windows)]
 
 
@@ -153,11 +145,11 @@ def fit(samples, shift=None):
         spread = np.quantile(np.abs(members - middle), QUANTILE, axis=0)
         offsets[index] = np.clip(middle, C.CODE_MIN, C.CODE_MAX)
         windows[index] = np.clip(np.ceil(MARGIN * spread) + SLACK, 0, WINDOW_MAX)
-    return Prediction(fill_empty(offsets, filled), fill_empty(windows, filled), shift)
+    return Fit(fill_empty(offsets, filled), fill_empty(windows, filled), shift)
 
 
 def generate(build, tables, count=20000, seed=1, shift=None):
-    """Return (Prediction, samples) fitted to `count` tracks of `seed`.
+    """Return (Fit, samples) fitted to `count` tracks of `seed`.
 
     Use a seed that no measured run uses.
     """
@@ -165,10 +157,10 @@ def generate(build, tables, count=20000, seed=1, shift=None):
     return fit(samples, shift), samples
 
 
-def in_window(samples, prediction):
+def in_window(samples, fitted):
     """Per sample, whether its own cluster lies in its entry's window."""
-    entry = entry_of(samples.momentum, prediction.shift)
-    op, oa = prediction.offsets[entry].T
-    hp, ha = prediction.windows[entry].T
+    entry = entry_of(samples.momentum, fitted.shift)
+    op, oa = fitted.offsets[entry].T
+    hp, ha = fitted.windows[entry].T
     return ((np.abs(samples.cluster_polar - samples.polar - op) <= hp)
             & (np.abs(samples.cluster_azimuth - samples.azimuth - oa) <= ha))

@@ -5,11 +5,11 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import params as P
+from . import calo as CA
 from . import tables as TB
 from . import tracks as T
 
-BEATS = 16
+BEATS = CA.CLUSTERS
 CODE_MIN, CODE_MAX = -(1 << 15), (1 << 15) - 1
 ENERGY_MAX = (1 << 16) - 1
 
@@ -41,12 +41,8 @@ NOISE_ENERGY = 300.0
 # (codes), so that a window of half this size holds at most one of them
 SPACING = (200, 300)
 
-# Placement gives up on a frame after this many draws in a row
+# Drawing gives up on a frame after this many draws
 TRIES = 2000
-
-VALID = 1 << 63
-SPARE_SHIFT = 48
-SPARE_MASK = (1 << 15) - 1
 
 
 def codes_of(polar, azimuth):
@@ -56,32 +52,9 @@ def codes_of(polar, azimuth):
     return p, a
 
 
-@dataclass(frozen=True)
-class Cluster:
-    """One cluster beat: codes at the face, energy code and the valid bit.
-
-    spare fills bits 62:48, which the block carries in the CRC and ignores.
-    """
-
-    polar: int = 0
-    azimuth: int = 0
-    energy: int = 0
-    valid: bool = True
-    spare: int = 0
-
-    def beat(self):
-        return (int(self.valid) << 63 | (self.spare & SPARE_MASK) << SPARE_SHIFT
-                | (self.energy & 0xFFFF) << 32 | (self.azimuth & 0xFFFF) << 16
-                | self.polar & 0xFFFF)
-
-    @classmethod
-    def from_beat(cls, beat):
-        def signed(value):
-            return value - 0x10000 if value & 0x8000 else value
-
-        beat = int(beat)
-        return cls(signed(beat & 0xFFFF), signed(beat >> 16 & 0xFFFF), beat >> 32 & 0xFFFF,
-                   bool(beat >> 63 & 1), beat >> SPARE_SHIFT & SPARE_MASK)
+def spare(rng):
+    """Random bits 62:48 of a cluster beat, which the block carries in the CRC and ignores."""
+    return int(rng.integers(0, CA.SPARE_MASK + 1))
 
 
 def face_angles(track):
@@ -104,19 +77,19 @@ def own_cluster(rng, track):
     polar += POLAR_SPREAD * rng.standard_normal()
     azimuth += AZIMUTH_SPREAD * rng.standard_normal()
     p, a = codes_of(polar, azimuth)
-    return Cluster(p, a, energy_code(rng, track.momentum), True, int(rng.integers(0, SPARE_MASK + 1)))
+    return CA.Cluster(True, energy_code(rng, track.momentum), a, p, spare(rng))
 
 
 def noise_cluster(rng):
     """A cluster at a random place on the face with an exponential energy."""
     p, a = codes_of(rng.uniform(*FACE_POLAR), rng.uniform(*FACE_AZIMUTH))
     energy = int(min(np.round(rng.exponential(NOISE_ENERGY) / ENERGY_UNIT), ENERGY_MAX))
-    return Cluster(p, a, energy, True, int(rng.integers(0, SPARE_MASK + 1)))
+    return CA.Cluster(True, energy, a, p, spare(rng))
 
 
 def invalid_cluster(rng):
     """A beat with the valid bit clear and random other bits."""
-    return Cluster.from_beat(int(rng.integers(0, 1 << 63, dtype=np.uint64)))
+    return CA.parse_cluster(int(rng.integers(0, 1 << 63, dtype=np.uint64)))
 
 
 def apart(first, second, spacing=SPACING):
@@ -127,10 +100,6 @@ def apart(first, second, spacing=SPACING):
 
 def clear_of(cluster, placed, spacing=SPACING):
     return all(apart(cluster, other, spacing) for other in placed)
-
-
-def qualifies(cluster, energy_min):
-    return cluster.valid and cluster.energy >= energy_min
 
 
 def images_clear(track, placed, spacing):
@@ -212,7 +181,7 @@ def place_clusters(rng, own, noise_count, invalid_count=0, spacing=SPACING):
     else:
         raise RuntimeError(f"no room for {noise_count} noise clusters {spacing} apart")
     placed += [invalid_cluster(rng) for _ in range(invalid_count)]
-    placed += [Cluster(valid=False) for _ in range(BEATS - len(placed))]
+    placed += [CA.NO_CLUSTER] * (BEATS - len(placed))
     order = rng.permutation(BEATS)
     clusters = [placed[index] for index in order]
     place_of = {int(index): place for place, index in enumerate(order)}
