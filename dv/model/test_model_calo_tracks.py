@@ -85,4 +85,5 @@ def test_fit_recovers_offsets():
     table = fitted.table()
     assert len(table) == CA.ENTRIES
     assert table[20].words()[1] == int(fitted.windows[20][0]) | int(fitted.windows[20][1]) << 16
-    assert all(CA.entry_index(m, 7) == e for m, e in zip(momentum[:50], CT.entry_of(momentum[:50], 7)))
+    entries = CT.entry_of(momentum[:50], 7)
+    assert all(CA.entry_index(m, 7) == e for m, e in zip(momentum[:50], entries))
