@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from fsymodel import calo as CA
+from fsymodel import calo_tracks as C
 from fsymodel import frame as F
 from fsymodel import params as P
 from fsymodel import records as R
@@ -91,6 +92,7 @@ class MatchTally:
     dropped_matched: int = 0
     below: int = 0
     below_matched: int = 0
+    chance: float = 0.0
     misses: list = field(default_factory=list)
 
     @property
@@ -111,15 +113,26 @@ class MatchTally:
                 f"({100 * self.own_fraction:.2f}%), {self.other} to another cluster "
                 f"({100 * self.other_fraction:.2f}%), {self.unmatched} unmatched",
                 f"own cluster dropped: {self.dropped} tracks, {self.dropped_matched} matched to a "
-                f"noise cluster ({100 * self.fake_fraction:.2f}%)",
+                f"noise cluster ({100 * self.fake_fraction:.2f}%), {self.chance:.2f} expected from "
+                f"the density of qualifying clusters",
                 f"own cluster below E_MIN: {self.below} tracks, {self.below_matched} matched"]
 
 
-def tally(frames, calo_frames, received, tables, e_min):
+def face_share(prediction):
+    """The share of the noise clusters' face that one entry's window covers."""
+    polar = np.diff(C.FACE_POLAR)[0] * 100 / C.POLAR_UNIT
+    azimuth = np.diff(C.FACE_AZIMUTH)[0] * 100 / C.AZIMUTH_UNIT
+    return ((2 * prediction.polar_window + 1) * (2 * prediction.azimuth_window + 1)
+            / (polar * azimuth))
+
+
+def tally(frames, calo_frames, received, tables, e_min, predict=None, mom_shift=0):
     """Judge the first record of every generated track against its own cluster.
 
     frames are the model's (released, status, result) in the order of calo_frames. The model's
     links tie each record to its segments and so to its generated track (code_truth.owner).
+    With the prediction table `predict`, a track without its own cluster adds to `chance` the
+    share of the face that its window covers for every qualifying cluster of its frame.
     """
     figure = MatchTally()
     for (released, _, result), calo_frame in zip(frames, calo_frames):
@@ -141,6 +154,11 @@ def tally(frames, calo_frames, received, tables, e_min):
             if place is None:
                 figure.dropped += 1
                 figure.dropped_matched += got is not None
+                if predict is not None:
+                    momentum = R.unpack_track(packet.tracks[record])["momentum"]
+                    noise = sum(CA.qualifies(c, e_min) for c in calo_frame.clusters)
+                    entry = predict[CA.entry_index(momentum, mom_shift)]
+                    figure.chance += noise * face_share(entry)
             elif not CA.qualifies(calo_frame.clusters[place], e_min):
                 figure.below += 1
                 figure.below_matched += got is not None

@@ -188,7 +188,8 @@ class test_calo_matching(PR.PolarTest):
         expected, packets = await self.check(frames=self.FRAMES + 1)
         by_number = SP.status_by_frame(expected)
         figure = CTR.tally([by_number[n] for n in numbers], frames,
-                           CTR.received_frames(packets), tables, self.E_MIN)
+                           CTR.received_frames(packets), tables, self.E_MIN, fitted.table(),
+                           fitted.shift)
         for line in figure.lines():
             self.logger.info(f"matching: {line}")
         for frame_number, record, place in figure.misses[:10]:
