@@ -1049,6 +1049,38 @@ counters of the cluster lane, the sector counters, ``IRQ_STATUS`` and the error 
      - With ``CALO_CTRL`` at its reset value, cluster frames leave every trailer and match beat zero above
        bit 1 while the lane still counts, and a frame sent after its deadline counts in ``CALO_LATE``.
        ``CALO_CTRL`` keeps only its defined bits
+   * - ``test_calo``
+     - ``test_calo_matching``
+     - 700 frames of two generated tracks of the projected geometry, each with its own cluster at the
+       calorimeter face among noise clusters and invalid beats (see Generated clusters below), with drift
+       refinement, the polar-angle refinement and the matching on and every cluster frame within the input
+       contract. Of the reported tracks whose own cluster qualifies, at least 99% must match it and at most
+       1% another cluster. The rate at which tracks whose own cluster was dropped match a noise cluster is
+       printed beside the rate that the density of qualifying clusters gives
+   * -
+     - ``test_calo_latency_all_modes``
+     - The run of ``test_polar_latency_all_modes`` with the matching on, open windows in every entry and a
+       cluster frame of 16 qualifying clusters for every frame, completing at a random point from 32 cycles
+       before the anchor to the anchor. Every frame has 16 tracks, every track matches and every frame
+       leaves at L = 157
+   * -
+     - ``test_calo_latency_cluster_timing``
+     - The same run with the cluster frames stepping from 32 cycles before the anchor to the anchor, on past
+       it to the cluster deadline (53 cycles after the anchor in the large build, 45 in the small), twice at
+       the deadline, once a cycle after it and back down. Clusters up to the deadline are used, the late
+       frame's are absent with cause missing and counted in ``CALO_LATE``, and every frame leaves at L
+   * -
+     - ``test_calo_latency_share_worst``, ``test_calo_latency_window_worst``
+     - The tightest frames of ``test_polar_latency_share_worst`` and ``test_polar_latency_window_worst``
+       (released 40 and 38 cycles after their anchors behind an input-loss gap, 16 matches from the last two
+       inner segments, caps reached, packets at K) with the matching on and 16 qualifying clusters a frame,
+       the cluster frames completing 32 cycles before the anchor with two-frame mode off and at the anchor
+       with it on. Every track matches, no frame is late and every frame leaves at L
+   * -
+     - ``test_calo_latency_all_modes_worst``
+     - The tightest frames of ``test_polar_latency_all_modes_worst``, with drift refinement and time beats,
+       sharing, two-frame mode, the polar-angle refinement and the matching all on, and the cluster frames 32
+       cycles before the anchor: no frame is late and every frame leaves at L
 
 The model's own tests (``make test-model``, ``dv/model/test_model_calo.py``) hold the rules that the
 top-level tests reach only in part: the five buffer rules and the late check against the last two deadlines,
@@ -1057,6 +1089,64 @@ deadline up to and with this one, and since reset), the frame's own ``E_MIN`` sn
 both charges, bins 0 and 15 with ``|-32768|``, ties, the window edge and one past it, predictions beyond 16
 bits, all 16 clusters qualifying, none valid, ``coef_error``, the enable clear (C5), tracking off, the
 packet of 4 + n beats, the receiver's states and counters, and the spy's cluster rows.
+
+Generated clusters
+~~~~~~~~~~~~~~~~~~
+
+``test_calo_matching`` takes its clusters from the model's cluster generator (``fsymodel.calo_tracks``,
+described in the model guide). A track meets the calorimeter face bent by charge over momentum, 5 degrees
+in azimuth and 0.4 degree in polar at 1 GeV, with a Gaussian spread of 0.15 degree in polar and 0.30 degree
+in azimuth, and its cluster's energy is drawn around the energy of a pion of its momentum. Each frame
+drops one own cluster in ten and adds 4 to 10 noise clusters of exponential energy (mean 300 MeV) and up
+to 3 invalid beats with random contents, in shuffled places. Any two valid clusters of a frame lie at least
+200 codes apart in polar or 300 codes in azimuth, and the test fails if a fitted half-window reaches half
+of that, so no window can hold two clusters. ``E_MIN`` is 400 MeV (200 energy codes of 2 MeV).
+
+The roads, coefficients and refinement table are fitted as in ``test_polar_resolution``, to 20,000 tracks
+each on seeds of their own. The prediction table is fitted (``fsymodel.calo_table``) to 10,000 further
+tracks run through the model with both refinements on. ``MOM_SHIFT`` is the smallest shift whose 16 bins
+reach the fitted momentum codes, 7 in both builds. For each entry ``Op`` and ``Oa`` are the medians of the
+cluster's codes minus the refined track codes, and ``Hp`` and ``Ha`` are the 99.5% quantile of the distance
+from them, times 1.25, plus 2 codes. Entries with fewer than 100 samples copy the nearest filled entry of
+their charge. The fitted half-windows are 49 to 69 codes in polar and 67 to 113 codes in azimuth.
+
+The figures below come from ``make test TESTS=test_calo``, which runs the module on both builds
+(``BUILD=small`` runs the small build alone), with seed 1. The tracks left unmatched had their own cluster
+outside the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Target
+     - Large
+     - Small
+   * - Reported tracks whose own cluster qualifies that match it
+     - at least 99%
+     - 99.76% (1,226 of 1,229)
+     - 99.68% (1,262 of 1,266)
+   * - The same tracks matched to another cluster
+     - at most 1%
+     - none
+     - none
+   * - Reported tracks whose own cluster was dropped that match a noise cluster
+     - printed
+     - none of 126, where the density of qualifying clusters gives 0.81
+     - none of 127, where the density of qualifying clusters gives 0.54
+   * - Latency with every mode on, 16 qualifying clusters and 16 matched tracks a frame, 40 frames
+     - one value, at most 160 cycles
+     - 157 cycles on every frame
+     - 157 cycles on every frame
+   * - Latency with cluster frames from 32 cycles before the anchor to the deadline and one cycle past it,
+       36 frames
+     - one value, at most 160 cycles
+     - 157 cycles on every frame
+     - 157 cycles on every frame
+   * - Latency of the tightest frames with the matching on, two-frame mode off and on, and with every mode
+       on
+     - one value, at most 160 cycles, no frame late
+     - 157 cycles, no frame late
+     - 157 cycles, no frame late
 
 Netlist checks
 --------------
