@@ -37,13 +37,11 @@ module fsy_calo_rx
   // counts for that deadline. The copy leaves two cycles after the registered deadline.
   //
   // Four buffers keep a frame that completes 32 cycles before its anchor until a deadline after a
-  // release 40 cycles late (t_anchor + 93, or + 85 in the small build) when no more than three
-  // other deadlines and three other arrivals fall in between. Deadlines follow release order, so
-  // that holds while the anchors four frames away lie more than 125 cycles off (117 small). The
-  // nominal period gives 128, a margin of 3 cycles (11 small), and bursts of frames 26 cycles
-  // apart that all wait near 40 cycles can lose a frame. Within the input contract a release
-  // waits at most 6 cycles, and the release floor and the trailer spacing cover the 91 cycles
-  // (83 small) alone.
+  // release 40 cycles late (t_anchor + 93, or + 85 in the small build) only while the anchors four
+  // frames away lie more than 125 cycles off (117 small), so that at most three other deadlines
+  // and three other arrivals fall in between. The nominal period of 32 cycles leaves 3 cycles (11
+  // small). Within the input contract the release floor and the trailer spacing cover the span
+  // alone.
 
   localparam int unsigned BUFFERS = CALO_BUFFERS;
   localparam int unsigned PAST = 2;
