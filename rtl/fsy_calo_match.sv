@@ -494,6 +494,19 @@ module fsy_calo_match
     return |(nonzero & ~matched);
   endfunction
 
+  // Which clusters of a copy qualify under its own snapshot?
+  function automatic logic [CLUSTERS-1:0] qualify_of(input cluster_list_t clusters,
+                                                     input logic [ENERGY_W-1:0] e_min);
+    logic [CLUSTERS-1:0] qualify;
+    for (int unsigned i = 0; i < CLUSTERS; i++) begin
+      qualify[i] = clusters[i].valid && clusters[i].energy >= e_min;
+    end
+    return qualify;
+  endfunction
+
+  logic [CLUSTERS-1:0] copy_qualify;
+  assign copy_qualify = qualify_of(clusters_i.clusters, clusters_i.cfg.e_min);
+
   // Pipeline checks
   `FSY_ASSERT(TrackDelay,
               track_valid_i |-> ##RESULT_STAGE result_token.valid && result_token.index == $past
@@ -527,6 +540,10 @@ module fsy_calo_match
       clk_i, rst_ni)
   `FSY_ASSERT(CopyAbsentEmpty,
               clusters_valid_i && !clusters_i.present |-> clusters_i.qualify == '0, clk_i, rst_ni)
+  `FSY_ASSERT(
+      CopyQualifyRule,
+      clusters_valid_i && clusters_i.cfg.enable && clusters_i.present |-> clusters_i.qualify == copy_qualify,
+      clk_i, rst_ni)
   `FSY_ASSERT(CopyCountRule,
               clusters_valid_i && clusters_i.cfg.enable |-> 32'(clusters_i.count) == $countones
               (clusters_i.qualify), clk_i, rst_ni)
