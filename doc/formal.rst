@@ -271,6 +271,117 @@ each made ``prove`` fail.
 The proof leaves out the other wires of each layer, which are formed alike, and the unit's effect on the
 rest of the pipeline, which the simulation tests cover.
 
+Cluster receiver proof
+~~~~~~~~~~~~~~~~~~~~~~
+
+The proof in ``formal/calo_rx/`` checks the buffer rules of the cluster receiver (``fsy_calo_rx``): the
+late rule, the five arrival rules, the freeing of the four buffers and the copy and cause at each cluster
+deadline. The harness ``fsy_calo_rx_props`` cuts the receiver at its judged frame. The proof script deletes
+the registers that hold a good arrival, its frame number, its clusters and a bad decision (``arrive_q``,
+``arrive_frame_q``, ``staging_q`` and ``bad_q``) and drives those nets from free inputs of the harness. Good
+arrivals and bad decisions can therefore come in any cycle, alone or together, with any clusters, which
+includes every sequence that the lane receiver can make. The lane input is idle, so the framing, the CRC
+and the time-out of the receiver drop out of the proof.
+
+Deadline strobes are free, with at least ``RELEASE_FLOOR`` (24) cycles between two of them, as the send unit
+guarantees. Their frame control and the release inputs are free too. Frame numbers of arrivals and
+deadlines are kept below 8. The buffers compare numbers for equality only, and at most eight numbers are in
+play at once (four buffers, two past deadlines, the arrival and the deadline), so 8 values reach every case
+that 32-bit numbers reach, a restart or a repeated number included.
+
+The properties sit in ``fsy_calo_rx_checks``, which a ``bind`` statement attaches to every instance of the
+receiver. The checks keep their own model of the four buffers (which hold a frame, its number and clusters,
+the deadlines it has been present at and the order of arrival), of the last two deadlines and of the bad
+decisions since the previous deadline. They take only the choice among free buffers from the receiver, and
+predict every copy, cause and counter event from the model. An arrival and a deadline that the receiver
+sees in one cycle count as one cycle of the rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - What it states
+   * - ``LateExact``
+     - ``late_o`` pulses in the cycle after a good arrival exactly when its number equals the number of
+       one of the last two deadlines before the arrival's cycle. A deadline in the arrival's own cycle does
+       not count.
+   * - ``StoredByRule``
+     - A good arrival that is neither late nor used at once by a deadline of its cycle is written to one
+       buffer: the buffer holding its number (rule 3), else a free buffer (rule 4), else the buffer of the
+       frame that the same cycle's deadline uses, else the buffer of the earliest arrival (rule 5). No
+       other arrival writes a buffer.
+   * - ``ReplacedExact``
+     - ``replaced_o`` pulses in the cycle after an arrival exactly when rule 3 applies, or rule 5 without a
+       deadline that uses a stored frame.
+   * - ``FreedByRule``
+     - Each buffer holds a frame exactly when the model does. A stored frame is freed at its own frame's
+       deadline or at the fourth deadline it has been present at, never earlier and never later, unless an
+       arrival overwrites it first. A deadline in its arrival cycle counts as the first.
+   * - ``NumberKept``
+     - A buffer holds the number of the arrival that was written to it.
+   * - ``OneBufferPerNumber``
+     - No two buffers hold the same number.
+   * - ``CopyPerDeadline``
+     - ``clusters_valid_o`` is high two cycles after the receiver registers each deadline strobe, and at
+       no other time.
+   * - ``CopyLatest``
+     - The clusters of a deadline are present exactly when a good arrival of its number comes in the
+       deadline's cycle or is held in a buffer. They are that arrival's clusters, else those of the latest
+       good arrival stored for the number, and zero when absent.
+   * - ``CauseAtDeadline``
+     - The cause is none when the clusters are present, bad when the receiver decided a bad frame after
+       the previous deadline and no later than this one, and missing otherwise.
+
+The buffers move a cluster list as one word and treat every bit of it alike. In the proof ``CopyLatest``
+therefore compares two bits of the list, bit 0 of cluster 0 and the valid bit of cluster 15, which keeps
+the buffer contents small enough for PDR. In simulation it compares the whole list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+   * - ``prove``
+     - PDR (``abc pdr``)
+     - Unbounded
+     - Every property holds for all reachable states
+   * - ``bmc``
+     - Bounded model check (``abc bmc3``)
+     - 40 cycles from reset
+     - Every property holds in every trace of 40 cycles, with deadlines at least 4 cycles apart
+   * - ``cover``
+     - ``smtbmc yices``
+     - 80 cycles
+     - A present copy, a bad and a missing cause, a late and a replaced frame, a late arrival in a
+       deadline cycle, an arrival used at once beside a stored frame, and in each buffer a replacement of
+       the same number, a buffer taken from the deadline's frame, a replacement of the earliest arrival
+       and the fourth deadline of a stored frame are reached, so the properties are not vacuous
+
+The bounded task repeats the unbounded one with a second engine. It lets deadlines come 4 cycles apart
+(``GAP`` = 4), so 40 cycles hold up to ten deadlines and a buffer can live through its four deadlines
+several times in one trace. At the release floor a stored frame first reaches its fourth deadline in step
+75, and the last buffer in step 77, which sets the depth of ``cover``. None of the properties rests on the
+floor, and ``prove`` also passes with deadlines in any cycle.
+
+All three tasks pass. On 8 cores, with the other proofs of ``make formal`` running beside them, ``prove``
+took 98 seconds, ``bmc`` 145 and ``cover`` 202. Eight planted faults each made ``prove`` fail:
+freeing at the third deadline (``FreedByRule``), an age that ignores the deadline of the arrival cycle
+(``FreedByRule``), a late check against the last deadline only (``LateExact``), rule 5 taking the earliest
+arrival's buffer beside a deadline that uses a stored frame (``StoredByRule``), that case counted as a
+replacement (``ReplacedExact``), a bad decision in the deadline's cycle left out (``CauseAtDeadline``), a
+stored frame copied in place of an arrival used at once (``CopyLatest``), and a number compared by order in
+rule 3 (``ReplacedExact``). As with the other proofs, the same properties run as concurrent assertions in
+every simulation, where ``StoredByRule`` is split into the written buffer of an arrival
+(``StoredByRule``) and no write without one (``NothingStoredOtherwise``).
+
+The proof leaves out the lane receiver itself (framing, CRC, time-out, sequence and cadence checks and their
+events), the ``CALO_CTRL`` snapshot of each slot, the qualification under ``E_MIN``, the count, the
+``absent_o`` event and reset after the start. The simulation tests of the receiver cover them against the
+specification.
+
 Coverage
 --------
 
