@@ -293,8 +293,8 @@ The properties sit in ``fsy_calo_rx_checks``, which a ``bind`` statement attache
 receiver. The checks keep their own model of the four buffers (which hold a frame, its number and clusters,
 the deadlines it has been present at and the order of arrival), of the last two deadlines and of the bad
 decisions since the previous deadline. They take only the choice among free buffers from the receiver, and
-predict every copy, cause and counter event from the model. An arrival and a deadline that the receiver
-sees in one cycle count as one cycle of the rules.
+predict every copy and cause and the late and replaced events from the model. An arrival and a deadline
+that the receiver sees in one cycle count as one cycle of the rules.
 
 .. list-table::
    :header-rows: 1
