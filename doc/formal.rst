@@ -292,7 +292,7 @@ that 32-bit numbers reach, a restart or a repeated number included.
 The properties sit in ``fsy_calo_rx_checks``, which a ``bind`` statement attaches to every instance of the
 receiver. The checks keep their own model of the four buffers (which hold a frame, its number and clusters,
 the deadlines it has been present at and the order of arrival), of the last two deadlines and of the bad
-decisions since the previous deadline. They take only the choice among free buffers from the receiver, and
+decisions since the previous release, kept for each slot at its release. They take only the choice among free buffers from the receiver, and
 predict every copy and cause and the late and replaced events from the model. An arrival and a deadline
 that the receiver sees in one cycle count as one cycle of the rules.
 
@@ -331,7 +331,9 @@ that the receiver sees in one cycle count as one cycle of the rules.
        good arrival stored for the number, and zero when absent.
    * - ``CauseAtDeadline``
      - The cause is none when the clusters are present, bad when the receiver decided a bad frame after
-       the previous deadline and no later than this one, and missing otherwise.
+       the previous frame's release and no later than the frame's own release, and missing otherwise.
+       The release strobe follows the release by 8 cycles and a bad decision reaches the cut point 2
+       cycles after it, so the checks take the decisions seen up to 6 cycles before each release strobe.
 
 The buffers move a cluster list as one word and treat every bit of it alike. In the proof ``CopyLatest``
 therefore compares two bits of the list, bit 0 of cluster 0 and the valid bit of cluster 15, which keeps
@@ -371,7 +373,7 @@ took 98 seconds, ``bmc`` 145 and ``cover`` 202. Eight planted faults each made `
 freeing at the third deadline (``FreedByRule``), an age that ignores the deadline of the arrival cycle
 (``FreedByRule``), a late check against the last deadline only (``LateExact``), rule 5 taking the earliest
 arrival's buffer beside a deadline that uses a stored frame (``StoredByRule``), that case counted as a
-replacement (``ReplacedExact``), a bad decision in the deadline's cycle left out (``CauseAtDeadline``), a
+replacement (``ReplacedExact``), a bad decision in the release cycle left out (``CauseAtDeadline``), a
 stored frame copied in place of an arrival used at once (``CopyLatest``), and a number compared by order in
 rule 3 (``ReplacedExact``). As with the other proofs, the same properties run as concurrent assertions in
 every simulation, where ``StoredByRule`` is split into the written buffer of an arrival

@@ -7,7 +7,8 @@ module fsy_calo_rx_checks
 #(
     localparam int unsigned BUFFERS = CALO_BUFFERS,
     localparam int unsigned PAST = 2,
-    localparam int unsigned AGE_W = 2
+    localparam int unsigned AGE_W = 2,
+    localparam int unsigned BAD_LEAD = 6
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
@@ -15,7 +16,10 @@ module fsy_calo_rx_checks
     input logic          [FRAME_W-1:0]              arrive_frame_i,
     input cluster_list_t                            arrive_clusters_i,
     input logic                                     bad_i,
+    input logic                                     release_i,
+    input logic          [ SLOT_W-1:0]              release_slot_i,
     input logic                                     deadline_i,
+    input logic          [ SLOT_W-1:0]              deadline_slot_i,
     input logic          [FRAME_W-1:0]              deadline_frame_i,
     input logic          [BUFFERS-1:0]              buffer_valid_i,
     input logic          [BUFFERS-1:0][FRAME_W-1:0] buffer_frame_i,
@@ -31,52 +35,57 @@ module fsy_calo_rx_checks
   // The checks keep their own model of the four buffers, filled and freed by the arrival rules and
   // the deadlines, and predict each copy, cause and counter event from it. Only the choice among
   // free buffers is taken from the receiver. An arrival and a deadline that the receiver sees in
-  // one cycle are those of one cycle of the rules.
+  // one cycle are those of one cycle of the rules. A bad decision counts for the first frame
+  // released in its cycle or later. The release strobe follows the release by 8 cycles and bad_i
+  // follows the decision by 2, so a release strobe takes the decisions seen up to BAD_LEAD cycles
+  // before it.
 
   localparam logic [AGE_W-1:0] AGE_LAST = AGE_W'(BUFFERS - 1);
 
   typedef logic [BUFFERS-1:0][BUFFERS-1:0] order_t;
 
   // Past deadlines and bad decisions
-  logic          [   PAST-1:0]              past_valid_q;
-  logic          [FRAME_W-1:0]              past_frame_q    [PAST];
-  logic                                     bad_since_q;
+  logic          [    PAST-1:0]              past_valid_q;
+  logic          [ FRAME_W-1:0]              past_frame_q    [PAST];
+  logic          [BAD_LEAD-1:0]              bad_seen_q;
+  logic                                      bad_since_q;
+  logic          [   SLOTS-1:0]              slot_bad_q;
 
   // Buffers of the rules
-  logic          [BUFFERS-1:0]              held_d;
-  logic          [BUFFERS-1:0]              held_q;
-  logic          [BUFFERS-1:0][FRAME_W-1:0] held_frame_q;
-  logic          [BUFFERS-1:0][  AGE_W-1:0] age_d;
-  logic          [BUFFERS-1:0][  AGE_W-1:0] age_q;
-  cluster_list_t [BUFFERS-1:0]              held_clusters_q;
-  order_t                                   earlier_d;
-  order_t                                   earlier_q;
+  logic          [ BUFFERS-1:0]              held_d;
+  logic          [ BUFFERS-1:0]              held_q;
+  logic          [ BUFFERS-1:0][FRAME_W-1:0] held_frame_q;
+  logic          [ BUFFERS-1:0][  AGE_W-1:0] age_d;
+  logic          [ BUFFERS-1:0][  AGE_W-1:0] age_q;
+  cluster_list_t [ BUFFERS-1:0]              held_clusters_q;
+  order_t                                    earlier_d;
+  order_t                                    earlier_q;
 
   // Arrival rules
-  logic                                     late;
-  logic                                     at_once;
-  logic                                     store;
-  logic          [BUFFERS-1:0]              same;
-  logic          [BUFFERS-1:0]              used;
-  logic          [BUFFERS-1:0]              earliest;
-  logic                                     rule_same;
-  logic                                     rule_free;
-  logic                                     rule_full;
-  logic          [BUFFERS-1:0]              target;
-  logic          [BUFFERS-1:0]              write;
-  logic                                     write_lawful;
-  logic                                     replaced;
+  logic                                      late;
+  logic                                      at_once;
+  logic                                      store;
+  logic          [ BUFFERS-1:0]              same;
+  logic          [ BUFFERS-1:0]              used;
+  logic          [ BUFFERS-1:0]              earliest;
+  logic                                      rule_same;
+  logic                                      rule_free;
+  logic                                      rule_full;
+  logic          [ BUFFERS-1:0]              target;
+  logic          [ BUFFERS-1:0]              write;
+  logic                                      write_lawful;
+  logic                                      replaced;
 
   // Expected events and copy
-  logic                                     late_q;
-  logic                                     replaced_q;
-  logic          [        1:0]              copy_due_q;
-  logic                                     present;
-  calo_cause_e                              cause;
-  cluster_list_t                            chosen;
-  logic                                     present_q;
-  calo_cause_e                              cause_q;
-  cluster_list_t                            clusters_q;
+  logic                                      late_q;
+  logic                                      replaced_q;
+  logic          [         1:0]              copy_due_q;
+  logic                                      present;
+  calo_cause_e                               cause;
+  cluster_list_t                             chosen;
+  logic                                      present_q;
+  calo_cause_e                               cause_q;
+  cluster_list_t                             clusters_q;
 
   // Mark buffer i as filled before buffer j, for every i below j
   function automatic order_t first_order();
@@ -160,7 +169,7 @@ module fsy_calo_rx_checks
     present = at_once || used != '0;
     if (present) begin
       cause = CALO_NONE;
-    end else if (bad_since_q || bad_i) begin
+    end else if (slot_bad_q[deadline_slot_i]) begin
       cause = CALO_BAD;
     end else begin
       cause = CALO_MISSING;
@@ -170,7 +179,6 @@ module fsy_calo_rx_checks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       past_valid_q <= '0;
-      bad_since_q <= 1'b0;
       held_q <= '0;
       age_q <= '0;
       earlier_q <= first_order();
@@ -188,10 +196,24 @@ module fsy_calo_rx_checks
       copy_due_q <= {copy_due_q[0], deadline_i};
       if (deadline_i) begin
         past_valid_q <= {past_valid_q[0], 1'b1};
-        bad_since_q <= 1'b0;
         present_q <= present;
         cause_q <= cause;
-      end else if (bad_i) begin
+      end
+    end
+  end
+
+  // Give each release the bad decisions since the previous one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_seen_q  <= '0;
+      bad_since_q <= 1'b0;
+      slot_bad_q  <= '0;
+    end else begin
+      bad_seen_q <= {bad_seen_q[BAD_LEAD-2:0], bad_i};
+      if (release_i) begin
+        slot_bad_q[release_slot_i] <= bad_since_q || bad_seen_q[BAD_LEAD-1];
+        bad_since_q <= 1'b0;
+      end else if (bad_seen_q[BAD_LEAD-1]) begin
         bad_since_q <= 1'b1;
       end
     end
@@ -270,8 +292,8 @@ module fsy_calo_rx_checks
     if (rst_ni) begin
       cover (late && deadline_i);
       cover (at_once && held_q != '0);
-      cover (deadline_i && !present && bad_since_q);
-      cover (deadline_i && !present && bad_i && !bad_since_q);
+      cover (deadline_i && !present && slot_bad_q[deadline_slot_i]);
+      cover (release_i && bad_seen_q[BAD_LEAD-1] && !bad_since_q);
     end
   end
 
@@ -307,7 +329,8 @@ module fsy_calo_rx_checks
   end
   `FSY_COVER(LateBesideDeadline, late && deadline_i, clk_i, rst_ni)
   `FSY_COVER(UsedAtOnceBesideStored, at_once && held_q != '0, clk_i, rst_ni)
-  `FSY_COVER(AbsentBad, deadline_i && !present && (bad_since_q || bad_i), clk_i, rst_ni)
+  `FSY_COVER(AbsentBad, deadline_i && !present && slot_bad_q[deadline_slot_i], clk_i, rst_ni)
+  `FSY_COVER(BadInReleaseCycle, release_i && bad_seen_q[BAD_LEAD-1] && !bad_since_q, clk_i, rst_ni)
 
 `endif
 
@@ -321,7 +344,10 @@ bind fsy_calo_rx fsy_calo_rx_checks u_checks (
     .arrive_frame_i    (arrive_frame_q),
     .arrive_clusters_i (staging_q),
     .bad_i             (bad_q),
+    .release_i         (release_i),
+    .release_slot_i    (release_ctl_i.slot),
     .deadline_i        (deadline_q),
+    .deadline_slot_i   (deadline_ctl_q.slot),
     .deadline_frame_i  (deadline_frame_q),
     .buffer_valid_i    (buffer_valid_q),
     .buffer_frame_i    (buffer_frame_q),
