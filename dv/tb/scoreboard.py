@@ -11,6 +11,10 @@ from fsymodel import stream as S
 import coverage_points as CV
 
 MASK32 = 0xFFFFFFFF
+MASK64 = (1 << 64) - 1
+# Trailer bits that are zero with the matching on (15:11 and 63:32), and the enable bit
+TRAILER_RESERVED = 0x1F << 11 | MASK32 << 32
+TRAILER_CALO_ON = 1 << 2
 
 
 def split_packets(beats):
@@ -73,7 +77,7 @@ class Scoreboard:
     def check_packets_formed(self, packets):
         """Every packet has the beat kinds and TLAST of its record type.
 
-        A frame packet is two status beats, its track beats and the trailer beat.
+        A frame packet is two status beats, its track beats, the match beat and the trailer beat.
         """
         for index, packet in enumerate(packets):
             kinds = [R.split_tuser(b.user)[0] for b in packet]
@@ -86,14 +90,20 @@ class Scoreboard:
                     or kinds[1] != R.KIND_STATUS:
                 self.fail(f"{where}: frame packet does not start with two status beats: {kinds}")
                 continue
-            if any(k != R.KIND_TRACK for k in kinds[2:-1]) or kinds[-1] != R.KIND_STATUS:
-                self.fail(f"{where}: frame packet is not status, status, tracks, trailer: {kinds}")
+            if any(k != R.KIND_TRACK for k in kinds[2:-2]) or kinds[-2:] != [R.KIND_STATUS] * 2:
+                self.fail(f"{where}: frame packet is not status, status, tracks, match, trailer: "
+                          f"{kinds}")
             tracks = len(packet) - R.FRAME_OVERHEAD
             status = R.Status.unpack(packet[0].data, packet[1].data)
             if status.track_count != tracks:
                 self.fail(f"{where}: track count {status.track_count} but {tracks} track beats")
-            if packet[-1].data >> 2:
-                self.fail(f"{where}: trailer {packet[-1].data:#x} has reserved bits set")
+            trailer = packet[-1].data
+            reserved = TRAILER_RESERVED if trailer & TRAILER_CALO_ON else ~0x3
+            if trailer & reserved & MASK64:
+                self.fail(f"{where}: trailer {trailer:#x} has reserved bits set")
+            if packet[-2].data >> (4 * tracks):
+                self.fail(f"{where}: match beat {packet[-2].data:#x} has places past its "
+                          f"{tracks} tracks")
             if any(b.user >> 2 & 1 for b in packet):
                 self.fail(f"{where}: merged bit set in a frame packet")
 

@@ -1,0 +1,408 @@
+"""Cluster lane, prediction tables and frame timing for the cluster matching tests."""
+
+import numpy as np
+
+from fsymodel import output as O
+from fsymodel import records as R
+from fsymodel import replay as RP
+from fsymodel import share as SH
+from fsymodel import stream as S
+
+import calo_spec as CS
+import polar_runs as PR
+import share_ports as SP
+import track_stimulus as TS
+from scoreboard import Expected
+
+LEAD = 24
+PERIOD = 32
+# Hit frames start this far ahead of the bench, so that a cluster frame can complete a
+# frame period or more before the first anchor
+CLUSTER_LEAD = 160
+MASK32 = 0xFFFFFFFF
+RG_SECTOR_BASE = 0x200
+
+
+class ClusterPort:
+    """Drives the cluster lane from [cycle, beat] items, as the bench drives the hit lanes.
+
+    A beat queued for cycle c is sampled by the block at rising edge c. Between beats the data
+    holds its last value.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.valid = bench.dut.calo_valid_i
+        self.data = bench.dut.calo_data_i
+        self.valid.value = 0
+        self.data.value = 0
+        self.queued = {}
+        self.driven = []
+        self.driving = False
+        bench.on_cycle.append(self.step)
+
+    def drive(self, items):
+        """Queue [cycle, beat] items; every cycle must lie ahead."""
+        for cycle, beat in items:
+            cycle = int(cycle)
+            if cycle <= self.bench.cycle:
+                raise ValueError(f"cluster beat for cycle {cycle} is not ahead of {self.bench.cycle}")
+            if cycle in self.queued:
+                raise ValueError(f"two cluster beats in cycle {cycle}")
+            self.queued[cycle] = int(beat)
+            self.driven.append([cycle, int(beat)])
+
+    def send(self, number, clusters, last, edit=None, cycles=None):
+        """Queue a cluster frame whose trailer the block samples in cycle `last`.
+
+        edit(beats) may return changed beats; cycles gives every beat's cycle instead.
+        """
+        beats = CS.cluster_frame(number, clusters)
+        if edit is not None:
+            beats = edit(list(beats))
+        if cycles is None:
+            cycles = range(last - len(beats) + 1, last + 1)
+        self.drive(zip(cycles, beats))
+        return beats
+
+    def items(self, start=None, end=None):
+        return sorted([c, b] for c, b in self.driven
+                      if (start is None or c >= start) and (end is None or c <= end))
+
+    def step(self, cycle):
+        beat = self.queued.pop(cycle, None)
+        if beat is not None:
+            self.valid.value = 1
+            self.data.value = beat
+            self.driving = True
+        elif self.driving:
+            self.valid.value = 0
+            self.driving = False
+
+
+# Beat edits
+
+def bad_crc(beats):
+    beats[-1] ^= 1
+    return beats
+
+
+def bad_trailer_marker(beats):
+    beats[-1] ^= 1 << 50
+    return beats
+
+
+def wrong_lane_id(beats):
+    beats[0] = (beats[0] & ~(0xFF << 40)) | (3 << 40)
+    return beats
+
+
+def truncated(count):
+    def edit(beats):
+        return beats[:count]
+    return edit
+
+
+def spare_bits(beats):
+    """Fill the header flags and bits 62:48 of every cluster beat, with the CRC made right."""
+    from fsymodel import lanes as LN
+    beats[0] |= 0xA5 << 32
+    for index in range(1, CS.CLUSTERS + 1):
+        beats[index] |= (0x1234 + index) << 48
+    beats[-1] = LN.trailer_beat(CS.CALO_LANE, LN.crc32(beats[:-1]))
+    return beats
+
+
+class CaloTest(PR.SpreadTest):
+    """Frames of chosen tracks, cluster frames on the seventh lane, everything against the model."""
+
+    WATCHDOG = 120_000
+
+    def start_calo(self):
+        self.start_polar()
+        self.calo = ClusterPort(self.bench)
+        self.calo_on = 0
+
+    async def calo_ctrl(self, word, settle=SP.CLEAR):
+        cycle = await self.write_ok(CS.CALO_CTRL, word)
+        self.calo_on = word
+        self.logger.info(f"CALO_CTRL {word:#010x} answered in cycle {cycle}")
+        await self.bench.wait_cycles(settle)
+        return cycle
+
+    async def load_predict(self, bank, table, previous=None):
+        """Write the entries of a prediction table that differ from `previous` (zero when None)."""
+        previous = previous or CS.ZERO_TABLE
+        writes = 0
+        for index, (entry, old) in enumerate(zip(table, previous)):
+            for j, (word, old_word) in enumerate(zip(entry.words(), old.words())):
+                if word != old_word:
+                    await self.write_ok(CS.predict_address(bank, index, j), word)
+                    writes += 1
+        self.logger.info(f"{writes} prediction table words into bank {bank}")
+        return writes
+
+    async def read_predict(self, bank):
+        table = []
+        for index in range(CS.ENTRIES):
+            words = [await self.bus.read_ok(CS.predict_address(bank, index, j)) for j in range(2)]
+            table.append(CS.Entry.from_words(*words))
+        return table
+
+    async def setup_layout(self, codes, table, bank=1, polar_words=None, bins=PR.SPREAD_BINS):
+        """Load the code layout, its codes and a prediction table into a bank and swap it in."""
+        self.layout = PR.CodeLayout(self.build, self.rng)
+        self.codes = codes
+        self.tables = self.layout.tables(codes)
+        await self.wait_init()
+        await self.scrub_ctrl(False)
+        await self.load_bank(bank, self.tables, polar_words, bins if polar_words is not None else None)
+        await self.load_predict(bank, table)
+        await self.swap_with_frame()
+
+    async def setup_default(self, ctrl=None, bank=1):
+        """Sixteen tracks of random codes, a random prediction table and CALO_CTRL set."""
+        codes = [(int(self.rng.integers(-30000, 30001)), int(self.rng.integers(-20000, 20001)),
+                  int(self.rng.integers(-20000, 20001))) for _ in range(PR.CodeLayout.TRACKS)]
+        self.table = random_table(self.rng)
+        await self.setup_layout(codes, self.table, bank)
+        self.ctrl = CS.calo_ctrl(True, 8, 1000) if ctrl is None else ctrl
+        await self.calo_ctrl(self.ctrl)
+
+    def content(self, table=None, ctrl=None, count=CS.CLUSTERS):
+        """Clusters around the predictions of the layout's tracks."""
+        tracks = [codes + (False,) for codes in self.codes]
+        return near_clusters(self.rng, tracks, table or self.table,
+                             self.ctrl if ctrl is None else ctrl, count)
+
+    def send_clusters(self, sends, cadence=True):
+        """Drive cluster frames; return their arrivals for the buffer rule.
+
+        Each send is (number, clusters, trailer cycle, edit). An edit that spoils the CRC or the
+        trailer makes the frame bad in its trailer cycle. Consecutive trailers must lie at least
+        26 cycles apart unless cadence is False.
+        """
+        arrivals = []
+        previous = None
+        for number, clusters, cycle, edit in sorted(sends, key=lambda send: send[2]):
+            if cadence and previous is not None:
+                assert cycle - previous >= CS.CADENCE_MIN, \
+                    f"cluster trailers in cycles {previous} and {cycle} break the cadence"
+            assert previous is None or cycle - previous >= CS.CLUSTER_FRAME_BEATS, \
+                f"cluster frames ending in cycles {previous} and {cycle} overlap"
+            previous = cycle
+            self.calo.send(number, clusters, cycle, edit)
+            good = edit is None or edit is spare_bits
+            arrivals.append(CS.Arrival(cycle, number, good, tuple(clusters)))
+        return arrivals
+
+    def intents_of(self, arrivals, released, first, table=None, ctrl=None):
+        """Intents of frames first, first + 1, ... from the buffer rule over their deadlines.
+
+        Return (intents, rule).
+        """
+        rule = CS.BufferRule()
+        deadlines = [CS.Deadline(frame.deadline, frame.frame) for frame in released]
+        outcomes = rule.run(arrivals, deadlines)
+        intents = {}
+        for index, (copied, cause) in enumerate(outcomes):
+            clusters = None if copied is None else list(copied.clusters)
+            intents[first + index] = Intent(clusters, cause, table or self.table,
+                                            self.ctrl if ctrl is None else ctrl)
+        return intents, rule
+
+    # Timing of the hit frames
+    def frame_timing(self):
+        """The model's released frames of the hit lanes so far, in release order."""
+        return self.timing()
+
+    def send_frames(self, planes, start=None, edit=None):
+        """Schedule hit frames; return their numbers and the model's timing of each."""
+        start = self.bench.cycle + CLUSTER_LEAD if start is None else start
+        numbers, last = self.run.send(planes, start=start, edit=edit)
+        released = self.frame_timing()[-len(planes):]
+        return numbers, released, last
+
+    # Model
+    def expect(self, lanes=None, share=None, schedule=None, calo=None):
+        """Model every driven beat under the recorded writes, the cluster lane included."""
+        schedule = schedule or self.schedule
+        share = share if share is not None else self.ports.share_input()
+        calo = calo if calo is not None else self.calo.items()
+        frames, stats = S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
+                                    schedule, time_en=schedule.time_en, share=share, calo=calo)
+        sent, counters = O.run_output(frames, self.bench.ready_function())
+        self.logger.info(f"model: {len(frames)} frames released, "
+                         f"{stats['sector']['discarded']} discarded, {cluster_summary(frames)}")
+        return Expected(frames, stats, sent, counters)
+
+    async def check(self, expected=None, problems=(), **options):
+        """Records, registers and log against the model, then the cluster lane's counters.
+
+        expected reuses a model run, and problems found before are reported with the others.
+        """
+        for text in problems:
+            self.logger.error(text)
+        if expected is not None:
+            self.expect = lambda *args, **kwargs: expected
+        try:
+            expected, packets = await super().check(**options)
+        finally:
+            self.__dict__.pop("expect", None)
+        problems = list(problems) + await self.check_calo_counters(expected)
+        self.fail_on(problems)
+        return expected, packets
+
+    async def check_calo_counters(self, expected, label=""):
+        """The cluster lane's counters and the four cluster sector counters against the model."""
+        state = RP.expected_registers(expected.frames, expected.stats, events=self.events,
+                                      build=self.build, ready=self.bench.ready_function())
+        problems = []
+        got = [await self.bus.read_ok(CS.LANE_COUNTER_BASE + 4 * k) for k in range(8)]
+        want = [state.registers.read(CS.LANE_COUNTER_BASE + 4 * k)[0] for k in range(8)]
+        self.logger.info(f"{label}cluster lane counters {got}, the model says {want}")
+        if got != want:
+            problems.append(f"{label}cluster lane counters {got}, the model says {want}")
+        for name, k in CS.SECTOR_CALO.items():
+            value = await self.bus.read_ok(RG_SECTOR_BASE + 4 * k)
+            model = state.registers.sector_counters[k]
+            self.logger.info(f"{label}{name} {value}, the model says {model}")
+            if value != model:
+                problems.append(f"{label}{name} is {value}, the model says {model}")
+        return problems
+
+
+def cluster_summary(frames):
+    """A short line on the cluster states of the model's frames."""
+    states = {}
+    for released, _, _ in frames:
+        trailer = released_trailer(released)
+        key = "off" if trailer is None or not trailer >> 2 & 1 else \
+            ("present", "missing", "bad", "?")[0 if trailer >> 3 & 1 else trailer >> 4 & 3]
+        states[key] = states.get(key, 0) + 1
+    return "clusters " + ", ".join(f"{count} {name}" for name, count in sorted(states.items()))
+
+
+def released_trailer(released):
+    return getattr(released, "trailer_word", None)
+
+
+# Packets
+
+def frame_packets(packets):
+    """Received frame packets by frame number; a repeated number keeps every packet in order."""
+    found = {}
+    for packet in packets:
+        if R.split_tuser(packet[0].user)[0] == R.KIND_STATUS:
+            found.setdefault(packet[0].data & MASK32, []).append(packet)
+    return found
+
+
+def model_frame_beats(expected):
+    """The model's trailer and match beat of every released frame, in release order."""
+    beats = []
+    for released, status, result in expected.frames:
+        packet = R.frame_packet(status, result.tracks, result.trailer, getattr(result, "match", None))
+        beats.append((released.frame, packet[-1].data, packet[-2].data))
+    return beats
+
+
+def track_codes(result):
+    """(momentum, polar, azimuth, coef_error) of each track of a frame result, as matched."""
+    return [(t.momentum, t.polar, t.azimuth, t.coef_error) for t in result.tracks]
+
+
+def empty_clusters():
+    return [CS.INVALID] * CS.CLUSTERS
+
+
+def random_clusters(rng, count=CS.CLUSTERS, energy=(0, 4000)):
+    clusters = []
+    for _ in range(count):
+        clusters.append(CS.Cluster(bool(rng.random() < 0.85), int(rng.integers(*energy)),
+                                   int(rng.integers(CS.CODE_MIN, CS.CODE_MAX + 1)),
+                                   int(rng.integers(CS.CODE_MIN, CS.CODE_MAX + 1)),
+                                   int(rng.integers(0, 1 << 15))))
+    return clusters
+
+
+def near_clusters(rng, tracks, table, ctrl, count=CS.CLUSTERS, spread=1.5, energy=(0, 4000)):
+    """Clusters around the predictions of random tracks, inside and just outside their windows."""
+    _, mom_shift, _ = CS.split_ctrl(ctrl)
+    clusters = []
+    for _ in range(count):
+        if not tracks or rng.random() < 0.2:
+            clusters += random_clusters(rng, 1, energy)
+            continue
+        momentum, polar, azimuth, _ = tracks[int(rng.integers(0, len(tracks)))]
+        prediction = CS.predict(momentum, polar, azimuth, table, mom_shift)
+        dp = int(rng.integers(-1, 2) * rng.integers(0, int(prediction.polar_half * spread) + 2))
+        da = int(rng.integers(-1, 2) * rng.integers(0, int(prediction.azimuth_half * spread) + 2))
+        clusters.append(CS.Cluster(bool(rng.random() < 0.9), int(rng.integers(*energy)),
+                                   int(np.clip(prediction.azimuth + da, CS.CODE_MIN, CS.CODE_MAX)),
+                                   int(np.clip(prediction.polar + dp, CS.CODE_MIN, CS.CODE_MAX)),
+                                   int(rng.integers(0, 1 << 15))))
+    return clusters
+
+
+def random_table(rng, offset=600, half=(0, 400)):
+    return [CS.Entry(int(rng.integers(-offset, offset + 1)), int(rng.integers(-offset, offset + 1)),
+                     int(rng.integers(*half)), int(rng.integers(*half))) for _ in range(CS.ENTRIES)]
+
+
+def empty_plane(build):
+    return TS.empty_plane(build)
+
+
+class Intent:
+    """What the specification gives one released frame: its clusters, their cause and setting.
+
+    clusters is None when the clusters are absent. table is the prediction table of the
+    frame's bank and ctrl its CALO_CTRL snapshot.
+    """
+
+    def __init__(self, clusters, cause, table, ctrl, tracking=True):
+        self.clusters = clusters
+        self.cause = cause
+        self.table = table
+        self.ctrl = ctrl
+        self.tracking = tracking
+
+
+def sent_frames(expected):
+    """The model's frame packets by release index."""
+    return {packet.source: packet for packet in expected.sent
+            if packet.kind == R.KIND_STATUS and packet.source is not None}
+
+
+def spec_problems(expected, intents, coverage=None, label=""):
+    """Compare the model's match beat and trailer bits 63:2 with the specification's rule.
+
+    intents maps a release index to its Intent. Return the problems.
+    """
+    problems = []
+    packets = sent_frames(expected)
+    for index, intent in intents.items():
+        released, status, result = expected.frames[index]
+        packet = packets.get(index)
+        if packet is None:
+            problems.append(f"{label}frame {released.frame:#x} (release {index}) was not sent")
+            continue
+        tracks = track_codes(result)
+        tracking = not status.tracking_off
+        clusters = intent.clusters
+        if clusters is not None:
+            clusters = list(clusters) + [CS.INVALID] * (CS.CLUSTERS - len(clusters))
+        matches = CS.match_frame(tracks, clusters, intent.table, intent.ctrl, tracking)
+        want_trailer = CS.trailer_word(intent.ctrl, clusters is not None, intent.cause,
+                                       clusters, matches) >> 2
+        want_match = CS.match_word(matches)
+        got_trailer = packet.beats[-1].data >> 2
+        got_match = packet.beats[-2].data
+        if (got_trailer, got_match) != (want_trailer, want_match):
+            problems.append(f"{label}frame {released.frame:#x} (release {index}): the model gives "
+                            f"trailer bits 63:2 {got_trailer:#x} and match beat {got_match:#x}, the "
+                            f"specification {want_trailer:#x} and {want_match:#x}")
+        if coverage is not None:
+            coverage.frame(tracks, clusters, intent.table, intent.ctrl, tracking)
+    return problems

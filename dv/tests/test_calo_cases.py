@@ -1,0 +1,433 @@
+"""Directed cases of the cluster matching at the ports: rule edges, review findings, lane errors."""
+
+import pyuvm
+
+import calo_runs as CR
+import polar_runs as PR
+import calo_spec as CS
+import fsy_regs as RG
+import share_ports as SP
+import track_stimulus as TS
+from calo_runs import Intent
+from calo_spec import Cluster, Entry
+
+BUILDS = ["large", "small"]
+
+PERIOD = 32
+# Trailer of an on-time cluster frame, before the anchor of its frame
+ON_TIME = -8
+
+
+def cluster(polar, azimuth, energy=1000, valid=True, spare=0):
+    return Cluster(valid, energy, azimuth, polar, spare)
+
+
+# Arithmetic edges, phase A: MOM_SHIFT 0, small windows, seven placements per track
+A_MOMENTA = (0, 1, 14, 15, 16, 32767, -1, -2, -15, -16, -32768, -32767, 7, -7, 100, -100)
+A_TRACKS = [(m, -22000 + 3000 * t, -18000 + 2500 * t) for t, m in enumerate(A_MOMENTA)]
+A_TABLE = [Entry(37 * e - 500, 300 - 23 * e, 40 + e, 60 + 2 * e) for e in range(CS.ENTRIES)]
+A_CTRL = CS.calo_ctrl(True, 0, 1000)
+A_FRAMES = 14
+PLACEMENTS = ("polar edge", "azimuth edge", "tie", "nearer later", "energy", "invalid", "outside")
+
+
+def placement(kind, prediction, e_min):
+    """Two clusters around a prediction and the place of the one that must match (or None)."""
+    p, a = prediction.polar, prediction.azimuth
+    hp, ha = prediction.polar_half, prediction.azimuth_half
+    if kind == "polar edge":
+        return [cluster(p - hp - 1, a), cluster(p + hp, a + 1)], 1
+    if kind == "azimuth edge":
+        return [cluster(p, a + ha + 1), cluster(p + 1, a - ha)], 1
+    if kind == "tie":
+        return [cluster(p + 2, a - 1), cluster(p - 1, a + 2)], 0
+    if kind == "nearer later":
+        return [cluster(p + 2, a - 1), cluster(p - 1, a + 1)], 1
+    if kind == "energy":
+        return [cluster(p, a, energy=e_min - 1), cluster(p + 1, a, energy=e_min)], 1
+    if kind == "invalid":
+        return [cluster(p, a, valid=False), cluster(p, a - 1, energy=CS.ENERGY_MAX)], 1
+    return [cluster(p + hp + 1, a), cluster(p, a - ha - 1)], None
+
+
+def phase_a_frames():
+    """Per frame the 16 clusters and the wanted match of the eight tracks it serves."""
+    _, mom_shift, e_min = CS.split_ctrl(A_CTRL)
+    frames = []
+    for frame in range(A_FRAMES):
+        clusters, wanted = [], {}
+        for track in range(8 * (frame % 2), 8 * (frame % 2) + 8):
+            kind = PLACEMENTS[(frame // 2 + track) % len(PLACEMENTS)]
+            prediction = CS.predict(*A_TRACKS[track], A_TABLE, mom_shift)
+            placed, winner = placement(kind, prediction, e_min)
+            wanted[track] = None if winner is None else len(clusters) + winner
+            clusters += placed
+        frames.append((clusters, wanted))
+    return frames
+
+
+# Phase B: MOM_SHIFT 15 and the extremes of offsets, half-windows and codes
+B_TRACKS = [(32767, 32767, -32768), (0, -32768, 32767), (-1, 100, -100), (-32767, 32767, -32768),
+            (-32768, 0, 0), (-32768, -32768, -32768), (1, -32768, 0), (-32768, 32767, 32767),
+            (-16384, 0, 0), (16384, -32768, 32767), (-2, 32767, 32767), (-32768, 1, -1),
+            (32767, 0, 0), (-3, -5, 7), (-32768, -1, 1), (2, 5, -5)]
+B_TABLE = [Entry()] * CS.ENTRIES
+B_TABLE[0] = Entry(32767, -32768, CS.HALF_MAX, CS.HALF_MAX)
+B_TABLE[16] = Entry(-32768, 32767, 0, 0)
+B_TABLE[17] = Entry(0, 0, 32767, 32767)
+B_CTRL = CS.calo_ctrl(True, 15, 1)
+B_FRAMES = [
+    # Exact-point windows, both edges of the widest window and a difference past 17 bits
+    [cluster(-32768, 32767), cluster(-1, -1), cluster(-32668, 32667)],
+    # Distances of 65,535 and 65,536 for track 6
+    [cluster(32767, 0), cluster(32767, -1), cluster(-32768, -32768), cluster(32767, 32767)],
+    # Half-window 32,767: on the edge and one past it
+    [cluster(-1, -32768), cluster(0, -32768), cluster(0, 32767)],
+    [cluster(-32768, -1), cluster(32767, -32768)],
+    # Energy 0 below E_MIN 1 and an invalid cluster, both at exact points
+    [cluster(-1, -1, energy=0), cluster(-1, -1, valid=False, energy=5)],
+]
+
+# Phase C: MOM_SHIFT 4, E_MIN 0xFFFF, all clusters qualifying or none, shared clusters
+C_MOMENTA = (0, 15, 16, 31, 32, 100, 239, 240, -1, -15, -16, -47, -48, -200, -239, -240)
+C_TRACKS = [(m, 1000 + 4000 * (t // 4), -9000 + 5000 * (t % 4)) for t, m in enumerate(C_MOMENTA)]
+C_TRACKS[1] = (15, 1010, -8990)
+C_TABLE = [Entry(11 * e, -13 * e, 100, 120) for e in range(CS.ENTRIES)]
+C_CTRL = CS.calo_ctrl(True, 4, CS.ENERGY_MAX)
+COEF_ERROR_TRACK = 9
+COEF_ERROR_BITS = (3, 21)
+
+
+def at_prediction(track, dp=0, da=0, **fields):
+    _, mom_shift, _ = CS.split_ctrl(C_CTRL)
+    prediction = CS.predict(*C_TRACKS[track], C_TABLE, mom_shift)
+    return cluster(prediction.polar + dp, prediction.azimuth + da, **fields)
+
+
+def phase_c_frames():
+    top = CS.ENERGY_MAX
+    # The coefficient error gives track 9 zero codes: place a cluster at that prediction
+    zero = CS.predict(0, 0, 0, C_TABLE, CS.split_ctrl(C_CTRL)[1])
+    return [
+        [at_prediction(t, 3, -2, energy=top, spare=t) for t in range(16)],
+        [at_prediction(t, energy=top, valid=False) for t in range(16)],
+        [at_prediction(t, energy=top - 1) for t in range(16)],
+        [at_prediction(0, 5, -5, energy=top), at_prediction(5, energy=top),
+         cluster(zero.polar, zero.azimuth, energy=top)],
+    ]
+
+
+@pyuvm.test()
+class test_calo_arithmetic_edges(CR.CaloTest):
+    """The matching rule at its edges, in three bank phases of 16 tracks with chosen codes.
+
+    Each track's class gives its three codes, and each phase loads a shadow bank with the
+    classes and a prediction table and swaps it in. Phase A (MOM_SHIFT 0, E_MIN 1,000) has both
+    charges and momentum bins 0 to 15 with |m| = 32,768, and small windows around which each
+    frame places, for eight tracks, a cluster on the window edge and one past it, a tie of
+    distances, a nearer cluster at a higher index, energies E_MIN and one below, an invalid
+    cluster at the prediction, or two clusters just outside. Phase B (MOM_SHIFT 15) has
+    offsets of -32,768 and 32,767, half-windows 0, 32,767 and 0xFFFF, predictions outside 16
+    bits, differences outside 17 bits and distances across 65,536. Phase C (MOM_SHIFT 4,
+    E_MIN 0xFFFF) has all 16 clusters qualifying, none valid, none qualifying, several tracks
+    on one cluster, a track with a coefficient error, a frame without a cluster frame, a frame
+    without tracks and one with tracking off. Every record, counter and log entry is checked
+    with the model, and the model's match beats and trailers with the specification's rule.
+    """
+
+    SEED = 201
+
+    async def body(self):
+        self.start_calo()
+        build = self.build
+        await self.wait_init()
+        await self.scrub_ctrl(False)
+        self.layout = PR.CodeLayout(build, self.rng)
+        self.intents = {}
+        self.previous = {}
+
+        # Phase A
+        await self.phase(0, A_TRACKS, A_TABLE, A_CTRL)
+        a_frames = phase_a_frames()
+        a_first = len(self.timing())
+        await self.frames([clusters for clusters, _ in a_frames], A_TABLE, A_CTRL)
+
+        # Phase B
+        await self.phase(1, B_TRACKS, B_TABLE, B_CTRL)
+        await self.frames(B_FRAMES, B_TABLE, B_CTRL)
+
+        # Phase C, then a frame without tracks and one with tracking off
+        await self.phase(2, C_TRACKS, C_TABLE, C_CTRL, upset=COEF_ERROR_TRACK)
+        c_sets = phase_c_frames()
+        await self.frames(c_sets + [None], C_TABLE, C_CTRL)
+        await self.frames([c_sets[0]], C_TABLE, C_CTRL, planes=[TS.empty_plane(build)])
+        self.track = 0
+        await self.ctrl()
+        await self.bench.wait_cycles(SP.CLEAR)
+        await self.frames([c_sets[0]], C_TABLE, C_CTRL)
+
+        expected = self.expect()
+        coverage = CS.EdgeCoverage()
+        problems = CR.spec_problems(expected, self.intents, coverage)
+
+        # Check the placements of phase A against the model's frames
+        sent = CR.sent_frames(expected)
+        for offset, (_, wanted) in enumerate(a_frames):
+            packet = sent.get(a_first + offset)
+            if packet is None:
+                continue
+            mask = packet.beats[-1].data >> 16 & 0xFFFF
+            for track, index in wanted.items():
+                got = packet.beats[-2].data >> (4 * track) & 0xF if mask >> track & 1 else None
+                if got != index:
+                    problems.append(f"phase A frame {offset} track {track}: the model matches "
+                                    f"{got}, the placement wants {index}")
+        self.logger.info("edges reached: " + ", ".join(f"{name} {count}" for name, count
+                                                        in coverage.seen.items()))
+        missing = coverage.missing()
+        if missing:
+            problems.append(f"edges not reached: {', '.join(missing)}")
+        await self.check(expected=expected, problems=problems)
+
+    async def phase(self, number, codes, table, ctrl, upset=None):
+        """Load a shadow bank with the codes and the table, swap it in and set CALO_CTRL."""
+        bank = 1 - number % 2
+        tables = self.layout.tables(codes)
+        old_tables, old_table = self.previous.get(bank, (None, None))
+        await self.load_bank(bank, tables, previous=old_tables)
+        await self.load_predict(bank, table, old_table)
+        self.previous[bank] = (tables, table)
+        if upset is not None:
+            await self.upset(bank, (self.layout.classes[upset], 0), COEF_ERROR_BITS, store="coef")
+        await self.swap_with_frame()
+        await self.calo_ctrl(ctrl)
+        self.logger.info(f"phase {number} in bank {bank}, CALO_CTRL {ctrl:#x}")
+
+    async def frames(self, cluster_sets, table, ctrl, planes=None):
+        """Send a frame for each cluster set (None for no cluster frame), clusters on time."""
+        first = len(self.timing())
+        planes = planes or [self.layout.hits] * len(cluster_sets)
+        numbers, released, last = self.send_frames(planes)
+        for index, (number, frame, clusters) in enumerate(zip(numbers, released, cluster_sets)):
+            if clusters is not None:
+                self.calo.send(number, clusters, frame.anchor + ON_TIME)
+            cause = CS.CAUSE_NONE if clusters is not None else CS.CAUSE_MISSING
+            self.intents[first + index] = Intent(clusters, cause, table, ctrl)
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+        return numbers
+
+
+class CaseTest(CR.CaloTest):
+    """Frames of the default layout with numbers of the test's choice and planned clusters."""
+
+    def send_numbered(self, numbers, start=None):
+        """Send one frame per number, 32 cycles apart, with the layout's hits.
+
+        Return the model's timing of the frames and the last lane cycle.
+        """
+        start = self.bench.cycle + CR.CLUSTER_LEAD if start is None else start
+        runs = [[numbers[0]]]
+        for number in numbers[1:]:
+            if number == (runs[-1][-1] + 1) & CR.MASK32:
+                runs[-1].append(number)
+            else:
+                runs.append([number])
+        last = None
+        offset = 0
+        for run in runs:
+            self.run.number = run[0]
+            _, last = self.run.send([self.layout.hits] * len(run), start=start + PERIOD * offset)
+            offset += len(run)
+        released = self.timing()[-len(numbers):]
+        assert [frame.frame for frame in released] == list(numbers), \
+            f"released {[frame.frame for frame in released]}"
+        return released, last
+
+    async def finish(self, arrivals, first, extra=(), frames=None):
+        """Wait for the stream, then check the model against the buffer rule and the block
+        against the model. Return (expected, intents, rule)."""
+        await self.bench.wait_until(max(a.cycle for a in arrivals) + 1)
+        await self.drain()
+        intents, rule = self.intents_of(arrivals, self.timing(), 0)
+        intents = {index: intent for index, intent in intents.items() if index >= first}
+        expected = self.expect()
+        problems = CR.spec_problems(expected, intents) + list(extra)
+        state = CR.RP.expected_registers(expected.frames, expected.stats, events=self.events,
+                                         build=self.build, ready=self.bench.ready_function())
+        problems += self.rule_counts(state, rule) + summary_problems(state, intents)
+        await self.check(expected=expected, problems=problems, frames=frames)
+        return expected, intents, rule
+
+    def rule_counts(self, state, rule):
+        """CALO_LATE and CALO_REPLACED of the model against the buffer rule's counts."""
+        late = state.registers.sector_counters[CS.SECTOR_CALO["CALO_LATE"]]
+        replaced = state.registers.sector_counters[CS.SECTOR_CALO["CALO_REPLACED"]]
+        self.logger.info(f"buffer rule: {rule.late} late and {rule.replaced} replaced, the model "
+                         f"counts {late} and {replaced}")
+        if (late, replaced) != (rule.late, rule.replaced):
+            return [f"the model counts {late} late and {replaced} replaced cluster frames, the "
+                    f"buffer rule {rule.late} and {rule.replaced}"]
+        return []
+
+
+def cause_names(intents, indexes):
+    return ["present" if intents[i].clusters is not None else
+            ("none", "missing", "bad")[intents[i].cause] for i in indexes]
+
+
+@pyuvm.test()
+class test_calo_c1_restart_and_repeat(CaseTest):
+    """C1: a sector number restart and a repeated number with every cluster buffer in use.
+
+    Frames 1,003 to 1,008 are followed by 0 to 3, 3 again and 4 to 17. Each cluster frame
+    arrives five cycles after the deadline of the frame released four before its own, so all
+    four buffers hold a frame at every deadline and the clusters of 0 and 1 wait through 1,008's
+    deadline. Frame 2's cluster frame is replaced on the lane by one for 1,009, which this block
+    never releases. The second 3's cluster frame replaces the first one's buffer (a held number),
+    so the first 3 uses the newer clusters and the second 3 has none. Frame 11's cluster frame
+    comes one cycle before frame 7's deadline, while four buffers are full, and replaces the
+    earliest arrival (frame 7's), and frame 12's comes in the cycle of frame 8's deadline and
+    takes the buffer that this deadline uses. Every record, counter and log entry is checked
+    with the model, and the model's clusters and causes with the buffer rule.
+    """
+
+    SEED = 202
+    NUMBERS = (1003, 1004, 1005, 1006, 1007, 1008, 0, 1, 2, 3, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12,
+               13, 14, 15, 16, 17)
+    AHEAD = 4
+    AFTER = 5
+    STALE = 1009
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default()
+        first = len(self.timing())
+        released, _ = self.send_numbered(self.NUMBERS)
+        index = {number: i for i, number in reversed(list(enumerate(self.NUMBERS)))}
+        second_three = index[3] + 1
+
+        # Place every cluster frame after the deadline four frames before its own
+        sends = []
+        for k, frame in enumerate(released):
+            if k >= self.AHEAD:
+                cycle = released[k - self.AHEAD].deadline + self.AFTER
+            else:
+                cycle = frame.deadline - self.AHEAD * PERIOD + self.AFTER
+            number = frame.frame
+            if number == 2:
+                number = self.STALE
+            if number == 11:
+                cycle = released[k - self.AHEAD].deadline - 1
+            if number == 12:
+                cycle = released[k - self.AHEAD].deadline
+            sends.append((number, self.content(), cycle, None))
+        arrivals = self.send_clusters(sends)
+        expected, intents, rule = await self.finish(arrivals, first, frames=len(self.NUMBERS))
+
+        # Check the buffer rule's outcome as the case intends it
+        states = cause_names(intents, range(first, first + len(released)))
+        self.logger.info(f"frames {list(self.NUMBERS)}: {states}")
+        absent = {k for k, state in enumerate(states) if state != "present"}
+        want = {index[2], second_three, index[7]}
+        problems = []
+        if absent != want:
+            problems.append(f"clusters absent for frames {sorted(absent)}, want {sorted(want)}")
+        if intents[first + index[3]].clusters != list(sends[second_three][1]):
+            problems.append("the first frame 3 does not use the second cluster frame 3")
+        if (rule.late, rule.replaced) != (0, 2):
+            problems.append(f"buffer rule: {rule.late} late, {rule.replaced} replaced")
+        restarts = [k for k, (_, status, _) in enumerate(expected.frames[first:])
+                    if k and status.restart]
+        if restarts != [index[0], second_three]:
+            problems.append(f"restart set on frames {restarts}")
+        self.fail_on(problems)
+
+
+def summary_problems(state, intents):
+    """Summary bits 18:17 of the model's frames against the causes of the intents."""
+    problems = []
+    for index, intent in intents.items():
+        enable = CS.split_ctrl(intent.ctrl)[0]
+        want = intent.cause if enable and intent.clusters is None else 0
+        got = state.summaries[index] >> CS.SUMMARY_CALO_SHIFT & 3
+        if got != want:
+            problems.append(f"release {index}: the model's summary gives cause {got}, want {want}")
+    return problems
+
+
+def chained(sends):
+    """Cluster sends with each trailer moved later, in cycle order, as the cadence needs."""
+    placed = []
+    previous = None
+    for number, clusters, cycle, edit in sorted(sends, key=lambda send: send[2]):
+        if previous is not None:
+            cycle = max(cycle, previous + CS.CADENCE_MIN)
+        placed.append((number, clusters, cycle, edit))
+        previous = cycle
+    return placed
+
+
+@pyuvm.test()
+class test_calo_c2_causes(CaseTest):
+    """C2: a late cluster frame and CRC errors, each cause on its own frame only.
+
+    Frame 3's cluster frame arrives one cycle after its deadline: it is counted in CALO_LATE,
+    frame 3 gets the cause missing and frame 4, whose clusters came before, stays clean. An
+    early cluster frame for frame 14 with a CRC error arrives one cycle before frame 12's
+    deadline, while frame 12's clusters are present: frame 12 gets no cause and frame 14,
+    whose only cluster frame was the bad one, is missing, not bad, since nothing bad was
+    decided after frame 13's deadline. Frame 18's own cluster frame has a CRC error and arrives
+    after frame 17's deadline, so frame 18 is bad. The frames after each disturbance take
+    their clusters as early as the cadence allows, past the anchor where needed. Trailers,
+    summaries, log entries, interrupt cause 12 and CALO_ABSENT are checked with the model,
+    and the model's causes with the buffer rule.
+    """
+
+    SEED = 203
+    FRAMES = 28
+    LATE = 3
+    EARLY_BAD = 12
+    EARLY_FOR = 14
+    OWN_BAD = 18
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default()
+        await self.write_ok(self.regs.IRQ_ENABLE, CS.IRQ_CALO)
+        first = len(self.timing())
+        numbers, released, _ = self.send_frames([self.layout.hits] * self.FRAMES)
+
+        # Desired trailer cycles: on time, with the exceptions of the case
+        sends = []
+        for k, frame in enumerate(released):
+            cycle = frame.anchor + ON_TIME
+            if k == self.LATE:
+                cycle = frame.deadline + 1
+            elif k == self.LATE + 1:
+                cycle = frame.anchor - PERIOD
+            elif self.EARLY_BAD - 4 <= k <= self.EARLY_BAD + 1:
+                cycle = frame.anchor + max(ON_TIME - 6 * (k - self.EARLY_BAD + 4), -PERIOD)
+            elif k == self.EARLY_FOR:
+                continue
+            elif k == self.OWN_BAD:
+                cycle = frame.deadline - 5
+            sends.append((numbers[k], self.content(), cycle,
+                          CR.bad_crc if k == self.OWN_BAD else None))
+        sends.append((numbers[self.EARLY_FOR], self.content(),
+                      released[self.EARLY_BAD].deadline - 1, CR.bad_crc))
+        sends = chained(sends)
+        for number, _, cycle, edit in sends:
+            k = numbers.index(number)
+            if edit is None and k != self.LATE:
+                assert cycle <= released[k].deadline, f"frame {k}'s clusters come after its deadline"
+        arrivals = self.send_clusters(sends)
+        expected, intents, _ = await self.finish(arrivals, first, frames=self.FRAMES)
+
+        states = cause_names(intents, range(first, first + self.FRAMES))
+        self.logger.info(f"cluster states: {states}")
+        want = ["present"] * self.FRAMES
+        want[self.LATE] = want[self.EARLY_FOR] = "missing"
+        want[self.OWN_BAD] = "bad"
+        self.fail_on([f"the buffer rule gives {states}, the case wants {want}"]
+                     if states != want else [])
