@@ -20,64 +20,6 @@ PERIOD = 32
 # frame period or more before the first anchor
 CLUSTER_LEAD = 160
 MASK32 = 0xFFFFFFFF
-RG_SECTOR_BASE = 0x200
-
-
-class ClusterPort:
-    """Drives the cluster lane from [cycle, beat] items, as the bench drives the hit lanes.
-
-    A beat queued for cycle c is sampled by the block at rising edge c. Between beats the data
-    holds its last value.
-    """
-
-    def __init__(self, bench):
-        self.bench = bench
-        self.valid = bench.dut.calo_valid_i
-        self.data = bench.dut.calo_data_i
-        self.valid.value = 0
-        self.data.value = 0
-        self.queued = {}
-        self.driven = []
-        self.driving = False
-        bench.on_cycle.append(self.step)
-
-    def drive(self, items):
-        """Queue [cycle, beat] items; every cycle must lie ahead."""
-        for cycle, beat in items:
-            cycle = int(cycle)
-            if cycle <= self.bench.cycle:
-                raise ValueError(f"cluster beat for cycle {cycle} is not ahead of {self.bench.cycle}")
-            if cycle in self.queued:
-                raise ValueError(f"two cluster beats in cycle {cycle}")
-            self.queued[cycle] = int(beat)
-            self.driven.append([cycle, int(beat)])
-
-    def send(self, number, clusters, last, edit=None, cycles=None):
-        """Queue a cluster frame whose trailer the block samples in cycle `last`.
-
-        edit(beats) may return changed beats; cycles gives every beat's cycle instead.
-        """
-        beats = CS.cluster_frame(number, clusters)
-        if edit is not None:
-            beats = edit(list(beats))
-        if cycles is None:
-            cycles = range(last - len(beats) + 1, last + 1)
-        self.drive(zip(cycles, beats))
-        return beats
-
-    def items(self, start=None, end=None):
-        return sorted([c, b] for c, b in self.driven
-                      if (start is None or c >= start) and (end is None or c <= end))
-
-    def step(self, cycle):
-        beat = self.queued.pop(cycle, None)
-        if beat is not None:
-            self.valid.value = 1
-            self.data.value = beat
-            self.driving = True
-        elif self.driving:
-            self.valid.value = 0
-            self.driving = False
 
 
 # Beat edits
@@ -94,6 +36,11 @@ def bad_trailer_marker(beats):
 
 def wrong_lane_id(beats):
     beats[0] = (beats[0] & ~(0xFF << 40)) | (3 << 40)
+    return beats
+
+
+def bad_header_marker(beats):
+    beats[0] ^= 1 << 48
     return beats
 
 
@@ -120,12 +67,23 @@ class CaloTest(PR.SpreadTest):
 
     def start_calo(self):
         self.start_polar()
-        self.calo = ClusterPort(self.bench)
-        self.calo_on = 0
+        self.calo_word = 0
+
+    def send_cluster_frame(self, number, clusters, last, edit=None):
+        """Drive a cluster frame whose trailer the block samples in cycle `last`.
+
+        edit(beats) may return changed beats, fewer of them for a frame cut short. Return the
+        beats driven.
+        """
+        beats = CS.cluster_frame(number, clusters)
+        if edit is not None:
+            beats = edit(list(beats))
+        self.bench.drive_calo(zip(range(last - len(beats) + 1, last + 1), beats))
+        return beats
 
     async def calo_ctrl(self, word, settle=SP.CLEAR):
         cycle = await self.write_ok(CS.CALO_CTRL, word)
-        self.calo_on = word
+        self.calo_word = word
         self.logger.info(f"CALO_CTRL {word:#010x} answered in cycle {cycle}")
         await self.bench.wait_cycles(settle)
         return cycle
@@ -166,14 +124,14 @@ class CaloTest(PR.SpreadTest):
                   int(self.rng.integers(-20000, 20001))) for _ in range(PR.CodeLayout.TRACKS)]
         self.table = random_table(self.rng)
         await self.setup_layout(codes, self.table, bank)
-        self.ctrl = CS.calo_ctrl(True, 8, 1000) if ctrl is None else ctrl
-        await self.calo_ctrl(self.ctrl)
+        self.calo_word = CS.calo_ctrl(True, 8, 1000) if ctrl is None else ctrl
+        await self.calo_ctrl(self.calo_word)
 
     def content(self, table=None, ctrl=None, count=CS.CLUSTERS):
         """Clusters around the predictions of the layout's tracks."""
         tracks = [codes + (False,) for codes in self.codes]
         return near_clusters(self.rng, tracks, table or self.table,
-                             self.ctrl if ctrl is None else ctrl, count)
+                             self.calo_word if ctrl is None else ctrl, count)
 
     def send_clusters(self, sends, cadence=True):
         """Drive cluster frames; return their arrivals for the buffer rule.
@@ -191,7 +149,7 @@ class CaloTest(PR.SpreadTest):
             assert previous is None or cycle - previous >= CS.CLUSTER_FRAME_BEATS, \
                 f"cluster frames ending in cycles {previous} and {cycle} overlap"
             previous = cycle
-            self.calo.send(number, clusters, cycle, edit)
+            self.send_cluster_frame(number, clusters, cycle, edit)
             good = edit is None or edit is spare_bits
             arrivals.append(CS.Arrival(cycle, number, good, tuple(clusters)))
         return arrivals
@@ -208,7 +166,7 @@ class CaloTest(PR.SpreadTest):
         for index, (copied, cause) in enumerate(outcomes):
             clusters = None if copied is None else list(copied.clusters)
             intents[first + index] = Intent(clusters, cause, table or self.table,
-                                            self.ctrl if ctrl is None else ctrl)
+                                            self.calo_word if ctrl is None else ctrl)
         return intents, rule
 
     # Timing of the hit frames
@@ -228,7 +186,7 @@ class CaloTest(PR.SpreadTest):
         """Model every driven beat under the recorded writes, the cluster lane included."""
         schedule = schedule or self.schedule
         share = share if share is not None else self.ports.share_input()
-        calo = calo if calo is not None else self.calo.items()
+        calo = calo if calo is not None else self.bench.calo_samples()
         frames, stats = S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
                                     schedule, time_en=schedule.time_en, share=share, calo=calo)
         sent, counters = O.run_output(frames, self.bench.ready_function())
@@ -254,7 +212,7 @@ class CaloTest(PR.SpreadTest):
         return expected, packets
 
     async def check_calo_counters(self, expected, label=""):
-        """The cluster lane's counters and the four cluster sector counters against the model."""
+        """The cluster lane's eight lane counters against the model."""
         state = RP.expected_registers(expected.frames, expected.stats, events=self.events,
                                       build=self.build, ready=self.bench.ready_function())
         problems = []
@@ -263,28 +221,18 @@ class CaloTest(PR.SpreadTest):
         self.logger.info(f"{label}cluster lane counters {got}, the model says {want}")
         if got != want:
             problems.append(f"{label}cluster lane counters {got}, the model says {want}")
-        for name, k in CS.SECTOR_CALO.items():
-            value = await self.bus.read_ok(RG_SECTOR_BASE + 4 * k)
-            model = state.registers.sector_counters[k]
-            self.logger.info(f"{label}{name} {value}, the model says {model}")
-            if value != model:
-                problems.append(f"{label}{name} is {value}, the model says {model}")
         return problems
 
 
 def cluster_summary(frames):
     """A short line on the cluster states of the model's frames."""
     states = {}
-    for released, _, _ in frames:
-        trailer = released_trailer(released)
-        key = "off" if trailer is None or not trailer >> 2 & 1 else \
-            ("present", "missing", "bad", "?")[0 if trailer >> 3 & 1 else trailer >> 4 & 3]
+    for _, _, result in frames:
+        matching = result.matching
+        key = "off" if not matching.enable else "present" if matching.present else \
+            ("none", "missing", "bad")[matching.cause]
         states[key] = states.get(key, 0) + 1
     return "clusters " + ", ".join(f"{count} {name}" for name, count in sorted(states.items()))
-
-
-def released_trailer(released):
-    return getattr(released, "trailer_word", None)
 
 
 # Packets
@@ -302,7 +250,7 @@ def model_frame_beats(expected):
     """The model's trailer and match beat of every released frame, in release order."""
     beats = []
     for released, status, result in expected.frames:
-        packet = R.frame_packet(status, result.tracks, result.trailer, getattr(result, "match", None))
+        packet = R.result_packet(status, result)
         beats.append((released.frame, packet[-1].data, packet[-2].data))
     return beats
 

@@ -10,6 +10,7 @@ import share_ports as SP
 import track_stimulus as TS
 from calo_runs import Intent
 from calo_spec import Cluster, Entry
+from scoreboard import split_packets
 
 BUILDS = ["large", "small"]
 
@@ -210,7 +211,7 @@ class test_calo_arithmetic_edges(CR.CaloTest):
         numbers, released, last = self.send_frames(planes)
         for index, (number, frame, clusters) in enumerate(zip(numbers, released, cluster_sets)):
             if clusters is not None:
-                self.calo.send(number, clusters, frame.anchor + ON_TIME)
+                self.send_cluster_frame(number, clusters, frame.anchor + ON_TIME)
             cause = CS.CAUSE_NONE if clusters is not None else CS.CAUSE_MISSING
             self.intents[first + index] = Intent(clusters, cause, table, ctrl)
         await self.bench.wait_until(last + 1)
@@ -412,6 +413,9 @@ class test_calo_c2_causes(CaseTest):
                 continue
             elif k == self.OWN_BAD:
                 cycle = frame.deadline - 5
+            elif k > self.OWN_BAD:
+                cycle = max(cycle, released[self.OWN_BAD].deadline - 5
+                            + CS.CADENCE_MIN * (k - self.OWN_BAD))
             sends.append((numbers[k], self.content(), cycle,
                           CR.bad_crc if k == self.OWN_BAD else None))
         sends.append((numbers[self.EARLY_FOR], self.content(),
@@ -421,6 +425,9 @@ class test_calo_c2_causes(CaseTest):
             k = numbers.index(number)
             if edit is None and k != self.LATE:
                 assert cycle <= released[k].deadline, f"frame {k}'s clusters come after its deadline"
+        own_bad = [cycle for number, _, cycle, edit in sends
+                   if edit is not None and number == numbers[self.OWN_BAD]]
+        assert released[self.OWN_BAD - 1].deadline < own_bad[0] <= released[self.OWN_BAD].deadline
         arrivals = self.send_clusters(sends)
         expected, intents, _ = await self.finish(arrivals, first, frames=self.FRAMES)
 
@@ -431,3 +438,319 @@ class test_calo_c2_causes(CaseTest):
         want[self.OWN_BAD] = "bad"
         self.fail_on([f"the buffer rule gives {states}, the case wants {want}"]
                      if states != want else [])
+
+
+@pyuvm.test()
+class test_calo_c3_emin_snapshot(CaseTest):
+    """C3: E_MIN written between a cluster frame's arrival and its frame's close.
+
+    Each frame's cluster frame arrives 40 cycles before its anchor, before the previous frame's
+    close. E_MIN is then written just after the previous frame's close, so the write lands
+    after the arrival and well before the frame's own close and applies to it, and the next
+    write lands before the frame's deadline but after its close and must not apply. The E_MIN
+    values run over 0, 0xFFFF and values on both sides of cluster energies. Every frame's
+    count of qualifying clusters and matches must follow its own snapshot.
+    """
+
+    SEED = 204
+    E_MIN = (500, 1500, 0, 0xFFFF, 1000, 1001, 999, 3000, 200, 0, 2500, 700, 1200, 64)
+    EARLY = -40
+    MOM_SHIFT = 8
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default(CS.calo_ctrl(True, self.MOM_SHIFT, self.E_MIN[0]))
+        first = len(self.timing())
+        count = len(self.E_MIN)
+        numbers, released, last = self.send_frames([self.layout.hits] * count)
+        sends = []
+        for number, frame, e_min in zip(numbers, released, self.E_MIN):
+            clusters = self.content()
+            # Put energies exactly at E_MIN and one below in every frame
+            clusters[0] = CS.Cluster(True, e_min, clusters[0].azimuth, clusters[0].polar)
+            clusters[1] = CS.Cluster(True, max(e_min - 1, 0), clusters[1].azimuth, clusters[1].polar)
+            sends.append((number, clusters, frame.anchor + self.EARLY, None))
+        arrivals = self.send_clusters(sends)
+
+        # Write each frame's E_MIN just after the previous close
+        ctrls = [self.calo_word]
+        for k in range(1, count):
+            await self.bench.wait_until(released[k - 1].close + 1)
+            ctrl = CS.calo_ctrl(True, self.MOM_SHIFT, self.E_MIN[k])
+            answered = await self.calo_ctrl(ctrl, settle=0)
+            assert arrivals[k].cycle < answered <= released[k].close - SP.CLEAR, \
+                f"E_MIN {self.E_MIN[k]} answered in cycle {answered}, frame {k} closes in " \
+                f"{released[k].close}, its clusters came in {arrivals[k].cycle}"
+            assert answered < released[k - 1].deadline
+            ctrls.append(ctrl)
+        self.calo_word = ctrls[-1]
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+
+        intents, rule = self.intents_of(arrivals, self.timing(), 0)
+        intents = {index: intents[index] for index in range(first, first + count)}
+        for k, ctrl in enumerate(ctrls):
+            intents[first + k].ctrl = ctrl
+        expected = self.expect()
+        state = CR.RP.expected_registers(expected.frames, expected.stats, events=self.events,
+                                         build=self.build, ready=self.bench.ready_function())
+        problems = CR.spec_problems(expected, intents) + summary_problems(state, intents)
+        counts = [CS.qualifying_count(intent.clusters, CS.split_ctrl(intent.ctrl)[2])
+                  for intent in intents.values()]
+        self.logger.info(f"qualifying clusters per frame {counts}")
+        if len(set(counts)) < 4:
+            problems.append(f"the E_MIN values give too few different counts: {counts}")
+        await self.check(expected=expected, problems=problems, frames=count)
+
+
+@pyuvm.test()
+class test_calo_c4_contract_ends(CaseTest):
+    """C4: cluster frames at both ends of the contract, past the anchor, at and after the deadline.
+
+    The trailers of successive cluster frames come 32 cycles before the anchor, at the anchor,
+    one cycle after it, 20 and 40 after, one cycle before the cluster deadline and in its very
+    cycle (used at once), then one cycle past the deadline (late, counted in CALO_LATE and the
+    frame missing). Two frames follow without cluster frames while the lane recovers its
+    cadence, and the lane returns to the contract. Every frame must still leave exactly L cycles
+    after its anchor, and every record must be the model's.
+    """
+
+    SEED = 205
+    # Offsets from the anchor; "D" is the cluster deadline
+    OFFSETS = (-32, -26, -20, -14, -8, -2, 0, 1, 20, 40, "D-1", "D", "D+1", None, None, -16, -22,
+               -28, -32, -32, 0, 0)
+    LATE = 12
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default()
+        first = len(self.timing())
+        count = len(self.OFFSETS)
+        numbers, released, _ = self.send_frames([self.layout.hits] * count)
+        sends = []
+        for number, frame, offset in zip(numbers, released, self.OFFSETS):
+            if offset is None:
+                continue
+            if isinstance(offset, str):
+                cycle = frame.deadline + {"D-1": -1, "D": 0, "D+1": 1}[offset]
+            else:
+                cycle = frame.anchor + offset
+            sends.append((number, self.content(), cycle, None))
+        deadline = released[0].deadline - released[0].anchor
+        assert deadline == CS.DEADLINE_AFTER_ANCHOR[self.build.name], \
+            f"the model's cluster deadline lies {deadline} cycles after the anchor"
+        arrivals = self.send_clusters(sends)
+        expected, intents, rule = await self.finish(arrivals, first, frames=count)
+
+        states = cause_names(intents, range(first, first + count))
+        want = ["present" if offset is not None else "missing" for offset in self.OFFSETS]
+        want[self.LATE] = "missing"
+        self.logger.info(f"cluster states {states}")
+        problems = [] if states == want else [f"the buffer rule gives {states}, want {want}"]
+        if rule.late != 1:
+            problems.append(f"the buffer rule counts {rule.late} late frames")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_calo_c5_matching_off(CaseTest):
+    """C5: matching off while clusters arrive on time, late, replaced and with CRC errors.
+
+    CALO_CTRL holds E_MIN and MOM_SHIFT with EN clear, and the refinement is on, so every
+    trailer must have bit 0 set and bits 63:2 zero and every match beat must be zero. Nothing
+    may be logged and interrupt cause 12 must stay clear, CALO_ABSENT and TRACKS_MATCHED must
+    read zero, while CALO_LATE, CALO_REPLACED and the cluster lane's CRC and sequence counters
+    count as the model says.
+    """
+
+    SEED = 206
+    FRAMES = 18
+    LATE = 6
+    REPLACED = 12
+    BAD = 14
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default(CS.calo_ctrl(False, 5, 777))
+        await self.polar_ctrl(True)
+        await self.write_ok(self.regs.IRQ_ENABLE, CS.IRQ_CALO)
+        first = len(self.timing())
+        numbers, released, _ = self.send_frames([self.layout.hits] * self.FRAMES)
+        sends = []
+        for k, (number, frame) in enumerate(zip(numbers, released)):
+            cycle = frame.anchor + ON_TIME
+            if k == self.LATE:
+                cycle = frame.deadline + 1
+            elif k in (self.LATE + 1, self.LATE + 2):
+                continue
+            elif k == self.REPLACED:
+                sends.append((number, self.content(), frame.anchor - 3 * PERIOD, None))
+            sends.append((number, self.content(), cycle, CR.bad_crc if k == self.BAD else None))
+        arrivals = self.send_clusters(chained(sends))
+        await self.bench.wait_until(max(a.cycle for a in arrivals) + 1)
+        await self.drain()
+
+        # Read the registers before the check pops the log
+        counters = await self.bus.calo_counters()
+        irq = await self.bus.read_ok(self.regs.IRQ_STATUS)
+        log = await self.bus.read_ok(self.regs.LOG_STATUS)
+        packets = CR.frame_packets(split_packets(self.bench.beats)[0])
+        problems = []
+        for number in numbers:
+            for packet in packets.get(number, []):
+                trailer, match = packet[-1].data, packet[-2].data
+                if trailer != 1 or match:
+                    problems.append(f"frame {number:#x}: trailer {trailer:#x}, match beat {match:#x}")
+        expected, intents, rule = await self.finish(arrivals, first, frames=self.FRAMES,
+                                                    extra=problems)
+        problems = []
+        self.logger.info(f"counters {counters}, IRQ_STATUS {irq:#x}, LOG_STATUS {log:#x}; buffer "
+                         f"rule: {rule.late} late, {rule.replaced} replaced")
+        if counters["CALO_ABSENT"] or counters["TRACKS_MATCHED"]:
+            problems.append(f"counters with matching off: {counters}")
+        if not (counters["CALO_LATE"] and counters["CALO_REPLACED"]) or not rule.late \
+                or not rule.replaced:
+            problems.append(f"late and replaced frames not counted: {counters}")
+        if irq & CS.IRQ_CALO or log & RG.LOG_COUNT_MASK:
+            problems.append(f"IRQ_STATUS {irq:#x}, LOG_STATUS {log:#x} with matching off")
+        self.fail_on(problems)
+
+
+def stray_beat(cycle):
+    """A cluster beat outside any frame."""
+    return [[cycle, CS.Cluster(True, 1234, -5, 5).beat()]]
+
+
+@pyuvm.test()
+class test_calo_lane_errors(CaseTest):
+    """The cluster receiver's errors: CRC and trailer marker, time-out, framing, cadence, HUNT.
+
+    Cluster frames come on time except where the case needs otherwise. Frame 2 has a wrong CRC
+    and frame 4 a wrong trailer marker. Frame 6 stops after seven cluster beats, so the lane
+    times out in RECEIVE, and frame 7's header comes in the cycle right after the time-out.
+    A cluster beat after frame 9's trailer is a framing error in IDLE, frame 11's trailer comes
+    20 cycles after frame 10's (a cadence error, the frame used), frame 12's header carries
+    lane id 3 and frame 14's header a wrong marker, both framing errors in IDLE whose frames
+    are ignored in HUNT. Frame 17's frame has a wrong CRC and arrives after frame 16's
+    deadline, so frame 17 is bad, and a cluster beat in HUNT after it is ignored. After frame
+    19 the lane is silent for three frames and unlocks in IDLE without an error. STATUS bit 14
+    is read while the lane is unlocked and while it is locked. The lane counters, the causes
+    and every record are checked with the model, and the causes with the buffer rule.
+    """
+
+    SEED = 207
+    FRAMES = 26
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default()
+        await self.write_ok(self.regs.IRQ_ENABLE, CS.IRQ_CALO)
+        first = len(self.timing())
+        numbers, released, last = self.send_frames([self.layout.hits] * self.FRAMES)
+        anchors = [frame.anchor for frame in released]
+        deadline = released[0].deadline - anchors[0]
+        sends = []
+        bad = []
+        raw = []
+
+        def good(k, offset=ON_TIME, edit=None):
+            sends.append((numbers[k], self.content(), anchors[k] + offset, edit))
+
+        for k in (0, 1, 3, 5, 8, 10, 13, 15, 16, 23, 24, 25):
+            good(k, -6 if k == 8 else ON_TIME)
+        good(2, edit=CR.bad_crc)
+        good(4, edit=CR.bad_trailer_marker)
+        good(7, 0)
+        good(9)
+        good(11, -20)
+        good(17, deadline - 3, CR.bad_crc)
+        good(18, deadline - 9)
+        good(19, deadline - 15)
+
+        # Cut frame 6 short: the time-out ends in the cycle before frame 7's header
+        cut = CS.cluster_frame(numbers[6], self.content())[:8]
+        start = anchors[7] - CS.CLUSTER_FRAME_BEATS + 1 - 32 - len(cut)
+        raw += [[start + i, beat] for i, beat in enumerate(cut)]
+        bad.append(CS.Arrival(start + len(cut) - 1 + 32, numbers[6], False))
+
+        # Framing errors in IDLE: a stray beat, a wrong lane id, a wrong header marker
+        raw += stray_beat(anchors[9] + ON_TIME + 3)
+        bad.append(CS.Arrival(anchors[9] + ON_TIME + 3, good=False))
+        for k, edit in ((12, CR.wrong_lane_id), (14, CR.bad_header_marker)):
+            beats = edit(CS.cluster_frame(numbers[k], self.content()))
+            trailer = anchors[k] + ON_TIME
+            raw += [[trailer - len(beats) + 1 + i, beat] for i, beat in enumerate(beats)]
+            bad.append(CS.Arrival(trailer - len(beats) + 1, numbers[k], False))
+
+        # A stray beat in HUNT after frame 17's bad frame
+        raw += stray_beat(anchors[17] + deadline)
+
+        arrivals = self.send_clusters(sends, cadence=False) + bad
+        self.bench.drive_calo(raw)
+        self.logger.info(f"frame 6 cut short from cycle {start}, time-out in cycle {bad[0].cycle}")
+
+        # Read STATUS with the lane unlocked after frame 19, then locked at frame 23
+        await self.bench.wait_until(anchors[19] + 85)
+        unlocked = await self.bus.read_ok(self.regs.STATUS)
+        await self.bench.wait_until(anchors[23] + 10)
+        locked = await self.bus.read_ok(self.regs.STATUS)
+        expected, intents, rule = await self.finish(arrivals, first, frames=self.FRAMES)
+
+        states = cause_names(intents, range(first, first + self.FRAMES))
+        self.logger.info(f"cluster states {states}; STATUS {unlocked:#x} then {locked:#x}")
+        problems = []
+        absent = {2, 4, 6, 12, 14, 17, 20, 21, 22}
+        for k, state in enumerate(states):
+            if (state != "present") != (k in absent):
+                problems.append(f"frame {k}: {state}")
+        if states[17] != "bad":
+            problems.append(f"frame 17 is {states[17]}, not bad")
+        if unlocked & CS.STATUS_CALO_LOCKED or not locked & CS.STATUS_CALO_LOCKED:
+            problems.append(f"STATUS {unlocked:#x} while unlocked, {locked:#x} while locked")
+        lane = expected.stats["lanes"][CS.CALO_LANE]
+        if lane["cadence"] != 1 or lane["timeout"] != 1 or lane["crc"] != 6:
+            problems.append(f"the model's cluster lane counters {lane}")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_calo_lane_late_early_loss(CaseTest):
+    """The cluster lane one frame late, lost for five frames, then one frame early.
+
+    Frames 4 to 8 take their clusters 24 cycles after the anchor, in the next frame's slot but
+    before the deadline, so they are used. The lane is then silent for frames 9 to 13 and
+    unlocks, and from frame 14 on it sends each frame 40 cycles before its anchor, in the
+    previous frame's slot, until it returns to the contract at frame 20. The first good frame
+    after the loss must be used at once, so every record is bit-exact with clusters present
+    from frame 14 on, and the loss is counted as one sequence error.
+    """
+
+    SEED = 208
+    FRAMES = 26
+    LATE = range(4, 9)
+    LOST = range(9, 14)
+    EARLY = range(14, 20)
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default()
+        first = len(self.timing())
+        numbers, released, _ = self.send_frames([self.layout.hits] * self.FRAMES)
+        sends = []
+        for k, (number, frame) in enumerate(zip(numbers, released)):
+            if k in self.LOST:
+                continue
+            offset = PERIOD + ON_TIME if k in self.LATE else \
+                ON_TIME - PERIOD if k in self.EARLY else ON_TIME
+            sends.append((number, self.content(), frame.anchor + offset, None))
+        arrivals = self.send_clusters(sends)
+        expected, intents, _ = await self.finish(arrivals, first, frames=self.FRAMES)
+
+        states = cause_names(intents, range(first, first + self.FRAMES))
+        self.logger.info(f"cluster states {states}")
+        want = ["missing" if k in self.LOST else "present" for k in range(self.FRAMES)]
+        problems = [] if states == want else [f"the buffer rule gives {states}, want {want}"]
+        lane = expected.stats["lanes"][CS.CALO_LANE]
+        if lane["sequence"] != 1:
+            problems.append(f"the model counts {lane['sequence']} sequence errors")
+        self.fail_on(problems)
