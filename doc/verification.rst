@@ -911,7 +911,7 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
    * -
      - ``test_polar_p3_full_packets_and_gaps``
      - TREADY held low over 112 frames of 16 tracks with every other number missing, then released: 64
-       packets of 19 beats are held and every frame and gap record follows the model (P3)
+       packets of 20 beats are held and every frame and gap record follows the model (P3)
    * -
      - ``test_polar_p4_unloaded_table``
      - The scrubber on from reset at interval 1 for a full pass of the refinement store that software never
@@ -940,7 +940,7 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
        ``POLAR_SEC`` and ``POLAR_DED``
    * -
      - ``test_polar_backpressure_near_full``
-     - Packets of 3 to 19 beats under random TREADY that keeps the output FIFO near full, with drops and
+     - Packets of 4 to 20 beats under random TREADY that keeps the output FIFO near full, with drops and
        ``EN`` changes: every packet ends with its trailer and every record follows the model
    * -
      - ``test_polar_swap_pending_at_reset``
@@ -976,6 +976,87 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
 
 The ring test (``make test TESTS=ring BUILD=small``) and the gate-level tests run with the refinement on,
 and every frame packet must end with its trailer.
+
+Cluster matching unit bench
+---------------------------
+
+The unit bench ``calo_match`` (``dv/unit/calo_match``) drives the matching unit at its ports on the large
+build and checks it against a reference of the matching table written in the bench. It checks ``done_o``
+and ``matched_o`` in every cycle, the whole of ``ctl_o`` and ``result_o`` at each done and every window
+response, so a missing, extra or late event fails as well as a wrong value. Idle inputs carry random values.
+A slot's copy comes 1 to 48 cycles before its frame's first track, and a window write never reaches a bank
+that a frame in the unit reads, as the register block's bank rule promises.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_window_rule``
+     - A cluster on each window edge and one past it on each side, offsets of -32768 and 32767 with
+       windows of 65535 (predictions of -65536 and 65534, differences up to 98,303), an all-zero entry, and
+       60 random frames with clusters at and next to the window edges
+   * - ``test_nearest_and_ties``
+     - Ties within a pair, across the tournament's halves and among three, a nearer upper index beating a
+       lower one, all 16 clusters at one place, 16 tracks each matching another cluster and five tracks on
+       one cluster
+   * - ``test_entry_select``
+     - Every ``MOM_SHIFT`` from 0 to 15 with momentum codes of 0, 1, -1, -32768, 32767 and both sides of
+       each bin edge, in both banks, with each entry predicting its own place, so the matched index names
+       the entry that was read
+   * - ``test_frame_state``
+     - Energies one below ``E_MIN`` and at it, an invalid cluster of full energy, ``E_MIN`` of 0 and
+       65535, all 16 qualifying, none valid, a track with ``coef_error`` between two that match, zero
+       tracks, absent clusters of either cause and ``EN`` clear with every cluster in the window
+   * - ``test_back_to_back``
+     - 40 frames of 16 tracks with no idle cycle and the done on the last track, some copied in the cycle
+       before their first track, then 24 zero-track frames and 24 frames whose done comes after a gap
+   * - ``test_table_window``
+     - Both banks read zero after reset, every word written and read back, then 200 random writes and
+       reads
+   * - ``test_random_frames``
+     - 24 phases of random frames that swap banks, sometimes in mid-phase, with writes to the idle bank and
+       reads of both beside them
+   * - ``test_reset_in_traffic``
+     - A reset with frames and window writes in flight, a window read presented in the first cycle after it
+       that reads zero, then frames on both banks
+
+Calorimeter cluster matching tests
+----------------------------------
+
+The top-level modules below run on both builds. They load the prediction table over the bus, set the
+matching through ``CALO_CTRL`` and drive cluster frames on ``calo_valid_i`` and ``calo_data_i`` with
+``Bench.send_clusters``, placed against each hit frame's anchor, or raw beats with ``Bench.drive_calo``. The
+model sees every driven cluster beat, and every record, the match beat and trailer included, the lane
+counters of the cluster lane, the sector counters, ``IRQ_STATUS`` and the error log are checked against it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - What it checks
+   * - ``test_calo_basic``
+     - ``test_calo_basic_matching``
+     - Eight frames of generated tracks, sent with ``CALO_CTRL.EN`` set, then clear, then set again. Each
+       cluster frame completes up to 5 cycles before its frame's anchor and holds a cluster in every
+       track's window, a tie, and decoys below ``E_MIN``, invalid and one past a window edge. In the last
+       round one frame has no cluster frame and one a CRC error, so that the causes missing and bad reach
+       the summary, the log, cause 12 and ``CALO_ABSENT``. The prediction table reads back as written and
+       every frame leaves at L = 157
+   * -
+     - ``test_calo_basic_reset_value``
+     - With ``CALO_CTRL`` at its reset value, cluster frames leave every trailer and match beat zero above
+       bit 1 while the lane still counts, and a frame sent after its deadline counts in ``CALO_LATE``.
+       ``CALO_CTRL`` keeps only its defined bits
+
+The model's own tests (``make test-model``, ``dv/model/test_model_calo.py``) hold the rules that the
+top-level tests reach only in part: the five buffer rules and the late check against the last two deadlines,
+freeing at the fourth deadline after an arrival, causes judged on the right frame (bad from the previous
+deadline up to and with this one, and since reset), the frame's own ``E_MIN`` snapshot, ``MOM_SHIFT`` 0 and 15,
+both charges, bins 0 and 15 with ``|-32768|``, ties, the window edge and one past it, predictions beyond 16
+bits, all 16 clusters qualifying, none valid, ``coef_error``, the enable clear (C5), tracking off, the
+packet of 4 + n beats, the receiver's states and counters, and the spy's cluster rows.
 
 Netlist checks
 --------------

@@ -11,10 +11,6 @@ from fsymodel import stream as S
 import coverage_points as CV
 
 MASK32 = 0xFFFFFFFF
-MASK64 = (1 << 64) - 1
-# Trailer bits that are zero with the matching on (15:11 and 63:32), and the enable bit
-TRAILER_RESERVED = 0x1F << 11 | MASK32 << 32
-TRAILER_CALO_ON = 1 << 2
 
 
 def split_packets(beats):
@@ -90,17 +86,16 @@ class Scoreboard:
                     or kinds[1] != R.KIND_STATUS:
                 self.fail(f"{where}: frame packet does not start with two status beats: {kinds}")
                 continue
-            if any(k != R.KIND_TRACK for k in kinds[2:-2]) or kinds[-2:] != [R.KIND_STATUS] * 2:
+            if any(k != R.KIND_TRACK for k in kinds[R.TRACK_BEATS]) or \
+                    kinds[R.MATCH_BEAT] != R.KIND_STATUS or kinds[-1] != R.KIND_STATUS:
                 self.fail(f"{where}: frame packet is not status, status, tracks, match, trailer: "
                           f"{kinds}")
             tracks = len(packet) - R.FRAME_OVERHEAD
             status = R.Status.unpack(packet[0].data, packet[1].data)
             if status.track_count != tracks:
                 self.fail(f"{where}: track count {status.track_count} but {tracks} track beats")
-            trailer = packet[-1].data
-            reserved = TRAILER_RESERVED if trailer & TRAILER_CALO_ON else ~0x3
-            if trailer & reserved & MASK64:
-                self.fail(f"{where}: trailer {trailer:#x} has reserved bits set")
+            if packet[-1].data & R.TRAILER_RESERVED:
+                self.fail(f"{where}: trailer {packet[-1].data:#x} has reserved bits set")
             if packet[-2].data >> (4 * tracks):
                 self.fail(f"{where}: match beat {packet[-2].data:#x} has places past its "
                           f"{tracks} tracks")
