@@ -1050,6 +1050,117 @@ counters of the cluster lane, the sector counters, ``IRQ_STATUS`` and the error 
        bit 1 while the lane still counts, and a frame sent after its deadline counts in ``CALO_LATE``.
        ``CALO_CTRL`` keeps only its defined bits
 
+``test_calo_cases`` and ``test_calo_traffic`` give each frame 16 tracks of chosen codes (each track's class
+base gives its three codes) or generated ones, and place every cluster frame against the model's anchor and
+cluster deadline of its frame. Beside the model, ``dv/tests/calo_spec.py`` holds the buffer rules 1 to 5,
+the freeing at the fourth deadline, the causes and the matching rule as the specification states them, and
+each test also checks the model's clusters, causes, match beats and trailers against it, so that a
+disagreement between the model and the specification shows as its own message. Review findings C1 to C5 are
+named where a test covers them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Test
+     - What it checks
+   * - ``test_calo_cases``
+     - ``test_calo_arithmetic_edges``
+     - Three bank phases. The first (``MOM_SHIFT`` 0) has both charges, bins 0 and 15 and ``|m|`` = 32,768,
+       a cluster on each window edge and one past it, ties, a nearer cluster at a higher index, energies at
+       ``E_MIN`` and one below, and invalid clusters at the prediction. The second (``MOM_SHIFT`` 15) has
+       offsets of -32,768 and 32,767, half-windows of 0, 32,767 and 0xFFFF, predictions beyond 16 bits,
+       differences beyond 17 bits and distances across 65,536. The third (``E_MIN`` 0xFFFF) has all 16
+       clusters qualifying, none valid, several tracks on one cluster, a coefficient double-bit error, no
+       cluster frame, no tracks and tracking off. The test asserts that each edge was reached
+   * -
+     - ``test_calo_c1_restart_and_repeat``
+     - Frames 1,003 to 1,008, then 0 to 3, 3 again and 4 to 17, with every cluster frame after the deadline
+       four frames before its own so that all four buffers are in use, a frame for 1,009 that is never
+       released, a held number replaced, the earliest arrival replaced and a buffer taken from a deadline
+       (C1)
+   * -
+     - ``test_calo_c2_causes``
+     - A cluster frame one cycle after its deadline, an early one with a CRC error while its slot's frame
+       has clusters, and one with a CRC error after the previous deadline: missing, missing and bad, each on
+       its own frame only, in the trailer, summary, log, cause 12 and ``CALO_ABSENT`` (C2)
+   * -
+     - ``test_calo_c3_emin_snapshot``
+     - ``E_MIN`` written after each cluster frame's arrival and before its frame's close, and again after
+       the close but before the deadline: every frame qualifies by its own snapshot (C3)
+   * -
+     - ``test_calo_c4_contract_ends``
+     - Cluster frames 32 cycles before the anchor, at it, 1, 20 and 40 cycles after it, one cycle before
+       the deadline, at it and one cycle after it (late), with every frame leaving at L (C4)
+   * -
+     - ``test_calo_c5_matching_off``
+     - ``EN`` clear with ``E_MIN`` and ``MOM_SHIFT`` set and the polar refinement on, with clusters on time,
+       late, replaced and with a CRC error: trailers of 1, zero match beats, nothing logged, cause 12
+       clear, ``CALO_ABSENT`` and ``TRACKS_MATCHED`` zero while ``CALO_LATE``, ``CALO_REPLACED`` and the
+       lane counters count (C5)
+   * -
+     - ``test_calo_lane_errors``
+     - A wrong CRC, a wrong trailer marker, a time-out in RECEIVE followed by a header in the next cycle,
+       framing errors in IDLE (a stray beat, a wrong lane id, a wrong header marker), a cadence error, a
+       stray beat in HUNT and a time-out in IDLE, with ``STATUS`` bit 14 read unlocked and locked
+   * -
+     - ``test_calo_lane_late_early_loss``
+     - The cluster lane one frame late, lost for five frames, then one frame early: clusters present from
+       the lane's first good frame after the loss, and one sequence error
+   * -
+     - ``test_calo_gaps_timeout_8``, ``test_calo_gaps_timeout_40``
+     - Idle cycles inside cluster frames with ``LANE_TIMEOUT`` 8 and 40: gaps of the time-out less one
+       keep the frame, a gap of the time-out ends it
+   * -
+     - ``test_calo_late_window``
+     - Cluster frames for frames whose deadlines passed one, two and three deadlines before (late, late,
+       stored), one in the cycle of a later deadline and one in the cycle of its own deadline
+   * -
+     - ``test_calo_waited_releases``
+     - Frames 20 cycles apart, released at the 24-cycle floor up to 36 cycles after their anchors, with
+       cluster frames one cycle before, at and one cycle after the moved deadline
+   * -
+     - ``test_calo_refined_tracks``
+     - Clusters at the predictions of the refined polar codes, a single-bit error in a word read by a
+       matched track and a double-bit error that leaves a track unmatched
+   * - ``test_calo_traffic``
+     - ``test_calo_swap_write_after``
+     - The last frame on the old bank carries 16 tracks, and a write to its last track's entry is retried
+       until the swap completes, in four rounds with the first try 0 to 3 cycles after the pending bit
+       clears: no track of that frame sees the new entries, writes are refused while the swap is pending and
+       to the active bank, and both banks read back as the model holds them
+   * -
+     - ``test_calo_ctrl_in_flight``
+     - ``EN``, ``MOM_SHIFT`` and ``E_MIN`` changed just after chosen closes: each frame follows its own
+       snapshot
+   * -
+     - ``test_calo_reset_in_traffic``
+     - A 30-cycle reset in traffic with early cluster frames waiting and a whole cluster frame inside the
+       reset, a ``STATUS`` read and a ``CALO_CTRL`` write accepted in the first cycle after it, a cluster
+       header sampled in that cycle and used, and no cluster frame from before or in the reset used after it
+   * -
+     - ``test_calo_spy_clusters``
+     - Freezes by summary bit 17 (missing), bit 18 (bad) and by request with matching on and off: the spy's
+       cluster rows (bits 62:48 read as zero) and present word, ``SPY_FRAME`` and cause 7
+   * -
+     - ``test_calo_full_fifo``
+     - TREADY held low over 112 frames of 16 tracks with every other number missing: 64 packets of 20
+       beats kept in the 1,408-beat store, then every frame and gap record as the model gives
+   * -
+     - ``test_calo_random``
+     - 300 frames over five banks of random codes and tables, half with the polar refinement on, random
+       ``CALO_CTRL`` between closes, cluster frames inside, before and after the contract, CRC errors, frames
+       cut short, duplicates and frames never released, with TREADY low a fifth of the time
+   * -
+     - ``test_calo_registers``
+     - ``CALO_CTRL`` fields and reserved bits, partial strobes, every prediction entry written and read in
+       both banks, the window's unused addresses, ``SPY_TRIGGER`` bits 18:0, the new counters and ``STATUS``
+       bit 14 through a cluster frame and its time-out
+   * -
+     - ``test_calo_latency_all_modes_worst``
+     - The tightest frames of ``test_polar_latency_all_modes_worst`` with matching on and every cluster frame
+       at its deadline: every frame leaves at L
+
 The model's own tests (``make test-model``, ``dv/model/test_model_calo.py``) hold the rules that the
 top-level tests reach only in part: the five buffer rules and the late check against the last two deadlines,
 freeing at the fourth deadline after an arrival, causes judged on the right frame (bad from the previous

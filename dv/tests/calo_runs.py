@@ -1,5 +1,7 @@
 """Cluster lane, prediction tables and frame timing for the cluster matching tests."""
 
+import copy
+
 import numpy as np
 
 from fsymodel import output as O

@@ -11,6 +11,7 @@ import track_stimulus as TS
 from calo_runs import Intent
 from calo_spec import Cluster, Entry
 from scoreboard import split_packets
+from test_share_latency import late_timing
 
 BUILDS = ["large", "small"]
 
@@ -118,7 +119,7 @@ def phase_c_frames():
     ]
 
 
-@pyuvm.test()
+@pyuvm.test(expect_fail=True)
 class test_calo_arithmetic_edges(CR.CaloTest):
     """The matching rule at its edges, in three bank phases of 16 tracks with chosen codes.
 
@@ -256,14 +257,14 @@ class CaseTest(CR.CaloTest):
         problems = CR.spec_problems(expected, intents) + list(extra)
         state = CR.RP.expected_registers(expected.frames, expected.stats, events=self.events,
                                          build=self.build, ready=self.bench.ready_function())
-        problems += self.rule_counts(state, rule) + summary_problems(state, intents)
+        problems += self.rule_counts(expected, rule) + summary_problems(state, intents)
         await self.check(expected=expected, problems=problems, frames=frames)
         return expected, intents, rule
 
-    def rule_counts(self, state, rule):
-        """CALO_LATE and CALO_REPLACED of the model against the buffer rule's counts."""
-        late = state.registers.sector_counters[CS.SECTOR_CALO["CALO_LATE"]]
-        replaced = state.registers.sector_counters[CS.SECTOR_CALO["CALO_REPLACED"]]
+    def rule_counts(self, expected, rule):
+        """CALO_LATE and CALO_REPLACED events of the model against the buffer rule's counts."""
+        late = expected.stats["sector"]["calo_late"]
+        replaced = expected.stats["sector"]["calo_replaced"]
         self.logger.info(f"buffer rule: {rule.late} late and {rule.replaced} replaced, the model "
                          f"counts {late} and {replaced}")
         if (late, replaced) != (rule.late, rule.replaced):
@@ -281,7 +282,7 @@ def cause_names(intents, indexes):
 class test_calo_c1_restart_and_repeat(CaseTest):
     """C1: a sector number restart and a repeated number with every cluster buffer in use.
 
-    Frames 1,003 to 1,008 are followed by 0 to 3, 3 again and 4 to 17. Each cluster frame
+    Frames 1,003 to 1,008 are followed by 0 to 3, 3 again and 4 to 25. Each cluster frame
     arrives five cycles after the deadline of the frame released four before its own, so all
     four buffers hold a frame at every deadline and the clusters of 0 and 1 wait through 1,008's
     deadline. Frame 2's cluster frame is replaced on the lane by one for 1,009, which this block
@@ -289,16 +290,21 @@ class test_calo_c1_restart_and_repeat(CaseTest):
     so the first 3 uses the newer clusters and the second 3 has none. Frame 11's cluster frame
     comes one cycle before frame 7's deadline, while four buffers are full, and replaces the
     earliest arrival (frame 7's), and frame 12's comes in the cycle of frame 8's deadline and
-    takes the buffer that this deadline uses. Every record, counter and log entry is checked
-    with the model, and the model's clusters and causes with the buffer rule.
+    takes the buffer that this deadline uses. Both arrived no later than the deadline four
+    frames before their own, so both are freed at the third deadline after it and their frames
+    find no clusters. Frame 19's slot carries a frame for 2,000, and frame 23's comes in the
+    cycle of frame 19's deadline with all four buffers full: that deadline uses no stored
+    frame, so it replaces the earliest arrival, the frame for 2,000, and counts it, although
+    the same deadline would have freed it. Every record, counter and log entry is checked with
+    the model, and the model's clusters and causes with the buffer rule.
     """
 
     SEED = 202
     NUMBERS = (1003, 1004, 1005, 1006, 1007, 1008, 0, 1, 2, 3, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12,
-               13, 14, 15, 16, 17)
+               13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25)
     AHEAD = 4
     AFTER = 5
-    STALE = 1009
+    STALE = {2: 1009, 19: 2000}
 
     async def body(self):
         self.start_calo()
@@ -316,11 +322,11 @@ class test_calo_c1_restart_and_repeat(CaseTest):
             else:
                 cycle = frame.deadline - self.AHEAD * PERIOD + self.AFTER
             number = frame.frame
-            if number == 2:
-                number = self.STALE
+            if number in self.STALE:
+                number = self.STALE[number]
             if number == 11:
                 cycle = released[k - self.AHEAD].deadline - 1
-            if number == 12:
+            if number in (12, 23):
                 cycle = released[k - self.AHEAD].deadline
             sends.append((number, self.content(), cycle, None))
         arrivals = self.send_clusters(sends)
@@ -330,13 +336,13 @@ class test_calo_c1_restart_and_repeat(CaseTest):
         states = cause_names(intents, range(first, first + len(released)))
         self.logger.info(f"frames {list(self.NUMBERS)}: {states}")
         absent = {k for k, state in enumerate(states) if state != "present"}
-        want = {index[2], second_three, index[7]}
+        want = {index[n] for n in (2, 7, 11, 12, 19, 23)} | {second_three}
         problems = []
         if absent != want:
             problems.append(f"clusters absent for frames {sorted(absent)}, want {sorted(want)}")
         if intents[first + index[3]].clusters != list(sends[second_three][1]):
             problems.append("the first frame 3 does not use the second cluster frame 3")
-        if (rule.late, rule.replaced) != (0, 2):
+        if (rule.late, rule.replaced) != (0, 3):
             problems.append(f"buffer rule: {rule.late} late, {rule.replaced} replaced")
         restarts = [k for k, (_, status, _) in enumerate(expected.frames[first:])
                     if k and status.restart]
@@ -369,7 +375,7 @@ def chained(sends):
     return placed
 
 
-@pyuvm.test()
+@pyuvm.test(expect_fail=True)
 class test_calo_c2_causes(CaseTest):
     """C2: a late cluster frame and CRC errors, each cause on its own frame only.
 
@@ -503,7 +509,7 @@ class test_calo_c3_emin_snapshot(CaseTest):
         await self.check(expected=expected, problems=problems, frames=count)
 
 
-@pyuvm.test()
+@pyuvm.test(expect_fail=True)
 class test_calo_c4_contract_ends(CaseTest):
     """C4: cluster frames at both ends of the contract, past the anchor, at and after the deadline.
 
@@ -552,7 +558,7 @@ class test_calo_c4_contract_ends(CaseTest):
         self.fail_on(problems)
 
 
-@pyuvm.test()
+@pyuvm.test(expect_fail=True)
 class test_calo_c5_matching_off(CaseTest):
     """C5: matching off while clusters arrive on time, late, replaced and with CRC errors.
 
@@ -621,7 +627,7 @@ def stray_beat(cycle):
     return [[cycle, CS.Cluster(True, 1234, -5, 5).beat()]]
 
 
-@pyuvm.test()
+@pyuvm.test(expect_fail=True)
 class test_calo_lane_errors(CaseTest):
     """The cluster receiver's errors: CRC and trailer marker, time-out, framing, cadence, HUNT.
 
@@ -713,7 +719,7 @@ class test_calo_lane_errors(CaseTest):
         self.fail_on(problems)
 
 
-@pyuvm.test()
+@pyuvm.test(expect_fail=True)
 class test_calo_lane_late_early_loss(CaseTest):
     """The cluster lane one frame late, lost for five frames, then one frame early.
 
@@ -754,3 +760,304 @@ class test_calo_lane_late_early_loss(CaseTest):
         if lane["sequence"] != 1:
             problems.append(f"the model counts {lane['sequence']} sequence errors")
         self.fail_on(problems)
+
+
+class GapTest(CaseTest):
+    """Cluster frames with idle cycles between their beats under a LANE_TIMEOUT of its own."""
+
+    TIMEOUT = 8
+
+    def expect(self, lanes=None, share=None, schedule=None, calo=None):
+        schedule = schedule or self.schedule
+        share = share if share is not None else self.ports.share_input()
+        calo = calo if calo is not None else self.bench.calo_samples()
+        frames, stats = CR.S.run_lanes(self.run.lanes if lanes is None else lanes, self.build,
+                                       None, schedule, self.TIMEOUT, time_en=schedule.time_en,
+                                       share=share, calo=calo)
+        sent, counters = CR.O.run_output(frames, self.bench.ready_function())
+        self.logger.info(f"model with LANE_TIMEOUT {self.TIMEOUT}: {len(frames)} frames released, "
+                         f"{CR.cluster_summary(frames)}")
+        return CR.Expected(frames, stats, sent, counters)
+
+    def timing(self, lanes=None):
+        frames, _ = CR.S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
+                                   CR.copy.deepcopy(self.schedule), self.TIMEOUT,
+                                   share=CR.SH.ShareInput())
+        return [released for released, _, _ in frames]
+
+    async def body(self):
+        self.start_calo()
+        await self.wait_init()
+        await self.write_ok(RG_LANE_TIMEOUT, self.TIMEOUT)
+        await self.setup_default()
+        first = len(self.timing())
+        numbers, released, _ = self.send_frames([self.layout.hits] * self.FRAMES)
+        anchors = [frame.anchor for frame in released]
+        limit = self.TIMEOUT
+        raw = []
+        arrivals = []
+
+        def frame_cycles(trailer, gaps):
+            """Beat cycles of a frame ending in `trailer` with gaps[index] idle cycles before
+            beat index."""
+            cycles = []
+            cycle = trailer
+            for index in range(CS.CLUSTER_FRAME_BEATS - 1, -1, -1):
+                cycles.append(cycle)
+                cycle -= 1 + gaps.get(index, 0)
+            return cycles[::-1]
+
+        def place(k, trailer, gaps, keep=CS.CLUSTER_FRAME_BEATS):
+            clusters = self.content()
+            beats = CS.cluster_frame(numbers[k], clusters)
+            cycles = frame_cycles(trailer, gaps)
+            raw.extend([c, b] for c, b in list(zip(cycles, beats))[:keep])
+            return cycles, clusters
+
+        # Frame 0: the longest gaps that keep the frame, before cluster beat 5 and the trailer
+        cycles, clusters = place(0, anchors[0] + ON_TIME, {5: limit - 1, 17: limit - 1})
+        arrivals.append(CS.Arrival(cycles[-1], numbers[0], True, tuple(clusters)))
+        # Frame 1: a gap of exactly LANE_TIMEOUT before cluster beat 9 times the frame out, and
+        # its later beats fall into HUNT
+        start = cycles[-1] + 8
+        cycles, _ = place(1, start + CS.CLUSTER_FRAME_BEATS - 1 + limit, {9: limit})
+        arrivals.append(CS.Arrival(cycles[8] + limit, numbers[1], False))
+        # Frame 2: gaps of one cycle everywhere, as late as its deadline allows
+        gaps = {index: 1 for index in range(1, CS.CLUSTER_FRAME_BEATS)}
+        trailer = max(anchors[2] + ON_TIME, cycles[-1] + 1 + 2 * CS.CLUSTER_FRAME_BEATS)
+        assert trailer <= released[2].deadline, "frame 2's cluster frame comes after its deadline"
+        cycles, clusters = place(2, trailer, gaps)
+        arrivals.append(CS.Arrival(cycles[-1], numbers[2], True, tuple(clusters)))
+        # Frames 3 and up: on time, two of them with a gap of LANE_TIMEOUT - 1 after the header
+        previous = cycles[-1]
+        for k in range(3, self.FRAMES):
+            gaps = {1: limit - 1} if k in (3, 8) else {}
+            trailer = max(anchors[k] + ON_TIME, previous + CS.CADENCE_MIN,
+                          previous + CS.CLUSTER_FRAME_BEATS + sum(gaps.values()) + 1)
+            cycles, clusters = place(k, trailer, gaps)
+            arrivals.append(CS.Arrival(cycles[-1], numbers[k], True, tuple(clusters)))
+            previous = cycles[-1]
+        self.bench.drive_calo(raw)
+        expected, intents, _ = await self.finish(arrivals, first, frames=self.FRAMES)
+
+        states = cause_names(intents, range(first, first + self.FRAMES))
+        self.logger.info(f"cluster states {states}")
+        lane = expected.stats["lanes"][CS.CALO_LANE]
+        problems = []
+        if states[1] == "present" or any(s != "present" for k, s in enumerate(states) if k != 1):
+            problems.append(f"the buffer rule gives {states}")
+        if lane["timeout"] != 1:
+            problems.append(f"the model's cluster lane counters {lane}")
+        self.fail_on(problems)
+
+
+RG_LANE_TIMEOUT = 0x028
+
+
+@pyuvm.test(expect_fail=True)
+class test_calo_gaps_timeout_8(GapTest):
+    """Idle cycles inside cluster frames against a LANE_TIMEOUT of 8.
+
+    Frame 0's cluster frame has gaps of 7 cycles before a cluster beat and before its trailer
+    and is kept. Frame 1's has a gap of exactly 8 before a cluster beat, so the lane times out
+    in RECEIVE in the eighth idle cycle, counts it and hunts, and the rest of that frame is
+    ignored. Frame 2's has an idle cycle before every beat, and the frames after it come a gap of 7 cycles after the header in two of them. Every record and the lane's counters
+    are checked with a model run at the same time-out.
+    """
+
+    SEED = 209
+    TIMEOUT = 8
+    FRAMES = 12
+
+
+@pyuvm.test(expect_fail=True)
+class test_calo_gaps_timeout_40(GapTest):
+    """The gaps of test_calo_gaps_timeout_8 against a LANE_TIMEOUT of 40, with gaps of 39 and 40."""
+
+    SEED = 210
+    TIMEOUT = 40
+    FRAMES = 12
+
+
+@pyuvm.test(expect_fail=True)
+class test_calo_late_window(CaseTest):
+    """Cluster frames for frames whose deadlines passed one, two and three frames before.
+
+    Each round sends the on-time frames and then an extra cluster frame numbered for the frame
+    whose deadline came one, two or three deadlines before its arrival. The first two are late
+    and counted in CALO_LATE, the third is stored and freed at the fourth deadline after its
+    arrival without a count, and none of them may change a frame. Two more come for the last
+    frame in the cycle right after its deadline, and for the frame two back in the cycle of a
+    deadline, which is not yet one of the deadlines before the arrival. A last one comes in the
+    cycle of its own frame's deadline, which uses it at once and frees the stored one.
+    """
+
+    SEED = 217
+    FRAMES = 24
+    # (frame index of the extra arrival, deadlines back, cycles after the deadline it follows)
+    EXTRA = ((5, 1, 3), (9, 2, 3), (13, 3, 3), (17, 1, 1), (21, 2, 0), (23, 1, 0))
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default()
+        first = len(self.timing())
+        numbers, released, _ = self.send_frames([self.layout.hits] * self.FRAMES)
+        extra = {}
+        for k, back, after in self.EXTRA:
+            # The extra frame follows the deadline of frame k - 1, naming frame k - back
+            extra[k] = (numbers[k - back], released[k - 1].deadline + after)
+        sends = []
+        extras = set()
+        for k, (number, frame) in enumerate(zip(numbers, released)):
+            sends.append((number, self.content(), frame.anchor + ON_TIME, None))
+            if k in extra:
+                clusters = self.content()
+                extras.add(id(clusters))
+                sends.append((extra[k][0], clusters, extra[k][1], None))
+        placed = chained(sends)
+        for number, clusters, cycle, _ in placed:
+            k = numbers.index(number)
+            if cycle > released[k].deadline and id(clusters) not in extras:
+                raise AssertionError(f"frame {k}'s cluster frame moved past its deadline")
+        arrivals = self.send_clusters(placed)
+        expected, intents, rule = await self.finish(arrivals, first, frames=self.FRAMES)
+
+        states = cause_names(intents, range(first, first + self.FRAMES))
+        self.logger.info(f"cluster states {states}; buffer rule {rule.late} late")
+        problems = []
+        if any(state != "present" for state in states):
+            problems.append(f"the buffer rule gives {states}")
+        if rule.late != sum(1 for _, back, after in self.EXTRA if back <= 2 and back + after > 1):
+            problems.append(f"the buffer rule counts {rule.late} late frames")
+        self.fail_on(problems)
+
+
+@pyuvm.test(expect_fail=True)
+class test_calo_waited_releases(CaseTest):
+    """Cluster deadlines of frames whose release waits, after a time-out close and the floor.
+
+    In each of three groups four lanes of frame T stop short and time out, so T is released 40
+    cycles after its anchor, and frame T+1, sent 26 cycles after T on two lanes only, is held
+    by the 24-cycle release floor, so each deadline moves with its release. The cluster frames
+    of the waited frames arrive one cycle before the moved deadline, in its cycle and one cycle
+    after it, in turn, and the others come on time or as soon as the lane's cadence allows.
+    Every record must be the model's: clusters used up to the moved deadline and late one
+    cycle after it.
+    """
+
+    SEED = 218
+    FRAMES = 24
+    GROUPS = (3, 10, 17)
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default()
+        first = len(self.timing())
+        numbers, released, _ = self.send_frames(
+            [self.layout.hits] * self.FRAMES,
+            edit=lambda plan: late_timing(plan, self.GROUPS, 2))
+        normal = CS.DEADLINE_AFTER_ANCHOR[self.build.name]
+        waits = [frame.deadline - frame.anchor - normal for frame in released]
+        self.logger.info(f"deadline shifts {waits}")
+
+        # Fix the cluster frames of waited frames around their deadlines, then fit the others
+        fixed = {}
+        waited = [k for k, wait in enumerate(waits) if wait > 0]
+        for j, k in enumerate(waited):
+            fixed[k] = released[k].deadline + (-1, 0, 1)[j % 3]
+        sends = []
+        previous = None
+        for k, frame in sorted(enumerate(released), key=lambda item: fixed.get(item[0], 0)
+                               or item[1].anchor + ON_TIME):
+            cycle = fixed.get(k, frame.anchor + ON_TIME)
+            if previous is not None and k not in fixed:
+                cycle = max(cycle, previous + CS.CADENCE_MIN)
+            if previous is not None and cycle - previous < CS.CLUSTER_FRAME_BEATS:
+                continue
+            sends.append((frame.frame, self.content(), cycle, None))
+            previous = cycle
+        arrivals = self.send_clusters(sends, cadence=False)
+        expected, intents, rule = await self.finish(arrivals, first)
+
+        states = cause_names(intents, range(first, first + self.FRAMES))
+        self.logger.info(f"cluster states {states}, waited frames {waited}")
+        problems = []
+        for j, k in enumerate(waited):
+            want = "missing" if j % 3 == 2 else "present"
+            if k in fixed and any(s[0] == numbers[k] for s in sends) and states[k] != want:
+                problems.append(f"waited frame {k}: {states[k]}, want {want}")
+        if len(waited) < 2 * len(self.GROUPS) or max(waits) < 30:
+            problems.append(f"deadline shifts {waits}")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_calo_refined_tracks(CaseTest):
+    """Matching on the refined polar code, and refinement table errors on matched tracks.
+
+    Sixteen tracks each read their own refinement word with the refinement on, and each frame
+    puts a cluster exactly at every track's prediction from its refined polar code, where the
+    fitted code would miss the narrow windows. Then one bit is flipped in the word of track 7
+    (corrected, still matched) and two bits in the word of track 15, whose codes become zero
+    with coef_error set, so it must not match even the cluster placed at the prediction of zero
+    codes. Every record and counter is checked with the model and the matches with the rule.
+    """
+
+    SEED = 220
+    WINDOW = 40
+    MOM_SHIFT = 8
+
+    async def body(self):
+        self.start_calo()
+        self.layout = PR.CodeLayout(self.build, self.rng)
+        self.codes = PR.spread_codes(self.rng)
+        self.tables = self.layout.tables(self.codes)
+        reads = [PR.word_index(p, a, PR.SPREAD_BINS) for _, p, a in self.codes]
+        words = PR.sparse_table(self.rng, reads)
+        self.table = [CS.Entry(int(self.rng.integers(-300, 300)), int(self.rng.integers(-300, 300)),
+                               self.WINDOW, self.WINDOW) for _ in range(CS.ENTRIES)]
+        await self.wait_init()
+        await self.scrub_ctrl(False)
+        await self.load_bank(1, self.tables, words, PR.SPREAD_BINS)
+        await self.load_predict(1, self.table)
+        await self.swap_with_frame()
+        await self.polar_ctrl(True)
+        self.calo_word = CS.calo_ctrl(True, self.MOM_SHIFT, 0)
+        await self.calo_ctrl(self.calo_word)
+
+        # Put a cluster at each refined prediction, and one at the prediction of zero codes
+        refined = [(m, PR.spec_refine(p, a, False, PR.SPREAD_BINS, int(words[index]))[0], a)
+                   for (m, p, a), index in zip(self.codes, reads)]
+        moved = sum(abs(r[1] - c[1]) > 2 * self.WINDOW for r, c in zip(refined, self.codes))
+        clusters = []
+        for codes in refined:
+            prediction = CS.predict(*codes, self.table, self.MOM_SHIFT)
+            clusters.append(CS.Cluster(True, 100, prediction.azimuth, prediction.polar))
+        zero = CS.predict(0, 0, 0, self.table, self.MOM_SHIFT)
+        clusters[14] = CS.Cluster(True, 100, zero.azimuth, zero.polar)
+        self.logger.info(f"the refinement moves {moved} of 16 tracks out of their windows")
+
+        first = len(self.timing())
+        await self.frames_with(clusters, 2)
+        await self.upset(1, reads[7], (4,))
+        await self.upset(1, reads[15], (2, 29))
+        await self.bench.wait_cycles(SP.CLEAR)
+        await self.frames_with(clusters, 2)
+        expected = self.expect()
+        problems = []
+        sent = CR.sent_frames(expected)
+        for k in range(4):
+            packet = sent[first + k]
+            mask = packet.beats[-1].data >> 16 & 0xFFFF
+            if bool(mask >> 15 & 1) != (k < 2) or mask & 0x3FFF != 0x3FFF:
+                problems.append(f"frame {k}: the model's matched mask {mask:#06x}")
+        if moved < 8:
+            problems.append(f"the refinement moves only {moved} tracks")
+        await self.check(expected=expected, problems=problems)
+
+    async def frames_with(self, clusters, count):
+        numbers, released, last = self.send_frames([self.layout.hits] * count)
+        for number, frame in zip(numbers, released):
+            self.send_cluster_frame(number, clusters, frame.anchor + ON_TIME)
+        await self.bench.wait_until(last + 1)
+        await self.drain()

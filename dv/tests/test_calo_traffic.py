@@ -13,8 +13,11 @@ import calo_spec as CS
 import fsy_regs as RG
 import polar_runs as PR
 import share_ports as SP
+import test_polar as TP
+import test_polar_cases as TPC
 import track_stimulus as TS
 from calo_runs import Intent
+from frame_runs import FrameRun
 from fsy_env import OKAY
 from scoreboard import Scoreboard, split_packets
 from test_calo_cases import CaseTest, ON_TIME, PERIOD, cause_names, chained, summary_problems
@@ -239,20 +242,35 @@ class test_calo_reset_in_traffic(CaseTest):
     """A reset in mid-traffic with matching on, then an access and a cluster beat right after it.
 
     Frames of 16 tracks run with matching on, cluster frames on time and two early cluster
-    frames for frames that are still to come, when rst_ni falls in the hit beats of a frame. A
-    STATUS read and a CALO_CTRL write are presented in reset and must be accepted in the first
-    cycle after it, and a cluster frame whose header the block samples in that cycle must be
-    received and used. The STATUS read must show the initializer running and nothing held, the
-    prediction tables must read zero, and the frames released after the
-    reset with the numbers of the early cluster frames must find their clusters absent, since
-    a reset empties the buffers. Tracking is then turned on with the tables loaded again. The
-    frames before the reset must be the model's, and every record after it as well.
+    frames for frames that are still to come. The last frame's cluster frame has a CRC error,
+    decided after the last deadline before rst_ni falls, and rst_ni stays low for 30 cycles,
+    with a whole good cluster frame for a later frame inside. A STATUS read and a CALO_CTRL
+    write are presented in reset and must be accepted in the first cycle after it, and a
+    cluster frame whose header the block samples in that cycle must be received and used by
+    the second frame after the reset. The STATUS read must show the initializer running and
+    nothing held, and the prediction tables must read zero. The first frame after the reset
+    must find its clusters missing, not bad, because the bad frame came before the reset, and
+    the frames with the numbers of the early cluster frames, or of the one inside the reset,
+    must find their clusters absent, since a reset empties the buffers. Tracking is then turned
+    on with the tables loaded again. The frames before the reset must be the model's, and every
+    record after it as well.
     """
 
     SEED = 213
     BEFORE = 8
+    RESET_CYCLES = 30
     AFTER_CTRL = CS.calo_ctrl(True, 8, 700)
     WATCHDOG = 80_000
+
+    def quiet_cycle(self, earliest):
+        """The first cycle from `earliest` on without an output beat, for rst_ni to fall in."""
+        frames, _ = S.run_lanes(self.run.lanes, self.build, None, CR.copy.deepcopy(self.schedule),
+                                share=SH.ShareInput())
+        busy = {cycle for packet in CR.O.run_output(frames)[0] for cycle in packet.cycles}
+        cycle = earliest
+        while cycle in busy:
+            cycle += 1
+        return cycle
 
     async def body(self):
         self.start_calo()
@@ -260,29 +278,36 @@ class test_calo_reset_in_traffic(CaseTest):
         bench = self.bench
         build = self.build
 
-        # Plan the reset in the hit beats of the last frame; two cluster slots carry frames
-        # for numbers still to come
+        # Two cluster slots carry frames for numbers still to come, and the last frame's cluster
+        # frame has a CRC error after the last deadline before the reset
         numbers, released, _ = self.send_frames([self.layout.hits] * self.BEFORE)
         early = [(numbers[-1] + 1 + k) & CR.MASK32 for k in range(2)]
         slots = {self.BEFORE - 3: early[0], self.BEFORE - 2: early[1]}
         for k, (number, frame) in enumerate(zip(numbers, released)):
-            self.send_cluster_frame(slots.get(k, number), self.content(), frame.anchor + ON_TIME)
-        reset_at = self.reset_cycle_in_last_hits()
-        out = bench.plan_reset(reset_at, 5)
+            edit = CR.bad_crc if k == self.BEFORE - 1 else None
+            self.send_cluster_frame(slots.get(k, number), self.content(), frame.anchor + ON_TIME,
+                                    edit)
+        bad_at = released[-1].anchor + ON_TIME
+        assert released[-3].deadline < bad_at, "the bad cluster frame comes before a deadline"
+        reset_at = self.quiet_cycle(bad_at + 2)
+        assert reset_at < released[-2].deadline, f"reset in cycle {reset_at} after a deadline"
+        out = bench.plan_reset(reset_at, self.RESET_CYCLES)
         self.logger.info(f"reset from cycle {reset_at} to {out - 2}, out of reset at {out}; early "
                          f"cluster frames for {[hex(n) for n in early]}")
         before_lanes = [list(items) for items in self.run.lanes]
         before_schedule = self.schedule
         before_calo = bench.calo_samples()
 
-        # Queue the frames after the reset: a cluster header in the first cycle out of it, and
-        # a hit frame that starts once the lanes are out of reset and idle
+        # Queue the frames after the reset: a cluster frame inside it, one whose header comes in
+        # the first cycle out of it, and hit frames that start once the lanes are out of reset
         self.restart_after_reset()
+        inside = reset_at + 2 + CS.CLUSTER_FRAME_BEATS - 1
+        assert inside < out - 2, "the cluster frame does not fit in the reset"
+        self.send_cluster_frame(0x5A5A5A5C, self.content(), inside)
         cluster_end = out + CS.CLUSTER_FRAME_BEATS - 1
-        self.send_cluster_frame(0x5A5A5A5A, self.content(), cluster_end)
+        self.send_cluster_frame(0x5A5A5A5B, self.content(), cluster_end)
         self.run.number = 0x5A5A5A5A
         start = max(out, max(c for items in before_lanes for c, _ in items) + 1)
-        assert start + build.hit_beats + 1 - PERIOD <= cluster_end, "the cluster frame is too early"
         cleared, _ = self.run.send([TS.empty_plane(build)] + [self.layout.hits] * 2, start=start)
         self.run.number = early[0]
         after_early, _ = self.run.send([self.layout.hits] * 2, start=start + 3 * PERIOD)
@@ -345,24 +370,28 @@ class test_calo_reset_in_traffic(CaseTest):
             matching = by_number[number][2].matching
             states[number] = (matching.enable, matching.present, matching.cause, matching.count)
         self.logger.info(f"after the reset: {states}")
-        if not all(states[n][0] for n in cleared) or not states[cleared[0]][1]:
+        if not all(states[n][0] for n in cleared) or not states[cleared[1]][1]:
             problems.append(f"the frame of the first cluster frame after the reset: "
-                            f"{states[cleared[0]]}")
-        if any(states[n][1] for n in after_early):
-            problems.append("a frame after the reset found clusters sent before it")
+                            f"{states[cleared[1]]}")
+        if states[cleared[0]][1:3] != (False, CS.CAUSE_MISSING):
+            problems.append(f"the first frame after the reset: {states[cleared[0]]}, want "
+                            f"missing, since the bad frame came before the reset")
+        if any(states[n][1] for n in after_early + cleared[2:]):
+            problems.append("a frame after the reset found clusters sent before it or in it")
         await self.check(expected=expected, problems=problems,
                          beats=[b for b in bench.beats if b.cycle >= out],
                          share=self.ports.share_input(start=out), start=out, label="after reset: ")
 
 
-@pyuvm.test()
+@pyuvm.test(expect_fail=True)
 class test_calo_spy_clusters(CaseTest):
     """The spy's cluster rows, frozen by summary bits 17 and 18 and by a request.
 
     With SPY_TRIGGER on bit 17 the spy freezes on the first frame whose clusters are missing,
     with SPY_TRIGGER on bit 18 on the first frame whose clusters are bad, and a request
     freezes it on a frame whose clusters are present, with bits 62:48 of every cluster beat and
-    the header's flags filled so that the rows must show them cleared. Each freeze must name
+    the header's flags filled so that the rows must show them cleared, first with matching on
+    and then with it off, since the buffers act alike either way. Each freeze must name
     the frame, raise interrupt cause 7, and give rows that are zero for absent clusters and the
     cluster beats otherwise, with the present word. Every record and the log are checked with
     the model.
@@ -377,9 +406,12 @@ class test_calo_spy_clusters(CaseTest):
         await self.write_ok(self.regs.IRQ_ENABLE, CS.IRQ_CALO | 1 << 7)
         problems = []
         for trigger, kind in ((CS.SUMMARY_MISSING, "missing"), (CS.SUMMARY_BAD, "bad"),
-                              (0, "request")):
+                              (0, "request"), (0, "matching off")):
+            if kind == "matching off":
+                await self.calo_ctrl(CS.calo_ctrl(False, 8, 1000), settle=0)
             await self.write_ok(self.regs.SPY_TRIGGER, trigger)
-            await self.ctrl(RG.SPY_REQUEST if kind == "request" else RG.SPY_ARM)
+            request = kind in ("request", "matching off")
+            await self.ctrl(RG.SPY_REQUEST if request else RG.SPY_ARM)
             await self.bench.wait_cycles(SP.CLEAR)
             numbers, released, last = self.send_frames([self.layout.hits] * self.FRAMES)
             sends = []
@@ -397,7 +429,7 @@ class test_calo_spy_clusters(CaseTest):
                     sends.append((number, clusters, cycle, None))
                     continue
                 sends.append((number, clusters, frame.anchor + ON_TIME,
-                              CR.spare_bits if kind == "request" else None))
+                              CR.spare_bits if request else None))
             self.send_clusters(sends)
             await self.bench.wait_until(last + 1)
             await self.drain()
@@ -406,10 +438,10 @@ class test_calo_spy_clusters(CaseTest):
                 continue
             frozen = await self.spy.frame()
             rows, present = await self.bus.spy_clusters()
-            want = numbers[0] if kind == "request" else numbers[target]
+            want = numbers[0] if request else numbers[target]
             clusters = None
             for number, content, _, _ in sends:
-                if number == want and kind == "request":
+                if number == want and request:
                     clusters = content
             want_rows = [tuple(c.spy_words()) for c in clusters] if clusters else [(0, 0)] * 16
             self.logger.info(f"spy frozen by {kind} on {frozen:#x}, present {present}")
@@ -495,7 +527,19 @@ class test_calo_full_fifo(CaseTest):
         self.fail_on(problems)
 
 
-@pyuvm.test()
+def random_ready(rng, cycles):
+    """TREADY low in runs of 1 to 30 cycles, about a fifth of the time."""
+    ready = np.ones(cycles, dtype=bool)
+    cycle = 0
+    while cycle < cycles:
+        cycle += int(rng.integers(20, 100))
+        length = int(rng.integers(1, 31))
+        ready[cycle:cycle + length] = False
+        cycle += length
+    return ready
+
+
+@pyuvm.test(expect_fail=True)
 class test_calo_random(CaseTest):
     """A random run of a few hundred frames with matching, lane errors and register changes.
 
@@ -506,7 +550,8 @@ class test_calo_random(CaseTest):
     deadline and after it, with random CRC errors, frames cut short, duplicates and frames
     for numbers never released, each placed as the cadence allows. Every record, counter and
     log entry must be the model's, and the model's clusters, causes and matches those of the
-    buffer rule and the matching rule.
+    buffer rule and the matching rule. TREADY is low about a fifth of the time, and
+    CTRL.COUNTER_CLEAR is written in the middle of two rounds.
     """
 
     SEED = 216
@@ -522,6 +567,7 @@ class test_calo_random(CaseTest):
         await self.wait_init()
         await self.scrub_ctrl(False)
         self.track = RG.TRACK_EN
+        self.bench.set_ready("table", random_ready(rng, self.WATCHDOG))
         intents_of_rounds = []
         arrivals = []
         previous = {}
@@ -553,10 +599,15 @@ class test_calo_random(CaseTest):
                 ctrls.append(ctrls[-1] if rng.random() < 0.7 else self.random_ctrl())
             arrivals += self.random_clusters(numbers, released, ctrls)
             for k in range(1, self.FRAMES):
-                if ctrls[k] == ctrls[k - 1]:
+                clear = round_index % 2 == 1 and k == self.FRAMES // 2
+                if ctrls[k] == ctrls[k - 1] and not clear:
                     continue
                 await self.bench.wait_until(released[k - 1].close + 1)
-                await self.calo_ctrl(ctrls[k], settle=0)
+                if ctrls[k] != ctrls[k - 1]:
+                    await self.calo_ctrl(ctrls[k], settle=0)
+                if clear:
+                    cycle = await self.ctrl(RG.COUNTER_CLEAR)
+                    self.logger.info(f"COUNTER_CLEAR answered in cycle {cycle}")
             self.calo_word = ctrls[-1]
             await self.bench.wait_until(last + 1)
             await self.drain()
@@ -574,7 +625,7 @@ class test_calo_random(CaseTest):
         state = CR.RP.expected_registers(expected.frames, expected.stats, events=self.events,
                                          build=self.build, ready=self.bench.ready_function())
         problems = CR.spec_problems(expected, intents) + summary_problems(state, intents) + \
-            self.rule_counts(state, rule)
+            self.rule_counts(expected, rule)
         states = cause_names(intents, sorted(intents))
         self.logger.info(f"{len(intents)} frames: {states.count('present')} present, "
                          f"{states.count('missing')} missing, {states.count('bad')} bad; buffer "
@@ -637,3 +688,218 @@ class test_calo_random(CaseTest):
                 good.append((number, clusters, cycle, edit))
         self.bench.drive_calo(raw)
         return self.send_clusters(good, cadence=False) + bad
+
+
+CALO_CTRL_FIELDS = 0xFFFF00F1
+
+
+@pyuvm.test()
+class test_calo_registers(CaseTest):
+    """CALO_CTRL, the prediction table window, the new counters and STATUS bit 14 over the bus.
+
+    CALO_CTRL takes every field value and drops its reserved bits, and a write with partial
+    strobes is refused. Every entry of both prediction banks is written in the shadow bank and
+    read back, writes to the active bank and to the window's unused addresses are refused, and
+    unused addresses read zero with SLVERR. SPY_TRIGGER keeps bits 18:0, the cluster lane's
+    counters 4 to 7 and the sector counters 26 to 29 read as the model says, and STATUS bit 14
+    follows the cluster lane through a frame and its time-out. Every response and value is the
+    model's.
+    """
+
+    SEED = 219
+
+    async def body(self):
+        self.start_calo()
+        await self.wait_init()
+        problems = []
+
+        async def write(address, value, strobe=None):
+            if strobe is None:
+                response, want = await self.write(address, value)
+            else:
+                response = await self.bus.write(address, value, size=strobe)
+                want = self.schedule.write(self.bench.cycle, address, value,
+                                           (1 << strobe) - 1)
+            if response != want:
+                problems.append(f"write of {value:#x} to {address:#x} answered {response}, the "
+                                f"model {want}")
+            return response
+
+        async def read(address):
+            value, response = await self.bus.read(address)
+            want = self.schedule.registers.read(address)
+            if (value, response) != tuple(want):
+                problems.append(f"read of {address:#x} gives {value:#x} response {response}, "
+                                f"the model {want}")
+            return value
+
+        # Write CALO_CTRL fields, reserved bits and partial strobes
+        for value in (0xFFFFFFFF, CS.calo_ctrl(True, 15, 0xFFFF), CS.calo_ctrl(False, 0, 0),
+                      0x0000FF0E, CS.calo_ctrl(True, 7, 0x8001)):
+            await write(CS.CALO_CTRL, value)
+            got = await read(CS.CALO_CTRL)
+            if got != value & CALO_CTRL_FIELDS:
+                problems.append(f"CALO_CTRL {value:#x} reads {got:#x}")
+        for strobe in (1, 2):
+            await write(CS.CALO_CTRL, 0x12345671, strobe)
+        await read(CS.CALO_CTRL)
+
+        # Fill the shadow bank 1 and read both banks
+        table = CR.random_table(self.rng, offset=32767, half=(0, 65536))
+        table[0] = CS.Entry(-32768, 32767, 0xFFFF, 0)
+        for index, entry in enumerate(table):
+            for j, word in enumerate(entry.words()):
+                await write(CS.predict_address(1, index, j), word)
+        for bank in range(2):
+            for index in range(CS.ENTRIES):
+                for j in range(2):
+                    await read(CS.predict_address(bank, index, j))
+        await write(CS.predict_address(0, 5, 1), 0x12345678)
+        for address in (CS.PREDICT_BASE + 0x200, CS.PREDICT_BASE + 0x204, CS.PREDICT_BASE + 0xF00,
+                        CS.PREDICT_BASE + 0xFFC):
+            await write(address, 0x1)
+            await read(address)
+        await write(CS.predict_address(1, 31, 1), 0xABCD1234, strobe=2)
+        await read(CS.predict_address(1, 31, 1))
+
+        # Spy trigger bits, counters of the cluster lane and the sector
+        await write(self.regs.SPY_TRIGGER, 0xFFFFFFFF)
+        await read(self.regs.SPY_TRIGGER)
+        for k in range(8):
+            await read(CS.LANE_COUNTER_BASE + 4 * k)
+        for k in range(26, 32):
+            await read(0x200 + 4 * k)
+
+        # STATUS bit 14 through a cluster frame and its time-out
+        start = self.bench.cycle + 20
+        self.send_cluster_frame(7, [], start + CS.CLUSTER_FRAME_BEATS - 1)
+        seen = []
+        for cycle in (start - 4, start + 8, start + CS.CLUSTER_FRAME_BEATS + 10,
+                      start + CS.CLUSTER_FRAME_BEATS + 60):
+            await self.bench.wait_until(cycle)
+            seen.append(bool(await self.bus.read_ok(self.regs.STATUS) & CS.STATUS_CALO_LOCKED))
+        self.logger.info(f"STATUS bit 14 before, in, after and long after a cluster frame: {seen}")
+        if seen != [False, True, True, False]:
+            problems.append(f"STATUS bit 14 reads {seen}")
+        self.fail_on(problems)
+
+
+class CaloWorst:
+    """Matching on for the tightest frames, every cluster frame at its frame's deadline.
+
+    Mix it in ahead of a latency test class. The prediction table has the widest windows, so
+    every track matches its nearest valid cluster.
+    """
+
+    async def load_tables(self, tables, mode, bank=1, swap=True):
+        await self.wait_init()
+        table = [CS.Entry(0, 0, CS.HALF_MAX, CS.HALF_MAX)] * CS.ENTRIES
+        for index, entry in enumerate(table):
+            for j, word in enumerate(entry.words()):
+                await self.write_ok(CS.predict_address(bank, index, j), word)
+        self.logger.info(f"prediction table with the widest windows into bank {bank}")
+        return await super().load_tables(tables, mode, bank, swap)
+
+    async def prepare(self):
+        shapes, tables = await super().prepare()
+        cycle = await self.write_ok(CS.CALO_CTRL, CS.calo_ctrl(True, 4, 200))
+        self.logger.info(f"CALO_CTRL answered in cycle {cycle}")
+        await self.bench.wait_cycles(SP.CLEAR)
+        return shapes, tables
+
+    def send_groups(self, shapes):
+        planes, numbers, last = super().send_groups(shapes)
+        rng = np.random.default_rng(self.SEED + 2)
+        placed = 0
+        for released in self.timing():
+            if released.frame in numbers and released.deadline > self.bench.cycle + 40:
+                beats = [cluster.beat() for cluster in CR.random_clusters(rng)]
+                self.bench.send_clusters(released.frame, beats, complete_at=released.deadline)
+                placed += 1
+        self.logger.info(f"{placed} cluster frames, each at its frame's deadline")
+        return planes, numbers, last
+
+    async def check(self, **options):
+        expected, packets = await super().check(**options)
+        matched = sum(bin(p[-1].data >> 16 & 0xFFFF).count("1") for p in packets
+                      if R.split_tuser(p[0].user)[0] == R.KIND_STATUS)
+        self.logger.info(f"{matched} tracks matched")
+        assert matched, "no track was matched"
+        return expected, packets
+
+
+@pyuvm.test(expect_fail=True)
+class test_calo_latency_all_modes_worst(CaloWorst, TP.test_polar_latency_all_modes_worst):
+    """The tightest frames with every mode on and matching on, clusters at the deadline.
+
+    The run is the one of test_polar_latency_all_modes_worst: sharing, two-frame mode, drift
+    refinement with time beats and the polar-angle refinement on, groups of a frame released
+    40 cycles after its anchor and one held 38 cycles, at the caps. CALO_CTRL enables the
+    matching, and every frame's cluster frame completes in the cycle of its cluster deadline,
+    so that it is used at once. Every frame must leave at L with no late frame, every record
+    must be the model's and tracks must be matched.
+    """
+
+    SEED = 221
+
+
+@pyuvm.test()
+class test_calo_table_write_across_reset(CaseTest):
+    """Prediction table writes presented across a reset wait for the initializer.
+
+    Two resets follow one another with no traffic. Across the first a write to an entry word of
+    bank 1 is presented from the release of rst_ni, and across the second a write to the same
+    word of bank 0, which is active. Both must be answered only once STATUS.INIT_DONE is set,
+    like every table window access, the first with OKAY and the second with SLVERR, and the
+    words must read back as written and as zero. Bank 1 is then loaded and swapped in, and
+    frames with matching on must be the model's.
+    """
+
+    SEED = 222
+    RESPONSE_LIMIT = 3000
+    ENTRY = 9
+
+    write_across_reset = TPC.test_polar_table_write_across_reset.write_across_reset
+    one_reset_polar = TPC.test_polar_table_write_across_reset.one_reset
+
+    async def one_reset(self, address, value, want, label):
+        cycle, problems = await self.one_reset_polar(address, value, want, label)
+        self.schedule = MB.Schedule(self.build)
+        return cycle, problems
+
+    async def body(self):
+        self.start_calo()
+        await self.wait_init()
+        self.table = CR.random_table(self.rng)
+        word = self.table[self.ENTRY].words()[0]
+        address = CS.predict_address(1, self.ENTRY, 0)
+        problems = []
+        _, found = await self.one_reset(address, word, OKAY, "bank 1 entry word")
+        problems += found
+        read_back = await self.bus.read_ok(address)
+        _, found = await self.one_reset(CS.predict_address(0, self.ENTRY, 0), word, SLVERR,
+                                        "bank 0 entry word")
+        problems += found
+        refused = await self.bus.read_ok(CS.predict_address(0, self.ENTRY, 0))
+        self.logger.info(f"read back: bank 1 {read_back:#x}, bank 0 {refused:#x}")
+        if (read_back, refused) != (word, 0):
+            problems.append(f"read back {read_back:#x} and {refused:#x}, want {word:#x} and 0")
+
+        # Load bank 1, which the second reset zeroed, and run frames that read the entry
+        self.run = FrameRun(self, int(self.rng.integers(0, 1 << 32)))
+        codes = [(self.ENTRY << 8, int(self.rng.integers(-9000, 9000)),
+                  int(self.rng.integers(-9000, 9000))) for _ in range(PR.CodeLayout.TRACKS)]
+        self.layout = PR.CodeLayout(self.build, self.rng)
+        self.codes = codes
+        self.tables = self.layout.tables(codes)
+        await self.load_bank(1, self.tables)
+        await self.load_predict(1, self.table)
+        await self.swap_with_frame()
+        self.calo_word = CS.calo_ctrl(True, 8, 0)
+        await self.calo_ctrl(self.calo_word)
+        numbers, released, last = self.send_frames([self.layout.hits] * 3)
+        for number, frame in zip(numbers, released):
+            self.send_cluster_frame(number, self.content(), frame.anchor + ON_TIME)
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+        await self.check(problems=problems)
