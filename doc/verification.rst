@@ -1123,12 +1123,17 @@ named where a test covers them.
      - ``test_calo_refined_tracks``
      - Clusters at the predictions of the refined polar codes, a single-bit error in a word read by a
        matched track and a double-bit error that leaves a track unmatched
+   * -
+     - ``test_calo_lookalike_beats``
+     - Cluster beats whose top bits read as the cluster lane's header or trailer, and headers with flag
+       bits set: every cluster is taken by its place in the frame
    * - ``test_calo_traffic``
      - ``test_calo_swap_write_after``
      - The last frame on the old bank carries 16 tracks, and a write to its last track's entry is retried
        until the swap completes, in four rounds with the first try 0 to 3 cycles after the pending bit
        clears: no track of that frame sees the new entries, writes are refused while the swap is pending and
-       to the active bank, and both banks read back as the model holds them
+       to the active bank, and both banks read back as the model holds them. In a fifth round that frame has
+       no tracks and the swap still completes
    * -
      - ``test_calo_ctrl_in_flight``
      - ``EN``, ``MOM_SHIFT`` and ``E_MIN`` changed just after chosen closes: each frame follows its own
@@ -1150,7 +1155,8 @@ named where a test covers them.
      - ``test_calo_random``
      - 300 frames over five banks of random codes and tables, half with the polar refinement on, random
        ``CALO_CTRL`` between closes, cluster frames inside, before and after the contract, CRC errors, frames
-       cut short, duplicates and frames never released, with TREADY low a fifth of the time
+       cut short, duplicates and frames never released, with TREADY low a fifth of the time and
+       ``CTRL.COUNTER_CLEAR`` after two rounds
    * -
      - ``test_calo_registers``
      - ``CALO_CTRL`` fields and reserved bits, partial strobes, every prediction entry written and read in
@@ -1160,6 +1166,10 @@ named where a test covers them.
      - ``test_calo_latency_all_modes_worst``
      - The tightest frames of ``test_polar_latency_all_modes_worst`` with matching on and every cluster frame
        at its deadline: every frame leaves at L
+   * -
+     - ``test_calo_table_write_across_reset``
+     - Prediction table writes presented from the release of ``rst_ni`` to the shadow and the active bank
+       are answered only after the initializer, with OKAY and SLVERR, and read back as written and as zero
 
 The model's own tests (``make test-model``, ``dv/model/test_model_calo.py``) hold the rules that the
 top-level tests reach only in part: the five buffer rules and the late check against the last two deadlines,

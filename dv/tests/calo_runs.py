@@ -4,6 +4,7 @@ import copy
 
 import numpy as np
 
+from fsymodel import lanes as LN
 from fsymodel import output as O
 from fsymodel import records as R
 from fsymodel import replay as RP
@@ -52,9 +53,15 @@ def truncated(count):
     return edit
 
 
+def spare_bits_flags(beats):
+    """Fill the header's flag bits, keeping the cluster beats, with the CRC made right."""
+    beats[0] |= 0xC3 << 32
+    beats[-1] = LN.trailer_beat(CS.CALO_LANE, LN.crc32(beats[:-1]))
+    return beats
+
+
 def spare_bits(beats):
     """Fill the header flags and bits 62:48 of every cluster beat, with the CRC made right."""
-    from fsymodel import lanes as LN
     beats[0] |= 0xA5 << 32
     for index in range(1, CS.CLUSTERS + 1):
         beats[index] |= (0x1234 + index) << 48
@@ -152,7 +159,7 @@ class CaloTest(PR.SpreadTest):
                 f"cluster frames ending in cycles {previous} and {cycle} overlap"
             previous = cycle
             self.send_cluster_frame(number, clusters, cycle, edit)
-            good = edit is None or edit is spare_bits
+            good = edit in (None, spare_bits, spare_bits_flags)
             arrivals.append(CS.Arrival(cycle, number, good, tuple(clusters)))
         return arrivals
 

@@ -1061,3 +1061,42 @@ class test_calo_refined_tracks(CaseTest):
             self.send_cluster_frame(number, clusters, frame.anchor + ON_TIME)
         await self.bench.wait_until(last + 1)
         await self.drain()
+
+
+@pyuvm.test()
+class test_calo_lookalike_beats(CaseTest):
+    """Cluster beats that carry the header or trailer marker with lane id 6 in bits 63:40.
+
+    A valid cluster with bits 62:48 of 0x75A1 or 0x75AE and an energy of 0x06xx reads as a
+    header or a trailer of the cluster lane in its top bits. Such clusters sit at the
+    predictions of tracks in every frame, in the first and last cluster places and between,
+    and the headers carry flag bits, so the receiver must take them as clusters by their place
+    in the frame. Every frame must find all its clusters present and match them.
+    """
+
+    SEED = 223
+    FRAMES = 8
+    MARKERS = (0x75A1, 0x75AE)
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default(CS.calo_ctrl(True, 8, 0x0600))
+        first = len(self.timing())
+        numbers, released, _ = self.send_frames([self.layout.hits] * self.FRAMES)
+        sends = []
+        for k, (number, frame) in enumerate(zip(numbers, released)):
+            clusters = []
+            for place in range(CS.CLUSTERS):
+                codes = self.codes[(place + k) % len(self.codes)]
+                prediction = CS.predict(*codes, self.table, 8)
+                clusters.append(CS.Cluster(True, 0x0600 + place, prediction.azimuth,
+                                           prediction.polar, self.MARKERS[(place + k) % 2]))
+            sends.append((number, clusters, frame.anchor + ON_TIME, CR.spare_bits_flags))
+        arrivals = self.send_clusters(sends)
+        expected, intents, _ = await self.finish(arrivals, first, frames=self.FRAMES)
+        states = cause_names(intents, range(first, first + self.FRAMES))
+        matched = [bin(CR.sent_frames(expected)[first + k].beats[-1].data >> 16 & 0xFFFF).count("1")
+                   for k in range(self.FRAMES)]
+        self.logger.info(f"cluster states {states}, matched tracks {matched}")
+        self.fail_on([] if all(s == "present" for s in states) and min(matched) >= 8
+                     else [f"states {states}, matched {matched}"])

@@ -62,13 +62,14 @@ class test_calo_swap_write_after(CaseTest):
     clears, then new entries for every other track. Each response must be the model's (SLVERR
     while the swap is pending), a write to the new active bank must be refused, and both banks
     must read back as the model holds them. No track of F may see a new entry: every record
-    must be the model's, and the new entries must change F's matches.
+    must be the model's, and the new entries must change F's matches. In a fifth round F has
+    no tracks, and the swap must still complete when F leaves the matching.
     """
 
     SEED = 211
     BEFORE = 3
     AFTER = 3
-    ROUNDS = 4
+    ROUNDS = 5
     RETRY_LIMIT = 400
 
     async def body(self):
@@ -83,19 +84,22 @@ class test_calo_swap_write_after(CaseTest):
         await self.calo_ctrl(self.calo_word)
         rounds = []
         for delay in range(self.ROUNDS):
-            rounds.append(await self.one_round(1 - delay % 2, tables, delay))
+            empty = delay == self.ROUNDS - 1
+            rounds.append(await self.one_round(1 - delay % 2, tables, delay % 4, empty))
             await self.drain()
 
         expected = self.expect()
         problems = list(self.problems)
         by_release = {index: frame for index, frame in enumerate(expected.frames)}
         sent = CR.sent_frames(expected)
-        for old, index, old_table, new_table, clusters in rounds:
+        for old, index, old_table, new_table, clusters, empty in rounds:
             released, status, result = by_release[index]
             following = by_release[index + 1][1]
             if (status.table_bank, following.table_bank) != (old, 1 - old):
                 problems.append(f"frame {released.frame:#x} on bank {status.table_bank}, the next "
                                 f"on {following.table_bank}")
+            if empty:
+                continue
             tracks = CR.track_codes(result)
             if len(tracks) != PR.CodeLayout.TRACKS:
                 problems.append(f"frame {released.frame:#x} has {len(tracks)} tracks")
@@ -114,11 +118,17 @@ class test_calo_swap_write_after(CaseTest):
                                 f"{CS.match_word(before):#x}")
         await self.check(expected=expected, problems=problems)
 
-    async def one_round(self, old, tables, delay):
-        """Frames with F last on bank `old`; swap after F's close and rewrite F's entries."""
+    async def one_round(self, old, tables, delay, empty=False):
+        """Frames with F last on bank `old`; swap after F's close and rewrite F's entries.
+
+        With `empty` F has no tracks, and the swap must still complete at its done.
+        """
         count = self.BEFORE + 1 + self.AFTER
         first = len(self.timing())
-        numbers, released, last = self.send_frames([self.layout.hits] * count)
+        planes = [self.layout.hits] * count
+        if empty:
+            planes[self.BEFORE] = TS.empty_plane(self.build)
+        numbers, released, last = self.send_frames(planes)
         contents = []
         for k, (number, frame) in enumerate(zip(numbers, released)):
             if k == self.BEFORE:
@@ -183,7 +193,7 @@ class test_calo_swap_write_after(CaseTest):
         tables[old] = [fresh[i] if i in layout_entry else old_table[i] for i in range(CS.ENTRIES)]
         self.table = tables[1 - old]
         await self.bench.wait_until(last + 1)
-        return old, first + self.BEFORE, old_table, tables[old], contents[self.BEFORE]
+        return old, first + self.BEFORE, old_table, tables[old], contents[self.BEFORE], empty
 
 
 @pyuvm.test()
@@ -551,7 +561,7 @@ class test_calo_random(CaseTest):
     for numbers never released, each placed as the cadence allows. Every record, counter and
     log entry must be the model's, and the model's clusters, causes and matches those of the
     buffer rule and the matching rule. TREADY is low about a fifth of the time, and
-    CTRL.COUNTER_CLEAR is written in the middle of two rounds.
+    CTRL.COUNTER_CLEAR is written after two of the rounds.
     """
 
     SEED = 216
@@ -599,18 +609,18 @@ class test_calo_random(CaseTest):
                 ctrls.append(ctrls[-1] if rng.random() < 0.7 else self.random_ctrl())
             arrivals += self.random_clusters(numbers, released, ctrls)
             for k in range(1, self.FRAMES):
-                clear = round_index % 2 == 1 and k == self.FRAMES // 2
-                if ctrls[k] == ctrls[k - 1] and not clear:
+                if ctrls[k] == ctrls[k - 1]:
                     continue
                 await self.bench.wait_until(released[k - 1].close + 1)
-                if ctrls[k] != ctrls[k - 1]:
-                    await self.calo_ctrl(ctrls[k], settle=0)
-                if clear:
-                    cycle = await self.ctrl(RG.COUNTER_CLEAR)
-                    self.logger.info(f"COUNTER_CLEAR answered in cycle {cycle}")
+                await self.calo_ctrl(ctrls[k], settle=0)
             self.calo_word = ctrls[-1]
             await self.bench.wait_until(last + 1)
             await self.drain()
+            if round_index % 2 == 1:
+                # Clear the counters with nothing in flight, since the cycle in which the
+                # matching counts a frame's tracks is not specified
+                cycle = await self.ctrl(RG.COUNTER_CLEAR)
+                self.logger.info(f"COUNTER_CLEAR answered in cycle {cycle}")
             intents_of_rounds.append((first, table, ctrls))
             self.logger.info(f"round {round_index}: bank {bank}, refinement {polar}, "
                              f"{len(set(ctrls))} CALO_CTRL values")
