@@ -1215,15 +1215,22 @@ deadline:
    * - Copied
      - yes
      - none (0)
-   * - None, and the receiver decided a bad frame after the previous frame's deadline and no later than F's
-       (after reset, since the reset)
+   * - None, and the receiver decided a bad frame after the release of the frame released before F and no
+       later than F's release (after reset, since the reset)
      - no
      - bad (2)
    * - None, otherwise
      - no
      - missing (1)
 
-Late, replaced and out-of-sequence cluster frames are counted only. They give no cause to any frame.
+Release cycles are those of Sector frame assembly, so for a frame that waits for no earlier release the
+window of bad decisions ends at its ``t_anchor``. The causes are judged by releases rather than by
+deadlines because a cluster frame of F completes before the deadline of the frame before F under the input
+contract. With frames 32 cycles apart, a bad cluster frame decided exactly 32 cycles before F's ``t_anchor``
+is decided in the release cycle of the frame before F and counts for that frame.
+
+Late, replaced and out-of-sequence cluster frames are counted. They give no cause to any frame, and only the
+cluster lane's sequence and cadence errors raise interrupt causes (9 and 10, see Interrupt).
 
 A cluster *qualifies* for F when it is valid and its energy is at least ``E_MIN`` of F's snapshot. The
 comparison is made with F's own snapshot, whenever the cluster frame arrived, so a write of ``E_MIN`` between
@@ -1803,8 +1810,8 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
      - TRACKS_MATCHED (tracks with a match, counted by the matching whether or not the packet is kept)
 
 The cluster lane's counters 0 to 3 count as a hit lane's, and its counters 4 to 7 read zero. A cluster frame
-that is late, replaced or out of sequence is counted in CALO_LATE, CALO_REPLACED or the lane's sequence errors
-only. These counters count with the feature off as well.
+that is late, replaced or out of sequence is counted in CALO_LATE, CALO_REPLACED or the lane's sequence errors,
+and is not logged. These counters count with the feature off as well.
 
 Each receive port has five share counters.
 
@@ -1924,9 +1931,9 @@ the event happens. Writing 1 clears a bit, and an event in the same cycle wins, 
    * - 8
      - Late frame
    * - 9
-     - Lane sequence error or restart
+     - Lane sequence error or restart, the cluster lane's sequence errors included
    * - 10
-     - Cadence error
+     - Cadence error on any lane, the cluster lane included
    * - 11
      - Halo not complete on an enabled edge (a frame summary with a halo cause), set with the frame's other
        summary causes
@@ -2166,8 +2173,8 @@ Error cases
    * - Packet whose lane-OK bits are not all set
      - Halo used, not complete, cause degraded, interrupt cause 11.
    * - Cluster frame with a CRC error, a framing error or a time-out in RECEIVE
-     - Lane counter counted, receiver hunts. A frame whose deadline finds no cluster frame after it gets
-       cause bad.
+     - Lane counter counted, receiver hunts. The first frame released at or after the decision gets cause
+       bad when its clusters are absent.
    * - Good cluster frame for one of the last two frames whose cluster deadline passed
      - Discarded, CALO_LATE counted.
    * - Good cluster frame with all four buffers full, or with the number of a stored frame

@@ -1041,14 +1041,20 @@ counters of the cluster lane, the sector counters, ``IRQ_STATUS`` and the error 
      - Eight frames of generated tracks, sent with ``CALO_CTRL.EN`` set, then clear, then set again. Each
        cluster frame completes up to 5 cycles before its frame's anchor and holds a cluster in every
        track's window, a tie, and decoys below ``E_MIN``, invalid and one past a window edge. In the last
-       round one frame has no cluster frame and one a CRC error, so that the causes missing and bad reach
-       the summary, the log, cause 12 and ``CALO_ABSENT``. The prediction table reads back as written and
+       round one frame has no cluster frame, one a CRC error within the input contract, which gives it
+       cause bad, and the last a CRC error 30 cycles after its anchor, after its release, which leaves its
+       own cause missing, so that both causes reach the summary, the log, cause 12 and ``CALO_ABSENT``. The prediction table reads back as written and
        every frame leaves at L = 157
    * -
      - ``test_calo_basic_reset_value``
      - With ``CALO_CTRL`` at its reset value, cluster frames leave every trailer and match beat zero above
        bit 1 while the lane still counts, and a frame sent after its deadline counts in ``CALO_LATE``.
        ``CALO_CTRL`` keeps only its defined bits
+   * -
+     - ``test_calo_basic_spy``
+     - A spy request ahead of four frames freezes the first, whose cluster rows match the model with bits
+       62:48 of every cluster dropped and the present word set. STATUS bit 14 reads set between cluster
+       frames and clear after the lane has timed out
 
 ``test_calo_cases`` and ``test_calo_traffic`` give each frame 16 tracks of chosen codes (each track's class
 base gives its three codes) or generated ones, and place every cluster frame against the model's anchor and

@@ -6,6 +6,7 @@ import pyuvm
 from fsymodel import calo as CA
 from fsymodel import frame as F
 from fsymodel import params as P
+from fsymodel import spy as SPY
 from fsymodel import stream as S
 from fsymodel import tables as TB
 from fsymodel import tracks as T
@@ -27,6 +28,14 @@ MOM_SHIFT = 6
 
 # Cluster frames complete this many cycles before their frame's anchor, 26 or more apart
 EARLY = (0, 3, 1, 5, 2, 0, 4, 1)
+
+# A bad frame counts for the first frame released at or after its decision. One decided within the
+# input contract counts for its own frame, and one decided this many cycles after the anchor counts
+# for the next frame released, so its own frame's clusters are missing.
+BAD_AFTER = 30
+
+# Cluster beat bits 62:48, carried in the CRC and otherwise ignored
+SPARE = 0x5A5A << 48
 
 
 def generated_frames(build, seed, count, per_frame=3, samples=1500):
@@ -112,10 +121,11 @@ class CaloTest(SP.ShareTest):
                          f"answered in cycle {cycle}")
         await self.bench.wait_cycles(SP.CLEAR)
 
-    def send_with_clusters(self, skip=(), corrupt=(), tie=True):
+    def send_with_clusters(self, skip=(), corrupt=(), late_bad=(), tie=True):
         """Send every frame and a cluster frame for each; return the frame numbers.
 
-        Frames in `skip` get no cluster frame and those in `corrupt` one with a wrong CRC.
+        Frames in `skip` get no cluster frame, those in `corrupt` one with a wrong CRC, and those
+        in `late_bad` one with a wrong CRC that completes BAD_AFTER cycles after the anchor.
         """
         numbers, _ = self.run.send(self.frames, start=self.bench.cycle + LEAD, period=PERIOD)
         for index, number in enumerate(numbers):
@@ -124,8 +134,11 @@ class CaloTest(SP.ShareTest):
             clusters = frame_clusters(self.rng, self.tracks[index], self.tables.predict,
                                       tie and index == 0)
             complete = self.bench.anchor_of(number) - EARLY[index % len(EARLY)]
-            items = CA.frame_samples(CA.cluster_frame(number, clusters), complete)
-            if index in corrupt:
+            if index in late_bad:
+                complete = self.bench.anchor_of(number) + BAD_AFTER
+            items = CA.frame_samples(CA.cluster_frame(number, [c.beat() | SPARE for c in clusters]),
+                                     complete)
+            if index in corrupt or index in late_bad:
                 items = CA.bad_crc(items)
             self.bench.drive_calo(items)
         return numbers
@@ -137,7 +150,7 @@ class CaloTest(SP.ShareTest):
         present = sum(r.matching.present for _, _, r in expected.frames)
         self.logger.info(f"{len(expected.frames)} frames, {present} with clusters present and the "
                          f"matching on, {matched} tracks matched, cluster lane counters "
-                         f"{expected.stats['lanes'][P.LANES]}")
+                         f"{expected.stats['calo']}")
         return expected
 
 
@@ -148,8 +161,9 @@ class test_calo_basic_matching(CaloTest):
     The prediction table of bank 1 is loaded and read back. With CALO_CTRL.EN set, every frame's
     cluster frame completes up to 5 cycles before the frame's anchor and holds a cluster in each
     track's window, a tie, and decoys below E_MIN, invalid and one past a window edge. The same
-    frames then go with EN clear and again with EN set, one frame without a cluster frame and
-    one with a CRC error. Every record, the lane and sector counters, IRQ_STATUS and the error
+    frames then go with EN clear and again with EN set, one frame without a cluster frame, one
+    with a CRC error in the contract's cycles, which falls to the frame before, and the last
+    with a CRC error 30 cycles after its anchor, which gives it cause bad. Every record, the lane and sector counters, IRQ_STATUS and the error
     log must equal the model's, and every frame packet must leave L = 157 cycles after its
     anchor.
     """
@@ -165,7 +179,7 @@ class test_calo_basic_matching(CaloTest):
         self.send_with_clusters()
         await self.drain()
         await self.calo_ctrl(True)
-        self.send_with_clusters(skip=(2,), corrupt=(5,))
+        self.send_with_clusters(skip=(2,), corrupt=(5,), late_bad=(7,))
         await self.drain()
 
         assert S.LATENCY == LATENCY_TARGET, f"the model's L is {S.LATENCY}"
@@ -179,12 +193,13 @@ class test_calo_basic_matching(CaloTest):
             problems.append("the first frames do not match every track in the model")
         if any(r.trailer.pack() >> 2 or r.match_beat for r in off):
             problems.append("a frame with EN clear has matching fields in the model")
-        if [r.matching.cause for r in last[2:6:3]] != [CA.CAUSE_MISSING, CA.CAUSE_BAD]:
-            problems.append(f"absent causes {[r.matching.cause for r in last]}")
+        causes = [r.matching.cause for r in last]
+        if causes != [0, 0, CA.CAUSE_MISSING, 0, 0, CA.CAUSE_BAD, 0, CA.CAUSE_MISSING]:
+            problems.append(f"absent causes {causes} in the model")
         counters = await self.bus.calo_counters()
         self.logger.info(f"calo counters {counters}")
-        if counters["CALO_ABSENT"] != 2:
-            problems.append(f"CALO_ABSENT {counters['CALO_ABSENT']}, want 2")
+        if counters["CALO_ABSENT"] != 3:
+            problems.append(f"CALO_ABSENT {counters['CALO_ABSENT']}, want 3")
         self.fail_on(problems)
 
 
@@ -215,3 +230,57 @@ class test_calo_basic_reset_value(CaloTest):
         value = await self.bus.read_ok(RG.CALO["CALO_CTRL"])
         assert response == OKAY and value == P.CALO_CTRL_MASK, \
             f"CALO_CTRL write of all ones answered {response}, reads {value:#x}"
+
+
+@pyuvm.test()
+class test_calo_basic_spy(CaloTest):
+    """The spy's cluster rows and STATUS bit 14 against the model.
+
+    A spy request answered ahead of four frames freezes the first of them, whose cluster frame
+    carries energies and codes in every field and spare bits that the spy must drop. STATUS bit
+    14 must read set between cluster frames and clear once the lane has timed out after the last.
+    """
+
+    SEED = 93
+    FRAMES = 4
+
+    async def body(self):
+        await self.setup_tables()
+        await self.calo_ctrl(True)
+        answered = await self.ctrl(RG.SPY_REQUEST)
+        await self.bench.wait_cycles(SP.CLEAR)
+        self.logger.info(f"SPY_REQUEST answered in cycle {answered}")
+        numbers = self.send_with_clusters(tie=False)
+
+        # Read STATUS between the first two cluster frames
+        await self.bench.wait_until(self.bench.anchor_of(numbers[1]) - 8)
+        during = await self.bus.read_ok(self.regs.STATUS)
+        read_during = self.bench.cycle
+        await self.drain()
+        after = await self.bus.read_ok(self.regs.STATUS)
+        read_after = self.bench.cycle
+
+        expected = await self.check_all(self.FRAMES + 1)
+        lane = expected.stats["calo_lane"].receiver
+        problems = []
+        for name, value, cycle in (("during", during, read_during), ("after", after, read_after)):
+            want = lane.locked_at(cycle - 2)
+            if bool(value & RG.CALO["STATUS_CALO_LOCKED"]) != want or want != (name == "during"):
+                problems.append(f"STATUS {value:#x} read {name} the frames in cycle {cycle}, the "
+                                f"model's lane is {'locked' if want else 'not locked'}")
+
+        # Compare the frozen cluster rows with the model's capture of the requested frame
+        released, status, result = expected.frames[1]
+        frozen = await self.spy.frame()
+        pairs, present = await self.bus.spy_clusters()
+        words = SPY.capture(released, status, result).words(self.build)
+        want = [(words[CA.SPY_BASE + 8 * i], words[CA.SPY_BASE + 8 * i + 4])
+                for i in range(CA.CLUSTERS)]
+        self.logger.info(f"spy frozen on frame {frozen:#x}, present word {present}, "
+                         f"{sum(1 for _, high in pairs if high >> 31)} valid clusters")
+        if frozen != released.frame:
+            problems.append(f"SPY_FRAME {frozen:#x}, the request reaches frame {released.frame:#x}")
+        if pairs != want or present != words[CA.SPY_PRESENT]:
+            problems.append(f"spy cluster rows {pairs} present {present}, the model's {want} "
+                            f"present {words[CA.SPY_PRESENT]}")
+        self.fail_on(problems)
