@@ -7,10 +7,6 @@ hold it. The refinement unit's tracks and done follow the fitter's by POLAR_DELA
 changed polar codes, saturation bits and double-bit error tracks, and the matching's done and result
 follow the refinement's done by CALO_DELAY cycles. Packets are checked beat by beat against the cycle
 that the output latency gives.
-
-The match beat, the trailer's matching fields, the summary's cluster cause and the latency are taken
-from the interface specification (sections Match beat, Trailer beat, Frame summary and error log, and
-Latency), because the reference model does not give the match beat yet.
 """
 
 import os
@@ -48,9 +44,7 @@ LATE_FIT_DELAY = 30
 POLAR_DELAY = PACKAGE["POLAR_DELAY"]
 CALO_DELAY = PACKAGE["CALO_DELAY"]
 
-# Packet of the interface specification: status beats, tracks, match beat and trailer
 LATENCY = 157
-MATCH_BEATS = 1
 CALO_NONE, CALO_MISSING, CALO_BAD = 0, 1, 2
 SUMMARY_CALO = 17
 
@@ -175,7 +169,7 @@ class Frame:
 
     @property
     def beats(self):
-        return R.packet_beats(self.tracks if self.track_on else 0) + MATCH_BEATS
+        return R.packet_beats(self.tracks if self.track_on else 0)
 
     @property
     def entry(self):
@@ -402,23 +396,17 @@ def expected_match_beat(frame):
 
 
 def expected_trailer(frame):
-    """Bits 0 and 1 from the model, the matching's fields from the specification."""
-    word = R.Trailer(frame.polar_on, frame.track_on and frame.polar_ded).pack()
-    if frame.calo_on:
-        mask = sum(1 << t for t, match in enumerate(expected_matches(frame)) if match is not None)
-        word |= (1 << 2 | int(frame.calo_present) << 3 | frame.calo_cause << 4
-                 | frame.calo_count << 6 | mask << 16)
-    return word
+    """The trailer of the frame's refinement and matching."""
+    mask = sum(1 << t for t, match in enumerate(expected_matches(frame)) if match is not None)
+    return R.Trailer(frame.polar_on, frame.track_on and frame.polar_ded, frame.calo_on,
+                     frame.calo_present, frame.calo_cause, frame.calo_count, mask)
 
 
 def frame_beats(frame):
-    """The model's frame packet with the match beat ahead of the trailer."""
+    """The frame packet: status beats, tracks, the match beat and the trailer."""
     tracks = frame.refined_list if frame.track_on else []
-    beats = R.frame_packet(expected_status(frame), tracks)
-    trailer = beats.pop()
-    beats.append(R.Beat(expected_match_beat(frame), trailer.user, False))
-    beats.append(R.Beat(expected_trailer(frame), trailer.user, True))
-    return beats
+    return R.frame_packet(expected_status(frame), tracks, expected_trailer(frame),
+                          expected_match_beat(frame))
 
 
 def expected_beats(frame):
