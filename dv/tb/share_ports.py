@@ -531,13 +531,16 @@ class ShareTest(RunTest):
                 arrivals[edge].append((cycle + delay, number))
         return arrivals
 
-    def expect(self, lanes=None, share=None, schedule=None):
-        """Model every driven beat under the recorded writes."""
+    def expect(self, lanes=None, share=None, schedule=None, calo=None):
+        """Model every driven beat under the recorded writes.
+
+        calo defaults to every cluster beat that the bench drove.
+        """
         schedule = schedule or self.schedule
         share = share if share is not None else self.ports.share_input()
+        calo = calo if calo is not None else self.bench.calo_samples()
         frames, stats = S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
-                                    schedule, time_en=schedule.time_en, share=share,
-                                    calo=self.bench.calo_samples())
+                                    schedule, time_en=schedule.time_en, share=share, calo=calo)
         sent, counters = O.run_output(frames, self.bench.ready_function())
         CV.sample_frames(frames)
         self.logger.info(f"model: {len(frames)} frames released, "
@@ -548,11 +551,12 @@ class ShareTest(RunTest):
                     start=None, end=None, registers=True, drops=False, label=""):
         """Records, send ports, share counters, registers and log against the model.
 
-        drops allows frames that the output FIFO dropped, each covered by a FIFO gap record.
+        drops allows frames that the output FIFO dropped, each covered by a FIFO gap record. The
+        model gets the cluster beats driven from `start` to `end`.
         Return (expected, packets); every mismatch is reported before the test fails.
         """
         board = Scoreboard(self.build, self.logger)
-        expected = self.expect(lanes, share, schedule)
+        expected = self.expect(lanes, share, schedule, self.bench.calo_samples(start, end))
         packets, partial = split_packets(self.bench.beats if beats is None else beats)
         if partial:
             board.fail(f"{label}{len(partial)} beats left without TLAST")
