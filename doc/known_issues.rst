@@ -49,20 +49,6 @@ Failing tests and unmet targets
        and hold is not timed in synthesis. Every unit of the large build meets its layout on its own
        (``make pnr BUILD=large``), but the wires between units have not been laid out. The small build has
        +146.9 ps and an estimate of +12.3 ps.
-   * - Interrupt causes 9 and 10 from the cluster lane
-     - The cluster lane's sequence errors and cadence errors are counted in its lane counters as the model
-       gives, but the block never sets ``IRQ_STATUS`` bit 9 or 10 for them, while the model raises causes 9
-       and 10 for them as for a hit lane's. The interface specification gives the cluster lane the hit lanes'
-       sequence and cadence checks and counters, and names the causes "Lane sequence error or restart" and
-       "Cadence error", without saying whether the cluster lane's events raise them, so the specification
-       must settle it before the block or the model changes. These tests fail on both builds on this alone
-       and are marked as expected failures: ``test_calo_cases`` (``test_calo_arithmetic_edges``,
-       ``test_calo_c2_causes``, ``test_calo_c4_contract_ends``, ``test_calo_c5_matching_off``,
-       ``test_calo_lane_errors``, ``test_calo_lane_late_early_loss``, ``test_calo_gaps_timeout_8``,
-       ``test_calo_gaps_timeout_40``, ``test_calo_late_window``, ``test_calo_waited_releases``) and
-       ``test_calo_traffic`` (``test_calo_spy_clusters``, ``test_calo_random``,
-       ``test_calo_latency_all_modes_worst``). Every record, counter and log entry of these runs matches the
-       model
 
 Checks not run
 --------------

@@ -1087,9 +1087,11 @@ named where a test covers them.
        (C1)
    * -
      - ``test_calo_c2_causes``
-     - A cluster frame one cycle after its deadline, an early one with a CRC error while its slot's frame
-       has clusters, and one with a CRC error after the previous deadline: missing, missing and bad, each on
-       its own frame only, in the trailer, summary, log, cause 12 and ``CALO_ABSENT`` (C2)
+     - A cluster frame one cycle after its deadline (missing), an early one with a CRC error while the frame
+       of that release window has clusters (its own frame missing), one with a CRC error within the contract
+       (bad) and one decided exactly in the release cycle of a frame without clusters (that frame bad, its
+       own missing), each cause on its own frame only, in the trailer, summary, log, cause 12 and
+       ``CALO_ABSENT`` (C2)
    * -
      - ``test_calo_c3_emin_snapshot``
      - ``E_MIN`` written after each cluster frame's arrival and before its frame's close, and again after
@@ -1123,8 +1125,9 @@ named where a test covers them.
        stored), one in the cycle of a later deadline and one in the cycle of its own deadline
    * -
      - ``test_calo_waited_releases``
-     - Frames 20 cycles apart, released at the 24-cycle floor up to 36 cycles after their anchors, with
-       cluster frames one cycle before, at and one cycle after the moved deadline
+     - Frames released 40 cycles after their anchors by a time-out close and held by the 24-cycle floor,
+       with cluster frames one cycle before, at and one cycle after the moved deadline, and a CRC error
+       decided after a held frame's anchor but before its release, which makes that frame bad
    * -
      - ``test_calo_refined_tracks``
      - Clusters at the predictions of the refined polar codes, a single-bit error in a word read by a

@@ -169,7 +169,7 @@ class CaloTest(PR.SpreadTest):
         Return (intents, rule).
         """
         rule = CS.BufferRule()
-        deadlines = [CS.Deadline(frame.deadline, frame.frame) for frame in released]
+        deadlines = [CS.Deadline(frame.deadline, frame.frame, frame.release) for frame in released]
         outcomes = rule.run(arrivals, deadlines)
         intents = {}
         for index, (copied, cause) in enumerate(outcomes):

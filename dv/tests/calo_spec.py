@@ -317,8 +317,11 @@ class Arrival:
 
 @dataclass
 class Deadline:
+    """A frame's cluster deadline, with its release, which bounds its window of bad frames."""
+
     cycle: int
     number: int
+    release: int = None
 
 
 @dataclass
@@ -332,7 +335,9 @@ class BufferRule:
     """The four cluster buffers and the deadline, as the specification's rules 1 to 5 read.
 
     run() takes every arrival and deadline and gives, per deadline, the arrival it copied (or
-    None) and the cause, with the late and replaced counts.
+    None) and the cause, with the late and replaced counts. A frame without clusters is bad
+    when a bad frame was decided after the release of the frame released before it and no
+    later than its own release.
     """
 
     BUFFERS = 4
@@ -395,10 +400,10 @@ class BufferRule:
         for held in [h for h in self.held if h.number == deadline.number]:
             self.held.remove(held)
             copied = copied or held.arrival
-        previous = self.passed[-1].cycle if self.passed else None
+        previous = self.passed[-1].release if self.passed else None
         if copied is not None:
             cause = CAUSE_NONE
-        elif any(previous is None or previous < bad <= cycle for bad in self.bad):
+        elif any(previous is None or previous < bad <= deadline.release for bad in self.bad):
             cause = CAUSE_BAD
         else:
             cause = CAUSE_MISSING

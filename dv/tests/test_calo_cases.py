@@ -119,7 +119,7 @@ def phase_c_frames():
     ]
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_arithmetic_edges(CR.CaloTest):
     """The matching rule at its edges, in three bank phases of 16 tracks with chosen codes.
 
@@ -375,28 +375,29 @@ def chained(sends):
     return placed
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_c2_causes(CaseTest):
     """C2: a late cluster frame and CRC errors, each cause on its own frame only.
 
     Frame 3's cluster frame arrives one cycle after its deadline: it is counted in CALO_LATE,
     frame 3 gets the cause missing and frame 4, whose clusters came before, stays clean. An
-    early cluster frame for frame 14 with a CRC error arrives one cycle before frame 12's
-    deadline, while frame 12's clusters are present: frame 12 gets no cause and frame 14,
-    whose only cluster frame was the bad one, is missing, not bad, since nothing bad was
-    decided after frame 13's deadline. Frame 18's own cluster frame has a CRC error and arrives
-    after frame 17's deadline, so frame 18 is bad. The frames after each disturbance take
-    their clusters as early as the cadence allows, past the anchor where needed. Trailers,
-    summaries, log entries, interrupt cause 12 and CALO_ABSENT are checked with the model,
-    and the model's causes with the buffer rule.
+    early cluster frame for frame 14 with a CRC error completes two cycles before frame 13's
+    release, while frame 13's clusters are present: frame 13 gets no cause and frame 14, whose
+    only cluster frame was the bad one, is missing, not bad. Frame 18's own cluster frame has a
+    CRC error within the contract, so frame 18 is bad. Frame 22's cluster frame has a CRC error
+    decided exactly in the release cycle of frame 21, which has no cluster frame, so frame 21
+    is bad and frame 22 missing. Trailers, summaries, log entries, interrupt cause 12 and
+    CALO_ABSENT are checked with the model, and the model's causes with the buffer rule.
     """
 
     SEED = 203
     FRAMES = 28
     LATE = 3
-    EARLY_BAD = 12
+    EARLY_BAD = 13
     EARLY_FOR = 14
     OWN_BAD = 18
+    EDGE_ABSENT = 21
+    EDGE_BAD = 22
 
     async def body(self):
         self.start_calo()
@@ -409,39 +410,40 @@ class test_calo_c2_causes(CaseTest):
         sends = []
         for k, frame in enumerate(released):
             cycle = frame.anchor + ON_TIME
+            edit = None
             if k == self.LATE:
                 cycle = frame.deadline + 1
             elif k == self.LATE + 1:
                 cycle = frame.anchor - PERIOD
-            elif self.EARLY_BAD - 4 <= k <= self.EARLY_BAD + 1:
-                cycle = frame.anchor + max(ON_TIME - 6 * (k - self.EARLY_BAD + 4), -PERIOD)
-            elif k == self.EARLY_FOR:
+            elif self.EARLY_BAD - 5 <= k <= self.EARLY_BAD:
+                cycle = frame.anchor + max(ON_TIME - 6 * (k - self.EARLY_BAD + 5), -PERIOD)
+            elif k in (self.EARLY_FOR, self.EDGE_ABSENT):
                 continue
             elif k == self.OWN_BAD:
-                cycle = frame.deadline - 5
-            elif k > self.OWN_BAD:
-                cycle = max(cycle, released[self.OWN_BAD].deadline - 5
-                            + CS.CADENCE_MIN * (k - self.OWN_BAD))
-            sends.append((numbers[k], self.content(), cycle,
-                          CR.bad_crc if k == self.OWN_BAD else None))
+                edit = CR.bad_crc
+            elif k == self.EDGE_BAD:
+                cycle = released[self.EDGE_ABSENT].release
+                edit = CR.bad_crc
+            sends.append((numbers[k], self.content(), cycle, edit))
         sends.append((numbers[self.EARLY_FOR], self.content(),
-                      released[self.EARLY_BAD].deadline - 1, CR.bad_crc))
+                      released[self.EARLY_BAD].release - 2, CR.bad_crc))
         sends = chained(sends)
         for number, _, cycle, edit in sends:
             k = numbers.index(number)
             if edit is None and k != self.LATE:
                 assert cycle <= released[k].deadline, f"frame {k}'s clusters come after its deadline"
-        own_bad = [cycle for number, _, cycle, edit in sends
-                   if edit is not None and number == numbers[self.OWN_BAD]]
-        assert released[self.OWN_BAD - 1].deadline < own_bad[0] <= released[self.OWN_BAD].deadline
+        bad = {numbers.index(number): cycle for number, _, cycle, edit in sends if edit}
+        assert released[self.EARLY_BAD - 1].release < bad[self.EARLY_FOR] \
+            <= released[self.EARLY_BAD].release
+        assert bad[self.EDGE_BAD] == released[self.EDGE_ABSENT].release
         arrivals = self.send_clusters(sends)
         expected, intents, _ = await self.finish(arrivals, first, frames=self.FRAMES)
 
         states = cause_names(intents, range(first, first + self.FRAMES))
         self.logger.info(f"cluster states: {states}")
         want = ["present"] * self.FRAMES
-        want[self.LATE] = want[self.EARLY_FOR] = "missing"
-        want[self.OWN_BAD] = "bad"
+        want[self.LATE] = want[self.EARLY_FOR] = want[self.EDGE_BAD] = "missing"
+        want[self.OWN_BAD] = want[self.EDGE_ABSENT] = "bad"
         self.fail_on([f"the buffer rule gives {states}, the case wants {want}"]
                      if states != want else [])
 
@@ -509,7 +511,7 @@ class test_calo_c3_emin_snapshot(CaseTest):
         await self.check(expected=expected, problems=problems, frames=count)
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_c4_contract_ends(CaseTest):
     """C4: cluster frames at both ends of the contract, past the anchor, at and after the deadline.
 
@@ -558,7 +560,7 @@ class test_calo_c4_contract_ends(CaseTest):
         self.fail_on(problems)
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_c5_matching_off(CaseTest):
     """C5: matching off while clusters arrive on time, late, replaced and with CRC errors.
 
@@ -627,7 +629,7 @@ def stray_beat(cycle):
     return [[cycle, CS.Cluster(True, 1234, -5, 5).beat()]]
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_lane_errors(CaseTest):
     """The cluster receiver's errors: CRC and trailer marker, time-out, framing, cadence, HUNT.
 
@@ -637,8 +639,8 @@ class test_calo_lane_errors(CaseTest):
     A cluster beat after frame 9's trailer is a framing error in IDLE, frame 11's trailer comes
     20 cycles after frame 10's (a cadence error, the frame used), frame 12's header carries
     lane id 3 and frame 14's header a wrong marker, both framing errors in IDLE whose frames
-    are ignored in HUNT. Frame 17's frame has a wrong CRC and arrives after frame 16's
-    deadline, so frame 17 is bad, and a cluster beat in HUNT after it is ignored. After frame
+    are ignored in HUNT. Frame 17's frame has a wrong CRC within the contract, so frame 17 is
+    bad, and a cluster beat in HUNT after it is ignored. After frame
     19 the lane is silent for three frames and unlocks in IDLE without an error. STATUS bit 14
     is read while the lane is unlocked and while it is locked. The lane counters, the causes
     and every record are checked with the model, and the causes with the buffer rule.
@@ -669,9 +671,9 @@ class test_calo_lane_errors(CaseTest):
         good(7, 0)
         good(9)
         good(11, -20)
-        good(17, deadline - 3, CR.bad_crc)
-        good(18, deadline - 9)
-        good(19, deadline - 15)
+        good(17, edit=CR.bad_crc)
+        good(18)
+        good(19)
 
         # Cut frame 6 short: the time-out ends in the cycle before frame 7's header
         cut = CS.cluster_frame(numbers[6], self.content())[:8]
@@ -689,7 +691,7 @@ class test_calo_lane_errors(CaseTest):
             bad.append(CS.Arrival(trailer - len(beats) + 1, numbers[k], False))
 
         # A stray beat in HUNT after frame 17's bad frame
-        raw += stray_beat(anchors[17] + deadline)
+        raw += stray_beat(anchors[17] + ON_TIME + 3)
 
         arrivals = self.send_clusters(sends, cadence=False) + bad
         self.bench.drive_calo(raw)
@@ -713,13 +715,13 @@ class test_calo_lane_errors(CaseTest):
             problems.append(f"frame 17 is {states[17]}, not bad")
         if unlocked & CS.STATUS_CALO_LOCKED or not locked & CS.STATUS_CALO_LOCKED:
             problems.append(f"STATUS {unlocked:#x} while unlocked, {locked:#x} while locked")
-        lane = expected.stats["lanes"][CS.CALO_LANE]
+        lane = expected.stats["calo"]
         if lane["cadence"] != 1 or lane["timeout"] != 1 or lane["crc"] != 6:
             problems.append(f"the model's cluster lane counters {lane}")
         self.fail_on(problems)
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_lane_late_early_loss(CaseTest):
     """The cluster lane one frame late, lost for five frames, then one frame early.
 
@@ -756,7 +758,7 @@ class test_calo_lane_late_early_loss(CaseTest):
         self.logger.info(f"cluster states {states}")
         want = ["missing" if k in self.LOST else "present" for k in range(self.FRAMES)]
         problems = [] if states == want else [f"the buffer rule gives {states}, want {want}"]
-        lane = expected.stats["lanes"][CS.CALO_LANE]
+        lane = expected.stats["calo"]
         if lane["sequence"] != 1:
             problems.append(f"the model counts {lane['sequence']} sequence errors")
         self.fail_on(problems)
@@ -828,10 +830,11 @@ class GapTest(CaseTest):
         assert trailer <= released[2].deadline, "frame 2's cluster frame comes after its deadline"
         cycles, clusters = place(2, trailer, gaps)
         arrivals.append(CS.Arrival(cycles[-1], numbers[2], True, tuple(clusters)))
-        # Frames 3 and up: on time, two of them with a gap of LANE_TIMEOUT - 1 after the header
+        # Frames 3 and up: as early as the lane allows, two of them with a gap of LANE_TIMEOUT - 1
+        # after the header
         previous = cycles[-1]
         for k in range(3, self.FRAMES):
-            gaps = {1: limit - 1} if k in (3, 8) else {}
+            gaps = {1: limit - 1} if k in (7, 12) else {}
             trailer = max(anchors[k] + ON_TIME, previous + CS.CADENCE_MIN,
                           previous + CS.CLUSTER_FRAME_BEATS + sum(gaps.values()) + 1)
             cycles, clusters = place(k, trailer, gaps)
@@ -842,7 +845,7 @@ class GapTest(CaseTest):
 
         states = cause_names(intents, range(first, first + self.FRAMES))
         self.logger.info(f"cluster states {states}")
-        lane = expected.stats["lanes"][CS.CALO_LANE]
+        lane = expected.stats["calo"]
         problems = []
         if states[1] == "present" or any(s != "present" for k, s in enumerate(states) if k != 1):
             problems.append(f"the buffer rule gives {states}")
@@ -854,32 +857,33 @@ class GapTest(CaseTest):
 RG_LANE_TIMEOUT = 0x028
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_gaps_timeout_8(GapTest):
     """Idle cycles inside cluster frames against a LANE_TIMEOUT of 8.
 
     Frame 0's cluster frame has gaps of 7 cycles before a cluster beat and before its trailer
     and is kept. Frame 1's has a gap of exactly 8 before a cluster beat, so the lane times out
     in RECEIVE in the eighth idle cycle, counts it and hunts, and the rest of that frame is
-    ignored. Frame 2's has an idle cycle before every beat, and the frames after it come a gap of 7 cycles after the header in two of them. Every record and the lane's counters
-    are checked with a model run at the same time-out.
+    ignored. Frame 2's has an idle cycle before every beat, and the frames after it come as
+    early as the lane allows, two of them with a gap of 7 cycles after the header. Every record
+    and the lane's counters are checked with a model run at the same time-out.
     """
 
     SEED = 209
     TIMEOUT = 8
-    FRAMES = 12
+    FRAMES = 14
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_gaps_timeout_40(GapTest):
     """The gaps of test_calo_gaps_timeout_8 against a LANE_TIMEOUT of 40, with gaps of 39 and 40."""
 
     SEED = 210
     TIMEOUT = 40
-    FRAMES = 12
+    FRAMES = 14
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_late_window(CaseTest):
     """Cluster frames for frames whose deadlines passed one, two and three frames before.
 
@@ -893,9 +897,9 @@ class test_calo_late_window(CaseTest):
     """
 
     SEED = 217
-    FRAMES = 24
+    FRAMES = 40
     # (frame index of the extra arrival, deadlines back, cycles after the deadline it follows)
-    EXTRA = ((5, 1, 3), (9, 2, 3), (13, 3, 3), (17, 1, 1), (21, 2, 0), (23, 1, 0))
+    EXTRA = ((5, 1, 3), (11, 2, 3), (17, 3, 3), (23, 1, 1), (29, 2, 0), (35, 1, 0))
 
     async def body(self):
         self.start_calo()
@@ -908,8 +912,12 @@ class test_calo_late_window(CaseTest):
             extra[k] = (numbers[k - back], released[k - 1].deadline + after)
         sends = []
         extras = set()
+        # A frame after which an extra comes takes its own clusters early, so that the extra keeps
+        # its cycle in the small build too
+        early = {k for k, _, _ in self.EXTRA}
         for k, (number, frame) in enumerate(zip(numbers, released)):
-            sends.append((number, self.content(), frame.anchor + ON_TIME, None))
+            own = frame.anchor + (-PERIOD if k in early else ON_TIME)
+            sends.append((number, self.content(), own, None))
             if k in extra:
                 clusters = self.content()
                 extras.add(id(clusters))
@@ -917,7 +925,10 @@ class test_calo_late_window(CaseTest):
         placed = chained(sends)
         for number, clusters, cycle, _ in placed:
             k = numbers.index(number)
-            if cycle > released[k].deadline and id(clusters) not in extras:
+            if id(clusters) in extras:
+                assert any(cycle == c for _, c in extra.values()), \
+                    f"the extra cluster frame for frame {k} moved to cycle {cycle}"
+            elif cycle > released[k].deadline:
                 raise AssertionError(f"frame {k}'s cluster frame moved past its deadline")
         arrivals = self.send_clusters(placed)
         expected, intents, rule = await self.finish(arrivals, first, frames=self.FRAMES)
@@ -932,17 +943,19 @@ class test_calo_late_window(CaseTest):
         self.fail_on(problems)
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_waited_releases(CaseTest):
-    """Cluster deadlines of frames whose release waits, after a time-out close and the floor.
+    """Cluster deadlines and bad windows of frames whose release waits.
 
     In each of three groups four lanes of frame T stop short and time out, so T is released 40
     cycles after its anchor, and frame T+1, sent 26 cycles after T on two lanes only, is held
-    by the 24-cycle release floor, so each deadline moves with its release. The cluster frames
-    of the waited frames arrive one cycle before the moved deadline, in its cycle and one cycle
-    after it, in turn, and the others come on time or as soon as the lane's cadence allows.
-    Every record must be the model's: clusters used up to the moved deadline and late one
-    cycle after it.
+    by the 24-cycle release floor, so each deadline moves with its release. In the first group
+    T's cluster frame arrives one cycle before its moved deadline and T+1's in the cycle of
+    its deadline. In the second T's arrives one cycle after its deadline (late), T+1's has a
+    CRC error decided after T+1's anchor but before its release, and T+2 has none, so T+1 is
+    bad and T+2 missing, since the window of bad frames ends at the release. In the third T's
+    arrives in its deadline's cycle and T+1's one cycle before. The other frames take theirs on
+    time or as soon as the lane's cadence allows. Every record must be the model's.
     """
 
     SEED = 218
@@ -960,33 +973,37 @@ class test_calo_waited_releases(CaseTest):
         waits = [frame.deadline - frame.anchor - normal for frame in released]
         self.logger.info(f"deadline shifts {waits}")
 
-        # Fix the cluster frames of waited frames around their deadlines, then fit the others
-        fixed = {}
-        waited = [k for k, wait in enumerate(waits) if wait > 0]
-        for j, k in enumerate(waited):
-            fixed[k] = released[k].deadline + (-1, 0, 1)[j % 3]
-        sends = []
-        previous = None
-        for k, frame in sorted(enumerate(released), key=lambda item: fixed.get(item[0], 0)
-                               or item[1].anchor + ON_TIME):
-            cycle = fixed.get(k, frame.anchor + ON_TIME)
-            if previous is not None and k not in fixed:
-                cycle = max(cycle, previous + CS.CADENCE_MIN)
-            if previous is not None and cycle - previous < CS.CLUSTER_FRAME_BEATS:
+        # Fix the cluster frames of each group, then fit the others around them
+        t1, t2, t3 = self.GROUPS
+        fixed = {t1: (released[t1].deadline - 1, None), t1 + 1: (released[t1 + 1].deadline, None),
+                 t2: (released[t2].deadline + 1, None),
+                 t2 + 1: (released[t2 + 1].release - 2, CR.bad_crc), t2 + 2: None,
+                 t3: (released[t3].deadline, None), t3 + 1: (released[t3 + 1].deadline - 1, None)}
+        assert released[t2 + 1].anchor < released[t2 + 1].release - 2, \
+            f"frame {t2 + 1} is released at its anchor"
+        sends = [(released[k].frame, self.content(), cycle, edit)
+                 for k, place in fixed.items() if place is not None for cycle, edit in [place]]
+        taken = [cycle for _, _, cycle, _ in sends]
+        for k in range(self.FRAMES):
+            if k in fixed:
                 continue
-            sends.append((frame.frame, self.content(), cycle, None))
-            previous = cycle
+            cycle = released[k].anchor + ON_TIME
+            while any(abs(cycle - other) < CS.CADENCE_MIN for other in taken):
+                cycle = max(other for other in taken if abs(cycle - other) < CS.CADENCE_MIN) \
+                    + CS.CADENCE_MIN
+            if cycle <= released[k].deadline:
+                sends.append((released[k].frame, self.content(), cycle, None))
+                taken.append(cycle)
         arrivals = self.send_clusters(sends, cadence=False)
         expected, intents, rule = await self.finish(arrivals, first)
 
         states = cause_names(intents, range(first, first + self.FRAMES))
-        self.logger.info(f"cluster states {states}, waited frames {waited}")
-        problems = []
-        for j, k in enumerate(waited):
-            want = "missing" if j % 3 == 2 else "present"
-            if k in fixed and any(s[0] == numbers[k] for s in sends) and states[k] != want:
-                problems.append(f"waited frame {k}: {states[k]}, want {want}")
-        if len(waited) < 2 * len(self.GROUPS) or max(waits) < 30:
+        self.logger.info(f"cluster states {states}")
+        want = {t1: "present", t1 + 1: "present", t2: "missing", t2 + 1: "bad", t2 + 2: "missing",
+                t3: "present", t3 + 1: "present"}
+        problems = [f"frame {k}: {states[k]}, want {state}" for k, state in want.items()
+                    if states[k] != state]
+        if min(waits[t] for t in self.GROUPS) < 30:
             problems.append(f"deadline shifts {waits}")
         self.fail_on(problems)
 

@@ -253,7 +253,7 @@ class test_calo_reset_in_traffic(CaseTest):
 
     Frames of 16 tracks run with matching on, cluster frames on time and two early cluster
     frames for frames that are still to come. The last frame's cluster frame has a CRC error,
-    decided after the last deadline before rst_ni falls, and rst_ni stays low for 30 cycles,
+    decided after the last release before rst_ni falls, and rst_ni stays low for 30 cycles,
     with a whole good cluster frame for a later frame inside. A STATUS read and a CALO_CTRL
     write are presented in reset and must be accepted in the first cycle after it, and a
     cluster frame whose header the block samples in that cycle must be received and used by
@@ -289,7 +289,7 @@ class test_calo_reset_in_traffic(CaseTest):
         build = self.build
 
         # Two cluster slots carry frames for numbers still to come, and the last frame's cluster
-        # frame has a CRC error after the last deadline before the reset
+        # frame has a CRC error after the last release before the reset
         numbers, released, _ = self.send_frames([self.layout.hits] * self.BEFORE)
         early = [(numbers[-1] + 1 + k) & CR.MASK32 for k in range(2)]
         slots = {self.BEFORE - 3: early[0], self.BEFORE - 2: early[1]}
@@ -298,9 +298,9 @@ class test_calo_reset_in_traffic(CaseTest):
             self.send_cluster_frame(slots.get(k, number), self.content(), frame.anchor + ON_TIME,
                                     edit)
         bad_at = released[-1].anchor + ON_TIME
-        assert released[-3].deadline < bad_at, "the bad cluster frame comes before a deadline"
+        assert released[-2].release < bad_at, "the bad cluster frame comes before a release"
         reset_at = self.quiet_cycle(bad_at + 2)
-        assert reset_at < released[-2].deadline, f"reset in cycle {reset_at} after a deadline"
+        assert reset_at < released[-1].anchor, f"reset in cycle {reset_at} after the last anchor"
         out = bench.plan_reset(reset_at, self.RESET_CYCLES)
         self.logger.info(f"reset from cycle {reset_at} to {out - 2}, out of reset at {out}; early "
                          f"cluster frames for {[hex(n) for n in early]}")
@@ -393,7 +393,7 @@ class test_calo_reset_in_traffic(CaseTest):
                          share=self.ports.share_input(start=out), start=out, label="after reset: ")
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_spy_clusters(CaseTest):
     """The spy's cluster rows, frozen by summary bits 17 and 18 and by a request.
 
@@ -431,12 +431,7 @@ class test_calo_spy_clusters(CaseTest):
                 if kind == "missing" and k == target:
                     continue
                 if kind == "bad" and k == target:
-                    sends.append((number, clusters, frame.deadline - 5, CR.bad_crc))
-                    continue
-                if kind == "bad" and k > target:
-                    cycle = max(frame.anchor + ON_TIME,
-                                released[target].deadline - 5 + CS.CADENCE_MIN * (k - target))
-                    sends.append((number, clusters, cycle, None))
+                    sends.append((number, clusters, frame.anchor + ON_TIME, CR.bad_crc))
                     continue
                 sends.append((number, clusters, frame.anchor + ON_TIME,
                               CR.spare_bits if request else None))
@@ -549,7 +544,7 @@ def random_ready(rng, cycles):
     return ready
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_random(CaseTest):
     """A random run of a few hundred frames with matching, lane errors and register changes.
 
@@ -838,7 +833,7 @@ class CaloWorst:
         return expected, packets
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class test_calo_latency_all_modes_worst(CaloWorst, TP.test_polar_latency_all_modes_worst):
     """The tightest frames with every mode on and matching on, clusters at the deadline.
 
