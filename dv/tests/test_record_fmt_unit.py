@@ -20,6 +20,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 from fsymodel import params as P
 from fsymodel import records as R
+from fsymodel.stream import LATENCY
 
 import pkg_layout
 import unit_schedule
@@ -44,7 +45,7 @@ LATE_FIT_DELAY = 30
 POLAR_DELAY = PACKAGE["POLAR_DELAY"]
 CALO_DELAY = PACKAGE["CALO_DELAY"]
 
-LATENCY = 157
+# Causes of absent clusters, and their place in the summary
 CALO_NONE, CALO_MISSING, CALO_BAD = 0, 1, 2
 SUMMARY_CALO = 17
 
@@ -385,28 +386,17 @@ def expected_summary(frame):
 
 
 def expected_matches(frame):
-    """Track t's cluster index in bits 4t+3:4t, zero for no match and with tracking off."""
+    """Each track's matched cluster index or None, and no track with tracking off."""
     if not frame.track_on:
         return []
     return frame.calo_matches
 
 
-def expected_match_beat(frame):
-    return sum((match or 0) << (4 * t) for t, match in enumerate(expected_matches(frame)))
-
-
 def expected_trailer(frame):
-    """The trailer of the frame's refinement and matching."""
-    mask = sum(1 << t for t, match in enumerate(expected_matches(frame)) if match is not None)
+    matches = expected_matches(frame)
     return R.Trailer(frame.polar_on, frame.track_on and frame.polar_ded, frame.calo_on,
-                     frame.calo_present, frame.calo_cause, frame.calo_count, mask)
-
-
-def frame_beats(frame):
-    """The frame packet: status beats, tracks, the match beat and the trailer."""
-    tracks = frame.refined_list if frame.track_on else []
-    return R.frame_packet(expected_status(frame), tracks, expected_trailer(frame),
-                          expected_match_beat(frame))
+                     frame.calo_present, frame.calo_cause, frame.calo_count,
+                     sum(1 << t for t, match in enumerate(matches) if match is not None))
 
 
 def expected_beats(frame):
@@ -415,7 +405,10 @@ def expected_beats(frame):
     if frame.gap:
         gap = R.gap_packet(R.KIND_GAP_INPUT, *frame.gap)[0]
         beats[frame.entry - 1] = (gap.data, gap.user, gap.last)
-    for offset, beat in enumerate(frame_beats(frame)):
+    tracks = frame.refined_list if frame.track_on else []
+    packet = R.frame_packet(expected_status(frame), tracks, expected_trailer(frame),
+                            R.match_beat(expected_matches(frame)))
+    for offset, beat in enumerate(packet):
         beats[frame.entry + offset] = (beat.data, beat.user, beat.last)
     return beats
 
