@@ -162,10 +162,10 @@ class test_calo_basic_matching(CaloTest):
     cluster frame completes up to 5 cycles before the frame's anchor and holds a cluster in each
     track's window, a tie, and decoys below E_MIN, invalid and one past a window edge. The same
     frames then go with EN clear and again with EN set, one frame without a cluster frame, one
-    with a CRC error in the contract's cycles, which falls to the frame before, and the last
-    with a CRC error 30 cycles after its anchor, which gives it cause bad. Every record, the lane and sector counters, IRQ_STATUS and the error
-    log must equal the model's, and every frame packet must leave L = 157 cycles after its
-    anchor.
+    with a CRC error within the input contract, which gives it cause bad, and the last with a
+    CRC error 30 cycles after its anchor, after its release, which leaves its clusters missing.
+    Every record, the lane and sector counters, IRQ_STATUS and the error log must equal the
+    model's, and every frame packet must leave L = 157 cycles after its anchor.
     """
 
     async def body(self):
