@@ -1,24 +1,18 @@
 """Cluster lane, prediction tables and frame timing for the cluster matching tests."""
 
-import copy
-
 import numpy as np
 
 from fsymodel import lanes as LN
 from fsymodel import output as O
 from fsymodel import records as R
 from fsymodel import replay as RP
-from fsymodel import share as SH
 from fsymodel import stream as S
 
 import calo_spec as CS
 import polar_runs as PR
 import share_ports as SP
-import track_stimulus as TS
 from scoreboard import Expected
 
-LEAD = 24
-PERIOD = 32
 # Hit frames start this far ahead of the bench, so that a cluster frame can complete a
 # frame period or more before the first anchor
 CLUSTER_LEAD = 160
@@ -123,7 +117,8 @@ class CaloTest(PR.SpreadTest):
         self.tables = self.layout.tables(codes)
         await self.wait_init()
         await self.scrub_ctrl(False)
-        await self.load_bank(bank, self.tables, polar_words, bins if polar_words is not None else None)
+        await self.load_bank(bank, self.tables, polar_words,
+                             bins if polar_words is not None else None)
         await self.load_predict(bank, table)
         await self.swap_with_frame()
 
@@ -255,22 +250,9 @@ def frame_packets(packets):
     return found
 
 
-def model_frame_beats(expected):
-    """The model's trailer and match beat of every released frame, in release order."""
-    beats = []
-    for released, status, result in expected.frames:
-        packet = R.result_packet(status, result)
-        beats.append((released.frame, packet[-1].data, packet[-2].data))
-    return beats
-
-
 def track_codes(result):
     """(momentum, polar, azimuth, coef_error) of each track of a frame result, as matched."""
     return [(t.momentum, t.polar, t.azimuth, t.coef_error) for t in result.tracks]
-
-
-def empty_clusters():
-    return [CS.INVALID] * CS.CLUSTERS
 
 
 def random_clusters(rng, count=CS.CLUSTERS, energy=(0, 4000)):
@@ -305,10 +287,6 @@ def near_clusters(rng, tracks, table, ctrl, count=CS.CLUSTERS, spread=1.5, energ
 def random_table(rng, offset=600, half=(0, 400)):
     return [CS.Entry(int(rng.integers(-offset, offset + 1)), int(rng.integers(-offset, offset + 1)),
                      int(rng.integers(*half)), int(rng.integers(*half))) for _ in range(CS.ENTRIES)]
-
-
-def empty_plane(build):
-    return TS.empty_plane(build)
 
 
 class Intent:
@@ -358,8 +336,8 @@ def spec_problems(expected, intents, coverage=None, label=""):
         got_match = packet.beats[-2].data
         if (got_trailer, got_match) != (want_trailer, want_match):
             problems.append(f"{label}frame {released.frame:#x} (release {index}): the model gives "
-                            f"trailer bits 63:2 {got_trailer:#x} and match beat {got_match:#x}, the "
-                            f"specification {want_trailer:#x} and {want_match:#x}")
+                            f"trailer bits 63:2 {got_trailer:#x} and match beat {got_match:#x}, "
+                            f"the specification {want_trailer:#x} and {want_match:#x}")
         if coverage is not None:
             coverage.frame(tracks, clusters, intent.table, intent.ctrl, tracking)
     return problems

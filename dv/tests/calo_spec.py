@@ -266,8 +266,9 @@ class EdgeCoverage:
                 continue
             self.mark("half-window 0", 0 in halves)
             self.mark("half-window 0xFFFF", HALF_MAX in halves)
+            codes = (prediction.polar, prediction.azimuth)
             self.mark("prediction outside 16 bits",
-                      not all(CODE_MIN <= v <= CODE_MAX for v in (prediction.polar, prediction.azimuth)))
+                      not all(CODE_MIN <= v <= CODE_MAX for v in codes))
             inside = []
             for index, cluster in enumerate(clusters):
                 dp = cluster.polar - prediction.polar
@@ -281,10 +282,10 @@ class EdgeCoverage:
                 self.mark("energy one below E_MIN", geometric and cluster.energy == e_min - 1)
                 if cluster.energy < e_min:
                     continue
-                edge = (abs(dp) == prediction.polar_half and abs(da) <= prediction.azimuth_half) or \
-                    (abs(da) == prediction.azimuth_half and abs(dp) <= prediction.polar_half)
-                past = (abs(dp) == prediction.polar_half + 1 and abs(da) <= prediction.azimuth_half) \
-                    or (abs(da) == prediction.azimuth_half + 1 and abs(dp) <= prediction.polar_half)
+                hp, ha = prediction.polar_half, prediction.azimuth_half
+                edge = (abs(dp) == hp and abs(da) <= ha) or (abs(da) == ha and abs(dp) <= hp)
+                past = (abs(dp) == hp + 1 and abs(da) <= ha) or \
+                    (abs(da) == ha + 1 and abs(dp) <= hp)
                 self.mark("cluster one past the edge", past)
                 if geometric:
                     self.mark("cluster on the window edge", edge and max(halves) > 0)
@@ -383,7 +384,8 @@ class BufferRule:
             elif len(self.held) < self.BUFFERS:
                 self.held.append(Held(arrival.number, cycle, arrival))
             else:
-                wanted = [h for h in self.held if deadline is not None and h.number == deadline.number]
+                wanted = [h for h in self.held
+                          if deadline is not None and h.number == deadline.number]
                 if wanted:
                     used = wanted[0]
                     self.held.remove(used)

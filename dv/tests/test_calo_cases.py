@@ -1,6 +1,13 @@
 """Directed cases of the cluster matching at the ports: rule edges, review findings, lane errors."""
 
+import copy
+
 import pyuvm
+
+from fsymodel import output as O
+from fsymodel import replay as RP
+from fsymodel import share as SH
+from fsymodel import stream as S
 
 import calo_runs as CR
 import polar_runs as PR
@@ -10,7 +17,7 @@ import share_ports as SP
 import track_stimulus as TS
 from calo_runs import Intent
 from calo_spec import Cluster, Entry
-from scoreboard import split_packets
+from scoreboard import Expected, split_packets
 from test_share_latency import late_timing
 
 BUILDS = ["large", "small"]
@@ -255,7 +262,7 @@ class CaseTest(CR.CaloTest):
         intents = {index: intent for index, intent in intents.items() if index >= first}
         expected = self.expect()
         problems = CR.spec_problems(expected, intents) + list(extra)
-        state = CR.RP.expected_registers(expected.frames, expected.stats, events=self.events,
+        state = RP.expected_registers(expected.frames, expected.stats, events=self.events,
                                          build=self.build, ready=self.bench.ready_function())
         problems += self.rule_counts(expected, rule) + summary_problems(state, intents)
         await self.check(expected=expected, problems=problems, frames=frames)
@@ -431,7 +438,8 @@ class test_calo_c2_causes(CaseTest):
         for number, _, cycle, edit in sends:
             k = numbers.index(number)
             if edit is None and k != self.LATE:
-                assert cycle <= released[k].deadline, f"frame {k}'s clusters come after its deadline"
+                assert cycle <= released[k].deadline, \
+                    f"frame {k}'s clusters come after its deadline"
         bad = {numbers.index(number): cycle for number, _, cycle, edit in sends if edit}
         assert released[self.EARLY_BAD - 1].release < bad[self.EARLY_FOR] \
             <= released[self.EARLY_BAD].release
@@ -476,7 +484,8 @@ class test_calo_c3_emin_snapshot(CaseTest):
             clusters = self.content()
             # Put energies exactly at E_MIN and one below in every frame
             clusters[0] = CS.Cluster(True, e_min, clusters[0].azimuth, clusters[0].polar)
-            clusters[1] = CS.Cluster(True, max(e_min - 1, 0), clusters[1].azimuth, clusters[1].polar)
+            clusters[1] = CS.Cluster(True, max(e_min - 1, 0), clusters[1].azimuth,
+                                     clusters[1].polar)
             sends.append((number, clusters, frame.anchor + self.EARLY, None))
         arrivals = self.send_clusters(sends)
 
@@ -500,7 +509,7 @@ class test_calo_c3_emin_snapshot(CaseTest):
         for k, ctrl in enumerate(ctrls):
             intents[first + k].ctrl = ctrl
         expected = self.expect()
-        state = CR.RP.expected_registers(expected.frames, expected.stats, events=self.events,
+        state = RP.expected_registers(expected.frames, expected.stats, events=self.events,
                                          build=self.build, ready=self.bench.ready_function())
         problems = CR.spec_problems(expected, intents) + summary_problems(state, intents)
         counts = [CS.qualifying_count(intent.clusters, CS.split_ctrl(intent.ctrl)[2])
@@ -608,7 +617,8 @@ class test_calo_c5_matching_off(CaseTest):
             for packet in packets.get(number, []):
                 trailer, match = packet[-1].data, packet[-2].data
                 if trailer != 1 or match:
-                    problems.append(f"frame {number:#x}: trailer {trailer:#x}, match beat {match:#x}")
+                    problems.append(f"frame {number:#x}: trailer {trailer:#x}, match beat "
+                                    f"{match:#x}")
         expected, intents, rule = await self.finish(arrivals, first, frames=self.FRAMES,
                                                     extra=problems)
         problems = []
@@ -773,18 +783,18 @@ class GapTest(CaseTest):
         schedule = schedule or self.schedule
         share = share if share is not None else self.ports.share_input()
         calo = calo if calo is not None else self.bench.calo_samples()
-        frames, stats = CR.S.run_lanes(self.run.lanes if lanes is None else lanes, self.build,
+        frames, stats = S.run_lanes(self.run.lanes if lanes is None else lanes, self.build,
                                        None, schedule, self.TIMEOUT, time_en=schedule.time_en,
                                        share=share, calo=calo)
-        sent, counters = CR.O.run_output(frames, self.bench.ready_function())
+        sent, counters = O.run_output(frames, self.bench.ready_function())
         self.logger.info(f"model with LANE_TIMEOUT {self.TIMEOUT}: {len(frames)} frames released, "
                          f"{CR.cluster_summary(frames)}")
-        return CR.Expected(frames, stats, sent, counters)
+        return Expected(frames, stats, sent, counters)
 
     def timing(self, lanes=None):
-        frames, _ = CR.S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
-                                   CR.copy.deepcopy(self.schedule), self.TIMEOUT,
-                                   share=CR.SH.ShareInput())
+        frames, _ = S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
+                                   copy.deepcopy(self.schedule), self.TIMEOUT,
+                                   share=SH.ShareInput())
         return [released for released, _, _ in frames]
 
     async def body(self):

@@ -1,10 +1,14 @@
 """Cluster matching at the ports under swaps, register changes, resets, the spy and backpressure."""
 
+import copy
+
 import numpy as np
 import pyuvm
 
 from fsymodel import banks as MB
+from fsymodel import output as O
 from fsymodel import records as R
+from fsymodel import replay as RP
 from fsymodel import share as SH
 from fsymodel import stream as S
 
@@ -20,7 +24,7 @@ from calo_runs import Intent
 from frame_runs import FrameRun
 from fsy_env import OKAY
 from scoreboard import Scoreboard, split_packets
-from test_calo_cases import CaseTest, ON_TIME, PERIOD, cause_names, chained, summary_problems
+from test_calo_cases import CaseTest, ON_TIME, PERIOD, cause_names, summary_problems
 
 BUILDS = ["large", "small"]
 
@@ -238,7 +242,7 @@ class test_calo_ctrl_in_flight(CaseTest):
         for k, ctrl in enumerate(ctrls):
             intents[first + k].ctrl = ctrl
         expected = self.expect()
-        state = CR.RP.expected_registers(expected.frames, expected.stats, events=self.events,
+        state = RP.expected_registers(expected.frames, expected.stats, events=self.events,
                                          build=self.build, ready=self.bench.ready_function())
         problems = CR.spec_problems(expected, intents) + summary_problems(state, intents)
         matched = [sum(1 for t in range(16) if CR.sent_frames(expected)[first + k].beats[-1].data
@@ -274,9 +278,9 @@ class test_calo_reset_in_traffic(CaseTest):
 
     def quiet_cycle(self, earliest):
         """The first cycle from `earliest` on without an output beat, for rst_ni to fall in."""
-        frames, _ = S.run_lanes(self.run.lanes, self.build, None, CR.copy.deepcopy(self.schedule),
+        frames, _ = S.run_lanes(self.run.lanes, self.build, None, copy.deepcopy(self.schedule),
                                 share=SH.ShareInput())
-        busy = {cycle for packet in CR.O.run_output(frames)[0] for cycle in packet.cycles}
+        busy = {cycle for packet in O.run_output(frames)[0] for cycle in packet.cycles}
         cycle = earliest
         while cycle in busy:
             cycle += 1
@@ -337,7 +341,7 @@ class test_calo_reset_in_traffic(CaseTest):
         else:
             response_cycle, _ = state["response"]
             self.schedule.write(response_cycle, CS.CALO_CTRL, self.AFTER_CTRL)
-            self.events.append(CR.RP.write(response_cycle, CS.CALO_CTRL, self.AFTER_CTRL))
+            self.events.append(RP.write(response_cycle, CS.CALO_CTRL, self.AFTER_CTRL))
         self.calo_word = self.AFTER_CTRL
         await self.wait_init()
         tables_read = [await self.read_predict(bank) for bank in range(2)]
@@ -506,7 +510,8 @@ class test_calo_full_fifo(CaseTest):
         await self.bench.wait_until(last + S.LATENCY)
         status = await self.bus.read_ok(self.regs.STATUS)
         held = status >> RG.FIFO_FRAMES_SHIFT & 0x7F
-        self.logger.info(f"STATUS {status:#x}: {held} frame packets held in cycle {self.bench.cycle}")
+        self.logger.info(f"STATUS {status:#x}: {held} frame packets held in cycle "
+                         f"{self.bench.cycle}")
         await self.bench.wait_until(hold_end + 1)
         await self.drain()
 
@@ -627,7 +632,7 @@ class test_calo_random(CaseTest):
                 intent = all_intents[first + k]
                 intents[first + k] = Intent(intent.clusters, intent.cause, table, ctrl)
         expected = self.expect()
-        state = CR.RP.expected_registers(expected.frames, expected.stats, events=self.events,
+        state = RP.expected_registers(expected.frames, expected.stats, events=self.events,
                                          build=self.build, ready=self.bench.ready_function())
         problems = CR.spec_problems(expected, intents) + summary_problems(state, intents) + \
             self.rule_counts(expected, rule)
@@ -686,7 +691,8 @@ class test_calo_random(CaseTest):
         for number, clusters, cycle, edit in placed:
             if edit == "cut":
                 beats = CS.cluster_frame(number, clusters)[:int(rng.integers(1, 17))]
-                raw += [[cycle - CS.CLUSTER_FRAME_BEATS + 1 + i, beat] for i, beat in enumerate(beats)]
+                first_cycle = cycle - CS.CLUSTER_FRAME_BEATS + 1
+                raw += [[first_cycle + i, beat] for i, beat in enumerate(beats)]
                 bad.append(CS.Arrival(cycle - CS.CLUSTER_FRAME_BEATS + len(beats) + 32, number,
                                       False))
             else:
