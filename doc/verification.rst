@@ -1154,8 +1154,10 @@ named where a test covers them.
        header sampled in that cycle and used, and no cluster frame from before or in the reset used after it
    * -
      - ``test_calo_spy_clusters``
-     - Freezes by summary bit 17 (missing), bit 18 (bad) and by request with matching on and off: the spy's
-       cluster rows (bits 62:48 read as zero) and present word, ``SPY_FRAME`` and cause 7
+     - Freezes by summary bit 17 (missing), bit 18 (bad) and by request with matching on and off, the
+       requested frame's cluster frame arriving in the cycle of its deadline: the spy's cluster rows (bits
+       62:48 read as zero) and present word, ``SPY_FRAME`` and cause 7. It is marked as an expected failure
+       on the small build (see the known issues)
    * -
      - ``test_calo_full_fifo``
      - TREADY held low over 112 frames of 16 tracks with every other number missing: 64 packets of 20

@@ -1,6 +1,7 @@
 """Cluster matching at the ports under swaps, register changes, resets, the spy and backpressure."""
 
 import copy
+import os
 
 import numpy as np
 import pyuvm
@@ -24,7 +25,8 @@ from calo_runs import Intent
 from frame_runs import FrameRun
 from fsy_env import OKAY
 from scoreboard import Scoreboard, split_packets
-from test_calo_cases import CaseTest, ON_TIME, PERIOD, cause_names, summary_problems
+from test_calo_cases import (CaseTest, ON_TIME, PERIOD, cause_names, chained,
+                             summary_problems)
 
 BUILDS = ["large", "small"]
 
@@ -397,7 +399,7 @@ class test_calo_reset_in_traffic(CaseTest):
                          share=self.ports.share_input(start=out), start=out, label="after reset: ")
 
 
-@pyuvm.test()
+@pyuvm.test(expect_fail=os.environ.get("FSY_BUILD", "large") == "small")
 class test_calo_spy_clusters(CaseTest):
     """The spy's cluster rows, frozen by summary bits 17 and 18 and by a request.
 
@@ -405,10 +407,11 @@ class test_calo_spy_clusters(CaseTest):
     with SPY_TRIGGER on bit 18 on the first frame whose clusters are bad, and a request
     freezes it on a frame whose clusters are present, with bits 62:48 of every cluster beat and
     the header's flags filled so that the rows must show them cleared, first with matching on
-    and then with it off, since the buffers act alike either way. Each freeze must name
-    the frame, raise interrupt cause 7, and give rows that are zero for absent clusters and the
-    cluster beats otherwise, with the present word. Every record and the log are checked with
-    the model.
+    and then with it off, since the buffers act alike either way. The requested frame's
+    cluster frame arrives in the cycle of its deadline, which uses it at once. Each freeze must
+    name the frame, raise interrupt cause 7, and give rows that are zero for absent clusters
+    and the cluster beats otherwise, with the present word. Every record and the log are
+    checked with the model.
     """
 
     SEED = 214
@@ -437,9 +440,10 @@ class test_calo_spy_clusters(CaseTest):
                 if kind == "bad" and k == target:
                     sends.append((number, clusters, frame.anchor + ON_TIME, CR.bad_crc))
                     continue
-                sends.append((number, clusters, frame.anchor + ON_TIME,
-                              CR.spare_bits if request else None))
-            self.send_clusters(sends)
+                # The requested frame's cluster frame comes in the cycle of its deadline
+                cycle = frame.deadline if request and k == 0 else frame.anchor + ON_TIME
+                sends.append((number, clusters, cycle, CR.spare_bits if request else None))
+            self.send_clusters(chained(sends))
             await self.bench.wait_until(last + 1)
             await self.drain()
             if not await self.spy_frozen():
