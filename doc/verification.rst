@@ -1159,6 +1159,10 @@ named where a test covers them.
        62:48 read as zero) and present word, ``SPY_FRAME`` and cause 7. It is marked as an expected failure
        on the small build (see the known issues)
    * -
+     - ``test_calo_spy_late_release``
+     - A request on a frame released 40 cycles after its anchor, whose cluster frame arrives at its moved
+       deadline: the capture holds its cluster rows. It is marked as an expected failure on the large build
+   * -
      - ``test_calo_full_fifo``
      - TREADY held low over 112 frames of 16 tracks with every other number missing: 64 packets of 20
        beats kept in the 1,408-beat store, then every frame and gap record as the model gives

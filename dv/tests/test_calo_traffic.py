@@ -25,6 +25,7 @@ from calo_runs import Intent
 from frame_runs import FrameRun
 from fsy_env import OKAY
 from scoreboard import Scoreboard, split_packets
+from test_share_latency import late_timing
 from test_calo_cases import (CaseTest, ON_TIME, PERIOD, cause_names, chained,
                              summary_problems)
 
@@ -474,6 +475,50 @@ class test_calo_spy_clusters(CaseTest):
                 return True
             await self.bench.wait_cycles(8)
         return False
+
+
+@pyuvm.test(expect_fail=os.environ.get("FSY_BUILD", "large") == "large")
+class test_calo_spy_late_release(CaseTest):
+    """The spy's cluster rows of a frame released 40 cycles after its anchor.
+
+    Four lanes of the requested frame stop short and time out, so the frame is released 40
+    cycles after its anchor and its cluster deadline moves with the release. Its cluster frame
+    completes in the cycle of the moved deadline and is used at once. The capture that the
+    request freezes must hold the cluster rows and the present word of that frame, and every
+    record must be the model's.
+    """
+
+    SEED = 224
+    FRAMES = 6
+
+    async def body(self):
+        self.start_calo()
+        await self.setup_default()
+        await self.ctrl(RG.SPY_REQUEST)
+        await self.bench.wait_cycles(SP.CLEAR)
+        numbers, released, last = self.send_frames(
+            [self.layout.hits] * self.FRAMES, edit=lambda plan: late_timing(plan, (0,), 2))
+        waits = [frame.release - frame.anchor for frame in released]
+        sends = [(frame.frame, self.content(),
+                  frame.deadline if k == 0 else frame.anchor + ON_TIME, None)
+                 for k, frame in enumerate(released)]
+        self.send_clusters(chained(sends), cadence=False)
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+        problems = []
+        await self.spy.wait_frozen()
+        frozen = await self.spy.frame()
+        rows, present = await self.bus.spy_clusters()
+        clusters = next(content for number, content, _, _ in sends if number == numbers[0])
+        want_rows = [tuple(cluster.spy_words()) for cluster in clusters]
+        self.logger.info(f"releases after the anchors {waits}; spy frozen on {frozen:#x}, "
+                         f"present {present}")
+        if waits[0] != S.RELEASE_RESERVE:
+            problems.append(f"the requested frame is released {waits[0]} cycles after its anchor")
+        if frozen != numbers[0] or rows != want_rows or present != 1:
+            problems.append(f"spy frozen on {frozen:#x} with rows {rows[:2]}..., present "
+                            f"{present}; want {numbers[0]:#x}, {want_rows[:2]}..., 1")
+        await self.check(problems=problems)
 
 
 @pyuvm.test()
