@@ -1163,6 +1163,10 @@ named where a test covers them.
      - A request on a frame released 40 cycles after its anchor, whose cluster frame arrives at its moved
        deadline: the capture holds its cluster rows. It is marked as an expected failure on the large build
    * -
+     - ``test_calo_frames_26_apart``
+     - Frames of 16 tracks at the shortest cadence with every frame's clusters its own, on time and then
+       at each deadline, so that each copy lands while earlier frames are still in the matching
+   * -
      - ``test_calo_full_fifo``
      - TREADY held low over 112 frames of 16 tracks with every other number missing: 64 packets of 20
        beats kept in the 1,408-beat store, then every frame and gap record as the model gives

@@ -963,3 +963,53 @@ class test_calo_table_write_across_reset(CaseTest):
         await self.bench.wait_until(last + 1)
         await self.drain()
         await self.check(problems=problems)
+
+
+@pyuvm.test()
+class test_calo_frames_26_apart(CaseTest):
+    """Frames of 16 tracks 26 cycles apart, each with its cluster frame at its own deadline.
+
+    The hit frames come at the lanes' shortest cadence, so each frame's cluster deadline, and
+    the copy of its clusters, falls while the frames before it are still in the matching. Every
+    frame's clusters are different, and each track's window holds a cluster of its own frame
+    only, so a frame that read another frame's clusters would lose or change its matches. The
+    first half of the run puts each cluster frame 8 cycles before the anchor, the second half
+    at the deadline. Every record must be the model's.
+    """
+
+    SEED = 225
+    FRAMES = 24
+    CADENCE = 26
+
+    async def body(self):
+        self.start_calo()
+        codes = distinct_codes(self.rng)
+        self.table = bank_table(self.rng, 0)
+        await self.setup_layout(codes, self.table)
+        self.calo_word = CS.calo_ctrl(True, 0, 0)
+        await self.calo_ctrl(self.calo_word)
+        start = self.bench.cycle + CR.CLUSTER_LEAD
+        numbers, last = self.run.send([self.layout.hits] * self.FRAMES, start=start,
+                                      period=self.CADENCE)
+        released = self.timing()[-self.FRAMES:]
+        sends = []
+        half = self.FRAMES // 2
+        for k, frame in enumerate(released):
+            # Move every cluster by a frame-dependent step, inside the windows
+            step = (k % 5) - 2
+            clusters = []
+            for track in codes:
+                prediction = CS.predict(*track, self.table, 0)
+                clusters.append(CS.Cluster(True, 100 + k, prediction.azimuth + step,
+                                           prediction.polar - step))
+            cycle = frame.anchor + ON_TIME if k < half else frame.deadline
+            sends.append((frame.frame, clusters, cycle, None))
+        self.send_clusters(chained(sends), cadence=False)
+        await self.bench.wait_until(last + 1)
+        await self.drain()
+        expected, packets = await self.check(frames=self.FRAMES)
+        matched = [bin(p[-1].data >> 16 & 0xFFFF).count("1") for p in packets
+                   if R.split_tuser(p[0].user)[0] == R.KIND_STATUS
+                   and p[0].data & CR.MASK32 in numbers]
+        self.logger.info(f"matched tracks per frame {matched}")
+        assert min(matched) == PR.CodeLayout.TRACKS, f"matched tracks {matched}"
