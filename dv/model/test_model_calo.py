@@ -185,8 +185,8 @@ def test_all_sixteen_qualify_and_none_valid():
     matching = CA.match_frame([track(polar=7, azimuth=-7)], register(full), table,
                               CA.Control(True, 0, 0))
     assert matching.count == 16 and matching.indexes == [7]
-    trailer = CA.unpack_trailer(matching.trailer_bits())
-    assert trailer["count"] == 16 and trailer["matched"] == 1
+    trailer = R.Trailer.unpack(matching.trailer_bits())
+    assert trailer.calo_count == 16 and trailer.matched == 1
     empty = [cluster(0, 0, valid=False)] * 16
     matching = CA.match_frame([track()] * 3, register(empty), table, CA.Control(True, 0, 0))
     assert matching.count == 0 and matching.indexes == [None] * 3 and matching.present

@@ -228,11 +228,3 @@ def calo_ctrl(enable=True, mom_shift=0, e_min=0):
 def calo_counter(regs, name):
     """Address of CALO_ABSENT, CALO_LATE, CALO_REPLACED or TRACKS_MATCHED."""
     return regs.sector_counter(SECTOR[name])
-
-
-def predict_macro(header=_HEADER):
-    """The header's macro of a prediction table word (bank, entry, word)."""
-    macro = header.find_macro("PREDICT_WORD", "CALO_PREDICT_WORD", "PREDICTION_WORD")
-    if macro is None:
-        raise KeyError("the register header has no macro FSY_PREDICT_WORD")
-    return macro

@@ -3,6 +3,7 @@
 from dataclasses import dataclass, field
 
 from . import lanes as LN
+from . import records as R
 
 LANE_ID = 6
 CLUSTERS = 16
@@ -47,12 +48,6 @@ PREDICT_BANK_STRIDE = 0x100
 SPY_BASE = 0x86000
 SPY_PRESENT = 0x86080
 
-# Trailer fields
-TRAILER_CALO_ON = 2
-TRAILER_PRESENT = 3
-TRAILER_CAUSE = 4
-TRAILER_COUNT = 6
-TRAILER_MATCHED = 16
 INDEX_BITS = 4
 
 RECEIVER_COUNTERS = ("crc", "timeout", "sequence", "cadence")
@@ -340,23 +335,17 @@ class Matching:
         return sum(1 << t for t, index in enumerate(self.indexes) if index is not None)
 
     def match_beat(self):
-        return match_beat(self.indexes)
+        return R.match_beat(self.indexes)
 
     def trailer_bits(self):
         """Trailer bits 63:2; zero with the enable clear."""
-        if not self.enable:
-            return 0
-        return (1 << TRAILER_CALO_ON | int(self.present) << TRAILER_PRESENT
-                | self.cause << TRAILER_CAUSE | self.count << TRAILER_COUNT
-                | self.mask << TRAILER_MATCHED)
+        return R.Trailer(False, False, self.enable, self.present, self.cause, self.count,
+                         self.mask).pack()
 
     @property
     def summary_cause(self):
         """Summary bits 18:17: the cause with the enable set, else zero."""
         return self.cause if self.enable else CAUSE_NONE
-
-
-OFF = Matching()
 
 
 def match_frame(tracks, register, table, control, tracking=True):
@@ -380,19 +369,6 @@ def match_frame(tracks, register, table, control, tracking=True):
         result.indexes.append(found.index)
         result.details.append(found)
     return result
-
-
-def match_beat(indexes):
-    """Track t's cluster index in bits 4t+3 to 4t, zero without a match."""
-    return sum((index or 0) << (INDEX_BITS * t) for t, index in enumerate(indexes))
-
-
-def unpack_trailer(beat):
-    """The matching fields of a trailer beat."""
-    return {"calo_on": bool(beat >> TRAILER_CALO_ON & 1),
-            "present": bool(beat >> TRAILER_PRESENT & 1),
-            "cause": beat >> TRAILER_CAUSE & 3, "count": beat >> TRAILER_COUNT & 0x1F,
-            "matched": beat >> TRAILER_MATCHED & MASK16}
 
 
 def unpack_match_beat(beat, tracks):
