@@ -1051,6 +1051,12 @@ counters of the cluster lane, the sector counters, ``IRQ_STATUS`` and the error 
        bit 1 while the lane still counts, and a frame sent after its deadline counts in ``CALO_LATE``.
        ``CALO_CTRL`` keeps only its defined bits
    * -
+     - ``test_calo_basic_swap_at_matching_done``
+     - ``TABLE_SWAP`` answered between the closes of two frames with the matching on, and a write to the
+       old bank's prediction entry of the last old frame's first track retried until it is taken. It must
+       be taken after that frame's cluster deadline and no more than 12 cycles after its trailer enters
+       the output FIFO, and the frame must still match with the old entry
+   * -
      - ``test_calo_basic_spy``
      - A spy request ahead of four frames freezes the first, whose cluster rows match the model with bits
        62:48 of every cluster dropped and the present word set. STATUS bit 14 reads set between cluster

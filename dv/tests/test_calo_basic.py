@@ -5,6 +5,7 @@ import pyuvm
 
 from fsymodel import calo as CA
 from fsymodel import frame as F
+from fsymodel import output as O
 from fsymodel import params as P
 from fsymodel import spy as SPY
 from fsymodel import stream as S
@@ -283,4 +284,80 @@ class test_calo_basic_spy(CaloTest):
         if pairs != want or present != words[CA.SPY_PRESENT]:
             problems.append(f"spy cluster rows {pairs} present {present}, the model's {want} "
                             f"present {words[CA.SPY_PRESENT]}")
+        self.fail_on(problems)
+
+
+@pyuvm.test()
+class test_calo_basic_swap_at_matching_done(CaloTest):
+    """A table swap completes only once the last frame on the old bank has left the matching.
+
+    Bank 0 gets the same roads and coefficients as bank 1 and its own prediction table. With
+    frames and clusters running, TABLE_SWAP is answered between the closes of frames 2 and 3,
+    and a write that empties the window of frame 2's first track in bank 1's prediction table
+    is retried until the block takes it. The write must be taken no earlier than frame 2's
+    cluster deadline and at most SWAP_SLACK cycles after its trailer enters the output FIFO,
+    and frame 2 must still match with the old entry: every record is checked with the model.
+    """
+
+    SEED = 94
+    FRAMES = 6
+    LAST_OLD = 2
+    SWAP_SLACK = 12
+    RETRY_LIMIT = 60
+
+    async def body(self):
+        await self.setup_tables()
+        loader = SP.RecordedLoader(self)
+        await loader.load_tables(0, self.tables)
+        other = prediction_table(self.rng)
+        await loader.load_predict(0, other)
+        await self.calo_ctrl(True)
+
+        # Swap between the closes of the last frame on bank 1 and the first on bank 0
+        numbers = self.send_with_clusters(tie=False)
+        await self.bench.wait_until(self.bench.anchor_of(numbers[self.LAST_OLD]) + 4)
+        answered = await self.ctrl(RG.TABLE_SWAP)
+        first_new = self.bench.anchor_of(numbers[self.LAST_OLD + 1])
+        assert answered <= first_new - 8, f"swap answered in cycle {answered}, next close {first_new}"
+
+        # Retry a write that would change frame 2's first match until the swap lets it through
+        track = self.tracks[self.LAST_OLD][0]
+        entry = CA.entry_index(track.momentum, MOM_SHIFT)
+        old = self.tables.predict[entry]
+        changed = CA.Prediction(old.polar_offset + 4000, old.azimuth_offset, 0, 0)
+        address = loader.predict_address(1, entry, 0)
+        attempts = 0
+        while True:
+            response = await self.bus.write(address, changed.words()[0])
+            taken = self.bench.cycle
+            if response == OKAY:
+                self.schedule.swap_done("table")
+                want = self.schedule.write(taken, address, changed.words()[0])
+                assert want == OKAY, f"the model refuses the write taken in cycle {taken}"
+                break
+            want = self.schedule.write(taken, address, changed.words()[0])
+            assert response == want, f"write answered {response} in cycle {taken}, model {want}"
+            attempts += 1
+            assert attempts < self.RETRY_LIMIT, "the swap stayed pending"
+        await self.bench.wait_until(self.bench.anchor_of(numbers[-1]) + 1)
+        await self.drain()
+
+        expected = await self.check_all(self.FRAMES + 1)
+        released, status, result = expected.frames[1 + self.LAST_OLD]
+        packet = next(p for p in O.play_output(expected.frames).sent if p.frame == released.frame)
+        self.logger.info(f"swap answered in cycle {answered}, write taken in cycle {taken} after "
+                         f"{attempts} refusals; frame {released.frame:#x} deadline "
+                         f"{released.deadline}, trailer entry {packet.trailer_entry}")
+        problems = []
+        if status.table_bank != 1 or expected.frames[2 + self.LAST_OLD][1].table_bank != 0:
+            problems.append("the swap did not fall between the chosen frames")
+        if not released.deadline < taken <= packet.trailer_entry + self.SWAP_SLACK:
+            problems.append(f"write taken in cycle {taken}, want after {released.deadline} and by "
+                            f"{packet.trailer_entry + self.SWAP_SLACK}")
+        table = list(released.predict)
+        table[entry] = changed
+        later = CA.match_frame(result.tracks, released.clusters, table,
+                               CA.Control.from_word(released.calo_ctrl))
+        if later.indexes == result.matching.indexes:
+            problems.append("the refused entry would not have changed the frame's matches")
         self.fail_on(problems)
