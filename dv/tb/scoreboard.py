@@ -96,6 +96,9 @@ class Scoreboard:
                 self.fail(f"{where}: track count {status.track_count} but {tracks} track beats")
             if packet[-1].data & R.TRAILER_RESERVED:
                 self.fail(f"{where}: trailer {packet[-1].data:#x} has reserved bits set")
+            if packet[-2].data >> (4 * tracks):
+                self.fail(f"{where}: match beat {packet[-2].data:#x} has places past its "
+                          f"{tracks} tracks")
             if any(b.user >> 2 & 1 for b in packet):
                 self.fail(f"{where}: merged bit set in a frame packet")
 
