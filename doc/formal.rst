@@ -369,13 +369,15 @@ several times in one trace. At the release floor a stored frame first reaches it
 floor, and ``prove`` also passes with deadlines in any cycle.
 
 All three tasks pass. On 8 cores, with the other proofs of ``make formal`` running beside them, ``prove``
-took 98 seconds, ``bmc`` 145 and ``cover`` 202. Eight planted faults each made ``prove`` fail:
-freeing at the third deadline (``FreedByRule``), an age that ignores the deadline of the arrival cycle
-(``FreedByRule``), a late check against the last deadline only (``LateExact``), rule 5 taking the earliest
-arrival's buffer beside a deadline that uses a stored frame (``StoredByRule``), that case counted as a
-replacement (``ReplacedExact``), a bad decision in the release cycle left out (``CauseAtDeadline``), a
-stored frame copied in place of an arrival used at once (``CopyLatest``), and a number compared by order in
-rule 3 (``ReplacedExact``). As with the other proofs, the same properties run as concurrent assertions in
+took 93 seconds, ``bmc`` 136 and ``cover`` 180 on the final rules. Planted faults, each applied to a
+copy of the receiver, made ``prove`` fail: freeing at the third deadline (``FreedByRule``), an age that
+ignores the deadline of the arrival cycle (``FreedByRule``), a late check against the last deadline only
+(``LateExact``), rule 5 taking the earliest arrival's buffer beside a deadline that uses a stored frame
+(``StoredByRule``), that case counted as a replacement (``ReplacedExact``), a stored frame copied in place
+of an arrival used at once (``CopyLatest``), a number compared by order in rule 3 (``ReplacedExact``), and a
+bad decision in a release cycle left out of that release's frame (``CauseAtDeadline``). The first seven were
+run before the causes were judged between releases instead of deadlines, on receiver logic that the change
+left as it was, and the last on the final receiver. As with the other proofs, the same properties run as concurrent assertions in
 every simulation, where ``StoredByRule`` is split into the written buffer of an arrival
 (``StoredByRule``) and no write without one (``NothingStoredOtherwise``).
 
