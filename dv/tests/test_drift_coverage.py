@@ -55,7 +55,8 @@ class test_spy_unused_blocks(FsyTest):
     async def body(self):
         await self.wait_init()
         for block in SPY_UNUSED_BLOCKS:
-            for address in (block, block + 0xFFC):
+            # Probe the first unused word and the last word of its 4 KiB block
+            for address in (block, block | 0xFFC):
                 value, response = await self.bus.read(address)
                 assert (value, response) == (0, SLVERR), \
                     f"read of {address:#x} gave {value:#x} response {response}"
