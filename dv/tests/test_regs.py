@@ -3,6 +3,7 @@
 import numpy as np
 import pyuvm
 
+from fsymodel import calo as CA
 from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel import regs as MR
@@ -30,7 +31,7 @@ def reset_values(build, regs):
         regs.FILTER: 0x22, regs.SLOPE_TOL: 7, regs.LANE_TIMEOUT: 32, regs.SCRUB_CTRL: 0x101,
         regs.IRQ_STATUS: 0, regs.IRQ_ENABLE: 0, regs.SPY_TRIGGER: 0, regs.SPY_FRAME: 0,
         regs.LOG_STATUS: 0, regs.LOG_HEAD0: 0, regs.LOG_HEAD1: 0,
-        RG.DRIFT_CTRL: 0, RG.WINDOW_CTRL: 0, RG.POLAR_CTRL: 0,
+        RG.DRIFT_CTRL: 0, RG.WINDOW_CTRL: 0, RG.POLAR_CTRL: 0, RG.CALO["CALO_CTRL"]: 0,
     }
 
 
@@ -61,8 +62,8 @@ class test_reset_values(FsyTest):
         status = await bus.read_ok(regs.STATUS)
         assert status == RG.INIT_DONE, f"STATUS {status:#x} after initialization"
 
-        # Counters cleared
-        for lane in range(P.LANES):
+        # Counters cleared, the cluster lane's block included
+        for lane in range(P.LANES + 1):
             assert await bus.lane_counters(lane) == [0] * 8, f"lane {lane} counters not zero"
         assert not any((await bus.sector_counters()).values())
 
@@ -77,7 +78,9 @@ class test_reset_values(FsyTest):
                         regs.coef_word(0, 5, 3), regs.spy_hit_word(0, 0, 0),
                         regs.spy_status_word(3), regs.polar_word(0, 0, 0),
                         regs.polar_word(1, 31, 31), regs.polar_bin_word(0, 0),
-                        regs.polar_bin_word(1, 1)):
+                        regs.polar_bin_word(1, 1), CA.predict_address(0, 0, 0),
+                        CA.predict_address(1, CA.ENTRIES - 1, 1), CA.SPY_BASE + 0x7C,
+                        CA.SPY_PRESENT):
             assert await bus.read_ok(address) == 0, f"{address:#x} not zero after reset"
         self.logger.info("reset values, counters, default tables and cleared windows checked")
 
@@ -118,7 +121,7 @@ class test_error_responses(FsyTest):
                         regs.sector_counter(0)):
             await refused(address, 0x5A5A5A5A, reason="read-only")
         for address in (regs.spy_hit_word(1, 2, 1), regs.spy_segment_word(3, 2),
-                        regs.spy_list_word(2, 7, 1), regs.spy_status_word(0)):
+                        regs.spy_list_word(2, 7, 1), regs.spy_status_word(0), CA.SPY_PRESENT):
             await refused(address, 1, reason="spy window")
 
         # Out-of-range fields
@@ -139,7 +142,9 @@ class test_error_responses(FsyTest):
                                      (RG.WINDOW_CTRL, 0xFFFFFFFF, RG.WINDOW_CTRL_MASK),
                                      (RG.WINDOW_CTRL, RG.window_ctrl(True, 1, 2), 0x211),
                                      (RG.WINDOW_CTRL, 0, 0), (RG.POLAR_CTRL, 0xFFFFFFFF, RG.POLAR_EN),
-                                     (RG.POLAR_CTRL, 0, 0)):
+                                     (RG.POLAR_CTRL, 0, 0),
+                                     (RG.CALO["CALO_CTRL"], 0xFFFFFFFF, P.CALO_CTRL_MASK),
+                                     (RG.CALO["CALO_CTRL"], 0, 0)):
             assert await bus.write(address, value) == OKAY, f"in-range write to {address:#x}"
             assert await bus.read_ok(address) == want, f"{address:#x} does not read {want:#x}"
 
@@ -150,7 +155,8 @@ class test_error_responses(FsyTest):
                    lambda bank: regs.coef_word(bank, 77, 6),
                    lambda bank: regs.polar_word(bank, 3, 17),
                    lambda bank: regs.polar_bin_word(bank, 0),
-                   lambda bank: regs.polar_bin_word(bank, 1)]
+                   lambda bank: regs.polar_bin_word(bank, 1),
+                   lambda bank: CA.predict_address(bank, 19, 1)]
         for window in windows:
             await refused(window(0), 0x15, reason="active bank")
             assert await bus.write(window(1), 0x15) == OKAY, f"shadow write to {window(1):#x}"
