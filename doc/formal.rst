@@ -398,6 +398,7 @@ is below 90%, and it fails when a test of the selection fails under Verilator.
 
 Each exclusion is a line of ``dv/coverage_exclusions.txt``: a path under ``rtl/``, an optional line or line
 range, and the reason. An exclusion without a reason, or one that matches no coverage point, fails the
-target. The report prints each file's figures and writes the missed lines to
-``build/coverage/missed_lines.txt``.
+target. The report prints each file's figures, writes the missed lines to
+``build/coverage/missed_lines.txt`` and the missed branch arms, each with its line and kind, to
+``build/coverage/missed_branches.txt``.
 

@@ -115,6 +115,7 @@ def main():
     totals = {"line": [0, 0], "branch": [0, 0]}
     per_file = []
     missed_lines = []
+    missed_branches = []
     for file in sorted(set(lines) | set(branches)):
         file_hit = file_total = 0
         for line, count in sorted(lines[file].items()):
@@ -125,11 +126,13 @@ def main():
             if count == 0:
                 missed_lines.append(f"{file}:{line}")
         branch_hit = branch_total = 0
-        for (line, _, _), count in sorted(branches[file].items()):
+        for (line, block, branch), count in sorted(branches[file].items()):
             if excluded(exclusions, file, line, used):
                 continue
             branch_total += 1
             branch_hit += count > 0
+            if count == 0:
+                missed_branches.append(f"{file}:{line} {branch}")
         totals["line"][0] += file_hit
         totals["line"][1] += file_total
         totals["branch"][0] += branch_hit
@@ -146,7 +149,9 @@ def main():
             f"{branch_hit:6}/{branch_total:<6}{percent(branch_hit, branch_total):5.1f}%"
         )
     (out / "missed_lines.txt").write_text("\n".join(missed_lines) + "\n")
-    print(f"coverage: missed lines listed in {out / 'missed_lines.txt'}")
+    (out / "missed_branches.txt").write_text("\n".join(missed_branches) + "\n")
+    print(f"coverage: missed lines listed in {out / 'missed_lines.txt'}, missed branch arms in "
+          f"{out / 'missed_branches.txt'}")
 
     for index, (_, _, _, text) in enumerate(exclusions):
         if index not in used:
