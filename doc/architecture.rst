@@ -11,8 +11,9 @@ interface specification. This guide describes the units, what passes between the
 
    lanes x6 -> lane_rx x6 -> aligner -> hit_window -> wire_mask -> noise_filter -> seg_finder x6
      -> suppressor x6 -> region_pairer x3 -> compactor -> road_linker -> track_fitter -> polar_refine
-     -> record_fmt -> out_fifo -> AXI4-Stream
+     -> calo_match (beside the formatter) -> record_fmt -> out_fifo -> AXI4-Stream
                    aligner entry lists -> drift_refine (beside the linker) -> corrections to the fitter
+   cluster lane -> calo_rx (buffers, deadline copy at the halo deadline) -> calo_match and spy
    AXI-Lite -> regs (config bus, counters, swaps, interrupt) + err_mgr (log, scrubber) + spy
 
 Lane frames may carry time beats with drift-time entries. The aligner hands each released frame's entry
@@ -24,6 +25,12 @@ The polar-angle refinement sits between the fitter and the formatter. It passes 
 fitter done exactly ``POLAR_DELAY`` cycles later, with the refined polar code and the frame's refinement
 flags. The formatter takes its track beats and the trailer flags from ``fsy_polar_refine`` and its launch
 time and track count from the fitter, so the polar refinement runs while the status beats leave.
+
+The cluster lane has a receiver of its own that keeps good cluster frames in four buffers. At each frame's
+halo deadline it copies the frame's clusters, qualified under the frame's ``E_MIN``, to the matching unit,
+which keeps them by slot. The matching unit takes every refined track and every refinement done and gives the
+frame's matches with its done ``CALO_DELAY`` cycles later, in time for the match beat, which takes the place in
+the packet where the trailer used to be formed.
 
 Frame flow
 ----------
@@ -122,6 +129,11 @@ Aligner (``fsy_aligner``)
    * - ``table_bank_i``, ``mask_bank_i``
      - 1, 1
      - Banks that a frame released now uses
+   * - ``calo_cfg_i``, ``calo_cfg_o``
+     - ``calo_cfg_t``
+     - ``CALO_CTRL`` in, and the frame's snapshot of it out with ``release_o``. It takes the path of
+       ``cfg_i`` (the delay to the close and the queued window) but stays out of ``frame_ctl_t``, so that
+       no unit other than the cluster receiver sees it
    * - ``close_o``
      - 1
      - Pulse one cycle after each window's close, at which the spy takes the commands for that frame
@@ -567,6 +579,60 @@ The unit counts each bank's frames between their first track or done in and thei
 assertions ``WriteBusyTable`` and ``WriteBusyBins`` fail on a bus write to a bank that such a frame reads.
 The register block's bank rule keeps them silent, because it refuses writes to the active bank and, while a
 swap is pending, to both, and the swap completes only at this unit's done.
+
+Cluster receiver (``fsy_calo_rx``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``valid_i``, ``data_i``
+     - 1, 64
+     - The cluster lane
+   * - ``timeout_i``
+     - 6
+     - ``LANE_TIMEOUT``
+   * - ``release_i``, ``release_ctl_i``, ``release_calo_i``
+     - 1, ``frame_ctl_t``, ``calo_cfg_t``
+     - The aligner's release with the frame's ``CALO_CTRL`` snapshot, kept by slot
+   * - ``deadline_i``, ``deadline_ctl_i``, ``deadline_frame_i``
+     - 1, ``frame_ctl_t``, 32
+     - The send unit's deadline strobe, one cycle after each frame's halo deadline, with or without sharing
+   * - ``clusters_valid_o``, ``clusters_ctl_o``, ``clusters_o``
+     - 1, ``frame_ctl_t``, ``calo_frame_t``
+     - The deadline copy, 4 cycles after the deadline, held until the next one
+   * - ``locked_o``
+     - 1
+     - RECEIVE or IDLE, for ``STATUS`` bit 14
+   * - ``crc_o``, ``timeout_o``, ``seq_o``, ``cadence_o``, ``absent_o``, ``late_o``, ``replaced_o``
+     - 1 each
+     - Counter pulses
+
+The receiver has the hit lanes' three states and checks the CRC with ``fsy_crc32_64``. It has no lane
+buffers: the 16 cluster beats are staged by place, and a good trailer hands them with the frame number to the
+buffer logic. An arrival and a bad decision show two cycles after their cycle at the port, and the send
+unit's strobe, registered here, shows a deadline two cycles after its cycle, so the arrival rules and the
+deadline meet in one cycle of this unit as they do in the specification.
+
+Each of the four buffers holds a frame number, 16 clusters of 49 bits and a count of the deadlines it has
+seen, and a small table keeps their order of arrival. In one cycle an arrival is tested against the last two
+deadlines' numbers and the four buffers, the deadline's number against the four buffers, and the rules pick
+the buffer to write and the buffers to free. The copy takes the arrival of that cycle or the matching buffer
+and is qualified in the next cycle, 16 energy comparisons under the ``E_MIN`` of the frame's slot.
+
+Bad decisions are delayed by 6 cycles and collected between release strobes, and each release keeps them in
+a bit of its slot, because the aligner's release strobe follows the release by 8 cycles. The copy takes the
+bit of the deadline's slot when the clusters are absent.
+
+Four buffers keep a frame that completes 32 cycles before its anchor until a deadline after a release 40
+cycles late (``t_anchor`` + 93, or + 85 in the small build) while no more than three other deadlines and
+three other arrivals come in between. That holds while the anchors four frames apart lie more than 125
+cycles apart (117 in the small build). At the nominal period of 32 cycles this leaves 3 cycles (11 in the
+small build). Within the input contract a release waits at most 6 cycles, and the release floor and the
+trailer spacing cover the wait alone. Outside it, a burst of frames 26 cycles apart that each wait near 40
+cycles for their release can lose a cluster frame to the age rule or to a replacement.
 
 Cluster matching (``fsy_calo_match``)
 
