@@ -306,3 +306,24 @@ Weaknesses
    * - Verilator models open only the ports, the RAM arrays and the aligner's close and hand-over pulses
      - A test that reads any other internal signal fails under Verilator until the runner's list of public
        signals is widened.
+   * - Four cluster buffers outside the input contract
+     - Within the input contract a cluster frame waits at most from 32 cycles before its anchor to a deadline
+       after a release wait of 6 cycles, which four buffers always cover. A frame released 40 cycles after its
+       anchor has its deadline at ``t_anchor`` + 93 (+ 85 in the small build), and its cluster frame, if it
+       came 32 cycles before the anchor, is kept only while the anchors four frames apart lie more than 125
+       cycles apart (117 in the small build). A burst of frames 26 cycles apart that each wait about 40
+       cycles for their release can therefore lose a cluster frame to the age rule or to a replacement, and
+       its frame reports the clusters missing. No test drives such a burst.
+   * - A bad cluster frame exactly 32 cycles before its anchor
+     - The cause of absent clusters takes the bad decisions from the previous frame's release to the frame's
+       own. With frames exactly 32 cycles apart, a cluster frame of F that the receiver judges bad in the
+       first cycle of the input contract (32 cycles before F's anchor) is judged in the release cycle of the
+       frame before F and counts for it, as the specification says.
+   * - The formatter's check of the matching's budget uses a fixed schedule figure
+     - ``fsy_record_fmt`` refuses to elaborate when ``POLAR_DELAY`` + ``CALO_DELAY`` exceeds the 20 cycles
+       that the tightest frame leaves, with that frame's fitter done taken as 129 cycles after its anchor
+       stamp from the schedule. A change of the schedule must update the figure by hand. The assertion
+       ``MatchBeforeMatchBeat`` checks every simulated frame.
+   * - The prediction table has no check bits
+     - The prediction table is 4,096 flip-flops without SECDED and is not scrubbed, as the architecture
+       plans for tables in flip-flops. Upsets are injected only into the RAM models, so no test upsets it.
