@@ -1194,7 +1194,9 @@ A good cluster frame is handled in the cycle it arrives, together with a deadlin
    arrived earliest.
 
 ``CALO_REPLACED`` counts the replacements of rules 3 and 5, one for each stored frame overwritten, including
-one that the same cycle's deadline would free. Taking the buffer of the frame that a deadline uses is not a
+one that the same cycle's deadline would free. A frame that replaces another is a new arrival in its own
+cycle, for the choice of the earliest arrival and for the deadline that frees it. A frame that arrives four
+or more deadlines ahead of its own is therefore freed before its deadline, even with buffers free. Taking the buffer of the frame that a deadline uses is not a
 replacement. A frame for F that arrives after F's deadline is late, with no cycle left open. A bad frame is
 stored nowhere.
 
@@ -1807,7 +1809,9 @@ Every counter is 32 bits and saturates at 0xFFFFFFFF.
    * -
      -
      - 29
-     - TRACKS_MATCHED (tracks with a match, counted by the matching whether or not the packet is kept)
+     - TRACKS_MATCHED (tracks with a match, counted by the matching whether or not the packet is kept, no
+       later than the frame's trailer beat is presented to the FIFO. Whether the matches of a frame in
+       flight at a ``COUNTER_CLEAR`` are counted before or after the clear is not specified)
 
 The cluster lane's counters 0 to 3 count as a hit lane's, and its counters 4 to 7 read zero. A cluster frame
 that is late, replaced or out of sequence is counted in CALO_LATE, CALO_REPLACED or the lane's sequence errors,
