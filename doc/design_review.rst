@@ -394,8 +394,8 @@ reviewed in the same way.
      - Four buffers matched by frame-number equality, freed at their frame's deadline or at the fourth
        deadline after arrival, a held number replaced by a new arrival of the same number, and at the
        deadline a copy into the frame's own cluster register, which the matching reads.
-     - ``test_calo_cases::test_calo_c1_restart_and_repeat``, ``calo_rx`` unit tests, the proof in
-       ``formal/calo_rx``
+     - ``test_calo_cases::test_calo_c1_restart_and_repeat``, ``test_calo_cases::test_calo_late_window``,
+       ``test_calo_traffic::test_calo_random``, ``calo_rx`` unit tests, the proof in ``formal/calo_rx``
    * - C2
      - A late cluster frame F sets a pending cause that reaches F+1, whose clusters were on time, and an
        early frame's CRC error lands on F-2. Whether a late F counts as late or unused depends on F's track
@@ -404,7 +404,8 @@ reviewed in the same way.
      - Causes are judged per frame: present, else bad when the lane decided a bad frame in the frame's own
        window, else missing. Late, replaced and out-of-sequence frames are counted only. Late is judged on
        arrival against the last two deadlines.
-     - ``test_calo_cases::test_calo_c2_causes``, ``test_calo_basic::test_calo_basic_matching``
+     - ``test_calo_cases::test_calo_c2_causes``, ``test_calo_cases::test_calo_lane_errors``,
+       ``test_calo_cases::test_calo_waited_releases``, ``test_calo_basic::test_calo_basic_matching``
    * - C3
      - ``E_MIN`` compared when the cluster frame is placed: a frame placed 40 cycles before its anchor
        under ``E_MIN`` 100 keeps a 150 cluster as qualifying after software writes 200 before the frame's
@@ -412,20 +413,22 @@ reviewed in the same way.
      - Medium
      - The buffers keep the energy, and the deadline copy qualifies the clusters under the frame's own
        snapshot.
-     - ``test_calo_cases::test_calo_c3_emin_snapshot``
+     - ``test_calo_cases::test_calo_c3_emin_snapshot``, ``test_calo_traffic::test_calo_ctrl_in_flight``
    * - C4
      - A cluster frame completing 40 cycles after ``t_anchor`` is the frame's last input beat, so the
        latency from the last input beat is 117 for that frame and 157 for the next.
      - Medium
      - The input contract places the cluster frame from 32 cycles before the frame's ``t_anchor`` to
        ``t_anchor``. A frame up to the deadline is still used, outside the contract.
-     - ``test_calo_cases::test_calo_c4_contract_ends``, ``test_calo::test_calo_contract_ends``
+     - ``test_calo_cases::test_calo_c4_contract_ends``, ``test_calo::test_calo_latency_cluster_timing``,
+       ``test_calo_traffic::test_calo_latency_all_modes_worst``
    * - C5
      - Matching off with clusters received: the trailer would give present and a count, against the rule
        that with matching off every record is release 1.4's apart from the match beat.
      - Low
      - With matching off every matching field of the trailer is zero, as is the match beat.
-     - ``test_calo_cases::test_calo_c5_matching_off``, ``test_calo_basic::test_calo_basic_reset_value``
+     - ``test_calo_cases::test_calo_c5_matching_off``, ``test_calo_traffic::test_calo_ctrl_in_flight``,
+       ``test_calo_basic::test_calo_basic_reset_value``
    * - C6
      - C2's window of bad decisions from the previous frame's deadline to the frame's own deadline does not
        hold the frame's own cluster frame. The deadline lies 53 cycles (45 in the small build) after the
@@ -435,5 +438,6 @@ reviewed in the same way.
      - A bad decision counts for the first frame released at or after it, so the window of F runs from
        the previous frame's release to F's, which is ``t_anchor`` for a frame that waits for no earlier
        release.
-     - ``test_calo_basic::test_calo_basic_matching``, ``test_calo_cases::test_calo_c2_causes``,
-       ``calo_rx`` unit test ``test_causes``
+     - ``test_calo_cases::test_calo_c2_causes`` (a bad frame decided exactly in a release cycle),
+       ``test_calo_cases::test_calo_waited_releases``, ``test_calo_basic::test_calo_basic_matching``,
+       ``calo_rx`` unit test ``test_causes``, the proof in ``formal/calo_rx``
