@@ -90,6 +90,7 @@ module fsy_spy
   localparam int unsigned CLUSTERS_PER_ROW = SEG_WORDS / 2;
   localparam int unsigned CLUSTER_ROW = HALO_ROW + 1;
   localparam int unsigned CLUSTER_ROWS = CLUSTERS / CLUSTERS_PER_ROW;
+  localparam int unsigned CLUSTER_ROW_W = $clog2(CLUSTER_ROWS);
   localparam int unsigned CLUSTER_STATE_ROW = CLUSTER_ROW + CLUSTER_ROWS;
   localparam int unsigned SEG_ROW_W = $clog2(CLUSTER_STATE_ROW + 1);
   localparam int unsigned SEG_ROWS = SLOTS * (2 ** SEG_ROW_W);
@@ -403,6 +404,45 @@ module fsy_spy
     end
   end
 
+  // Track the written cluster rows and lay out the copy's row, for the checks
+  logic [SLOTS-1:0] clusters_written_q;
+  cluster_t [CLUSTER_ROWS-1:0][CLUSTERS_PER_ROW-1:0] copy_clusters;
+  logic [SEG_WORDS-1:0][WORD_W-1:0] copy_row;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clusters_written_q <= '0;
+    end else begin
+      if (cluster_write && 32'(cluster_row_q) == CLUSTER_ROWS) begin
+        clusters_written_q[cluster_slot_q] <= 1'b1;
+      end
+      if (release_i) begin
+        clusters_written_q[release_ctl_i.slot] <= 1'b0;
+      end
+    end
+  end
+
+  assign copy_clusters = clusters_i.present ? clusters_i.clusters : '0;
+
+  always_comb begin
+    copy_row = '0;
+    if (32'(cluster_row_q) < CLUSTER_ROWS) begin
+      for (int place = 0; place < CLUSTERS_PER_ROW; place++) begin
+        copy_row[2*place] = {
+          copy_clusters[cluster_row_q[CLUSTER_ROW_W-1:0]][place].azimuth,
+          copy_clusters[cluster_row_q[CLUSTER_ROW_W-1:0]][place].polar
+        };
+        copy_row[2*place+1] = {
+          copy_clusters[cluster_row_q[CLUSTER_ROW_W-1:0]][place].valid,
+          (WORD_W - 1 - ENERGY_W)'(0),
+          copy_clusters[cluster_row_q[CLUSTER_ROW_W-1:0]][place].energy
+        };
+      end
+    end else begin
+      copy_row[0] = WORD_W'(clusters_i.present);
+    end
+  end
+
   // Clear the RAMs after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,7 +606,8 @@ module fsy_spy
   end
 
   // Keep the clusters of a captured frame until their rows are written, zero when absent, and hand
-  // the rows over four clusters at a time. The deadline copy holds them for one cycle only.
+  // the rows over four clusters at a time. The deadline copy is strobed for one cycle and changes
+  // at the next deadline.
   assign cluster_capture = clusters_valid_i && captured_q[clusters_ctl_i.slot];
   assign cluster_write = cluster_burst_q && !status_pending_q && !list_burst_q && !seg_burst_q &&
       !halo_pending_q;
@@ -932,6 +973,14 @@ module fsy_spy
   `FSY_ASSERT(ClustersInTime, clusters_valid_i |-> !cluster_burst_q, clk_i, rst_ni)
   `FSY_ASSERT(ClustersBeforeSummary, clusters_valid_i |-> unjudged_q[clusters_ctl_i.slot], clk_i,
               rst_ni)
+  `FSY_ASSERT(ClustersOfCopy, cluster_capture |=> cluster_present_q == $past(clusters_i.present)
+                              && cluster_q == $past(copy_clusters), clk_i, rst_ni)
+  `FSY_ASSERT(ClusterRowsOfCopy,
+              cluster_write && clusters_ctl_i.slot == cluster_slot_q |-> seg_wdata == copy_row,
+              clk_i, rst_ni)
+  `FSY_ASSERT(ClusterRowsBeforeSummary,
+              summary_valid_i && captured_q[summary_slot_i] |-> clusters_written_q[summary_slot_i],
+              clk_i, rst_ni)
   `FSY_ASSERT(RequestHeld, bus_state_q == BUS_READ |-> cfg_req_i.valid && $stable(cfg_req_i),
               clk_i, rst_ni)
   `FSY_ASSERT(FrozenNotArmed, frozen_q |-> !armed_q, clk_i, rst_ni)
