@@ -776,9 +776,10 @@ initializers. ``fsy_err_log`` keeps the 32-entry error log, ``fsy_scrubber`` wal
 refinement table stores, and ``fsy_spy`` captures frames into its three RAMs and serves the spy windows. The
 spy writes both halos of a captured frame at ``halo_valid_i`` as one row of its segment RAM, next to the
 frame's status row, so the halo rows carry SECDED like every other spy word. The clusters of a captured
-frame come from the deadline copy, which holds them for one cycle, so the spy keeps them in a register
-(784 flip-flops, zero when the clusters are absent) and writes them after the halo row as four rows of four
-cluster beats and a state row with the present bit. The segment RAM has 32 rows a slot for them, 256 rows in
+frame come from the deadline copy, which is strobed for one cycle and changes at the next deadline, so the
+spy keeps them in a register (784 flip-flops, zero when the clusters are absent) and writes them after the
+halo row as four rows of four cluster beats and a state row with the present bit. Assertions check that each
+row written is the copy's and that every captured frame has all five rows written by its summary. The segment RAM has 32 rows a slot for them, 256 rows in
 all, which still fits the two 256 x 256 macros that its 128 rows took.
 
 The scrubber keeps a walk of its own for each store and sends a store its next read only after the last
