@@ -49,17 +49,6 @@ Failing tests and unmet targets
        and hold is not timed in synthesis. Every unit of the large build meets its layout on its own
        (``make pnr BUILD=large``), but the wires between units have not been laid out. The small build has
        +146.9 ps and an estimate of +12.3 ps.
-   * - The spy's capture of a cluster frame used late in its window
-     - ``test_calo_traffic::test_calo_spy_clusters`` fails on the small build and
-       ``test_calo_traffic::test_calo_spy_late_release`` on the large build, each marked as an expected
-       failure on that build. A requested frame whose cluster frame completes in the cycle of its cluster
-       deadline is matched with its clusters, and its packet is the model's, but the frozen capture reads
-       every cluster row and the present word as zero. In the small build this happens for a frame released
-       at its anchor (deadline ``t_anchor`` + 45): a cluster frame that completes up to 24 cycles after the
-       anchor is captured, and one from 26 cycles after it to the deadline is not. In the large build it
-       happens for a frame released 40 cycles after its anchor, whose deadline moves to ``t_anchor`` + 93.
-       The specification has the spy capture the cluster register, which holds the frame's clusters from
-       its deadline, so the block is wrong
 
 Checks not run
 --------------

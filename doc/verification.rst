@@ -1193,13 +1193,14 @@ named where a test covers them.
    * -
      - ``test_calo_spy_clusters``
      - Freezes by summary bit 17 (missing), bit 18 (bad) and by request with matching on and off, the
-       requested frame's cluster frame arriving in the cycle of its deadline: the spy's cluster rows (bits
-       62:48 read as zero) and present word, ``SPY_FRAME`` and cause 7. It is marked as an expected failure
-       on the small build (see the known issues)
+       requested frame's cluster frame arriving in the cycle of its deadline, the other cluster frames moved
+       away from it to keep the cadence: the spy's cluster rows (bits 62:48 read as zero) and present word,
+       ``SPY_FRAME`` and cause 7
    * -
      - ``test_calo_spy_late_release``
      - A request on a frame released 40 cycles after its anchor, whose cluster frame arrives at its moved
-       deadline: the capture holds its cluster rows. It is marked as an expected failure on the large build
+       deadline, the other cluster frames moved earlier to keep the cadence: the capture holds its cluster
+       rows
    * -
      - ``test_calo_frames_26_apart``
      - Frames of 16 tracks at the shortest cadence with every frame's clusters its own, on time and then

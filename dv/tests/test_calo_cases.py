@@ -370,16 +370,21 @@ def summary_problems(state, intents):
     return problems
 
 
-def chained(sends):
-    """Cluster sends with each trailer moved later, in cycle order, as the cadence needs."""
-    placed = []
-    previous = None
-    for number, clusters, cycle, edit in sorted(sends, key=lambda send: send[2]):
-        if previous is not None:
-            cycle = max(cycle, previous + CS.CADENCE_MIN)
-        placed.append((number, clusters, cycle, edit))
-        previous = cycle
-    return placed
+def chained(sends, pinned=None):
+    """Cluster sends spaced by the cadence, in cycle order.
+
+    Each trailer is moved later as the cadence needs. With `pinned`, the send of that frame
+    number keeps its cycle, the sends before it move earlier and those after it later.
+    """
+    ordered = sorted(sends, key=lambda send: send[2])
+    cycles = [send[2] for send in ordered]
+    start = next((k for k, send in enumerate(ordered) if send[0] == pinned), 0)
+    for k in range(start + 1, len(ordered)):
+        cycles[k] = max(cycles[k], cycles[k - 1] + CS.CADENCE_MIN)
+    for k in range(start - 1, -1, -1):
+        cycles[k] = min(cycles[k], cycles[k + 1] - CS.CADENCE_MIN)
+    return [(number, clusters, cycle, edit)
+            for (number, clusters, _, edit), cycle in zip(ordered, cycles)]
 
 
 @pyuvm.test()

@@ -1,7 +1,6 @@
 """Cluster matching at the ports under swaps, register changes, resets, the spy and backpressure."""
 
 import copy
-import os
 
 import numpy as np
 import pyuvm
@@ -400,7 +399,7 @@ class test_calo_reset_in_traffic(CaseTest):
                          share=self.ports.share_input(start=out), start=out, label="after reset: ")
 
 
-@pyuvm.test(expect_fail=os.environ.get("FSY_BUILD", "large") == "small")
+@pyuvm.test()
 class test_calo_spy_clusters(CaseTest):
     """The spy's cluster rows, frozen by summary bits 17 and 18 and by a request.
 
@@ -444,7 +443,8 @@ class test_calo_spy_clusters(CaseTest):
                 # The requested frame's cluster frame comes in the cycle of its deadline
                 cycle = frame.deadline if request and k == 0 else frame.anchor + ON_TIME
                 sends.append((number, clusters, cycle, CR.spare_bits if request else None))
-            self.send_clusters(chained(sends))
+            # Keep the requested frame's cluster frame in its deadline cycle
+            self.send_clusters(chained(sends, pinned=numbers[0] if request else None))
             await self.bench.wait_until(last + 1)
             await self.drain()
             if not await self.spy_frozen():
@@ -477,7 +477,7 @@ class test_calo_spy_clusters(CaseTest):
         return False
 
 
-@pyuvm.test(expect_fail=os.environ.get("FSY_BUILD", "large") == "large")
+@pyuvm.test()
 class test_calo_spy_late_release(CaseTest):
     """The spy's cluster rows of a frame released 40 cycles after its anchor.
 
@@ -502,7 +502,7 @@ class test_calo_spy_late_release(CaseTest):
         sends = [(frame.frame, self.content(),
                   frame.deadline if k == 0 else frame.anchor + ON_TIME, None)
                  for k, frame in enumerate(released)]
-        self.send_clusters(chained(sends), cadence=False)
+        self.send_clusters(chained(sends, pinned=numbers[0]), cadence=False)
         await self.bench.wait_until(last + 1)
         await self.drain()
         problems = []
@@ -1004,7 +1004,7 @@ class test_calo_frames_26_apart(CaseTest):
                                            prediction.polar - step))
             cycle = frame.anchor + ON_TIME if k < half else frame.deadline
             sends.append((frame.frame, clusters, cycle, None))
-        self.send_clusters(chained(sends), cadence=False)
+        self.send_clusters(chained(sends, pinned=numbers[0]), cadence=False)
         await self.bench.wait_until(last + 1)
         await self.drain()
         expected, packets = await self.check(frames=self.FRAMES)
