@@ -1560,7 +1560,7 @@ Register map
      - BUILD
      - RO
      - build
-     - 15:0 wires per layer, 23:16 slope patterns, 27:24 minor version (4), 31:28 major version (1)
+     - 15:0 wires per layer, 23:16 slope patterns, 27:24 minor version (5), 31:28 major version (1)
    * - 0x008
      - SIZES
      - RO

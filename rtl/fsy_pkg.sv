@@ -169,7 +169,7 @@ package fsy_pkg;
   // Identification
   localparam logic [31:0] ID_VALUE = 32'h4653_5954;
   localparam logic [3:0] VERSION_MAJOR = 4'd1;
-  localparam logic [3:0] VERSION_MINOR = 4'd4;
+  localparam logic [3:0] VERSION_MINOR = 4'd5;
   localparam logic [7:0] VERSION = {VERSION_MAJOR, VERSION_MINOR};
 
   // Lane status code in the status record
