@@ -49,17 +49,6 @@ Failing tests and unmet targets
        and hold is not timed in synthesis. Every unit of the large build meets its layout on its own
        (``make pnr BUILD=large``), but the wires between units have not been laid out. The small build has
        +146.9 ps and an estimate of +12.3 ps.
-   * - The spy's capture of a cluster frame used late in its window
-     - ``test_calo_traffic::test_calo_spy_clusters`` fails on the small build and
-       ``test_calo_traffic::test_calo_spy_late_release`` on the large build, each marked as an expected
-       failure on that build. A requested frame whose cluster frame completes in the cycle of its cluster
-       deadline is matched with its clusters, and its packet is the model's, but the frozen capture reads
-       every cluster row and the present word as zero. In the small build this happens for a frame released
-       at its anchor (deadline ``t_anchor`` + 45): a cluster frame that completes up to 24 cycles after the
-       anchor is captured, and one from 26 cycles after it to the deadline is not. In the large build it
-       happens for a frame released 40 cycles after its anchor, whose deadline moves to ``t_anchor`` + 93.
-       The specification has the spy capture the cluster register, which holds the frame's clusters from
-       its deadline, so the block is wrong
 
 Checks not run
 --------------
@@ -306,3 +295,24 @@ Weaknesses
    * - Verilator models open only the ports, the RAM arrays and the aligner's close and hand-over pulses
      - A test that reads any other internal signal fails under Verilator until the runner's list of public
        signals is widened.
+   * - Four cluster buffers outside the input contract
+     - Within the input contract a cluster frame waits at most from 32 cycles before its anchor to a deadline
+       after a release wait of 6 cycles, which four buffers always cover. A frame released 40 cycles after its
+       anchor has its deadline at ``t_anchor`` + 93 (+ 85 in the small build), and its cluster frame, if it
+       came 32 cycles before the anchor, is kept only while the anchors four frames apart lie more than 125
+       cycles apart (117 in the small build). A burst of frames 26 cycles apart that each wait about 40
+       cycles for their release can therefore lose a cluster frame to the age rule or to a replacement, and
+       its frame reports the clusters missing. No test drives such a burst.
+   * - A bad cluster frame exactly 32 cycles before its anchor
+     - The cause of absent clusters takes the bad decisions from the previous frame's release to the frame's
+       own. With frames exactly 32 cycles apart, a cluster frame of F that the receiver judges bad in the
+       first cycle of the input contract (32 cycles before F's anchor) is judged in the release cycle of the
+       frame before F and counts for it, as the specification says.
+   * - The formatter's check of the matching's budget uses a fixed schedule figure
+     - ``fsy_record_fmt`` refuses to elaborate when ``POLAR_DELAY`` + ``CALO_DELAY`` exceeds the 20 cycles
+       that the tightest frame leaves, with that frame's fitter done taken as 129 cycles after its anchor
+       stamp from the schedule. A change of the schedule must update the figure by hand. The assertion
+       ``MatchBeforeMatchBeat`` checks every simulated frame.
+   * - The prediction table has no check bits
+     - The prediction table is 4,096 flip-flops without SECDED and is not scrubbed, as the architecture
+       plans for tables in flip-flops. Upsets are injected only into the RAM models, so no test upsets it.
