@@ -165,10 +165,18 @@ COVERAGE_DIR = $(BUILD_DIR)/coverage
 # frame, which no other run of the set reaches. test_window and test_window_cases
 # reach no point beyond the set with it. The refinement unit's bench was added for
 # the polar-angle refinement's unit and store, and the unit benches of the
-# cluster receiver and of the matching unit with its prediction table.
+# cluster receiver and of the matching unit with its prediction table. These two
+# benches reach every point of the three cluster files but the receiver's
+# excluded default arm. The register block's cluster points, which no run of the
+# set reached, are reached by test_regs since it checks CALO_CTRL, the prediction
+# table window, the cluster lane's counter block and the spy's cluster words.
+# test_calo_basic reaches no point beyond the rest of the set, but it is the only
+# run that sends cluster frames to the block. Without it the cluster path of the
+# aligner, formatter, counters, register block and spy would count as reached on
+# idle values alone, so it is run for about 60 CPU seconds on the large build.
 COVERAGE_TESTS ?= test_regs test_spy test_lanes test_drift_cases test_drift_coverage \
 	test_drift_mutants test_drift_mutants_lanes seg fifo test_share_cases test_share_latency \
-	compactor hit_window polar_refine calo_rx calo_match
+	compactor hit_window polar_refine calo_rx calo_match test_calo_basic
 COVERAGE_TESTS_SMALL ?= linker test_scrub
 COVERAGE_RUN = $(MAKE) --no-print-directory test SIM=verilator VERILATOR_FLAGS=--coverage-line \
 	BUILD_DIR=$(COVERAGE_DIR)

@@ -298,7 +298,7 @@ logs go to `build/`, which git ignores.
 | `make gatelevel` | The small build's synthesized netlist on the simulator with the cell models, from an unknown start: control outputs known after reset, and frames of tracks bit-exact with the model (outside CI, about half an hour) |
 | `make test-model` | The reference model's own tests |
 | `make formal` | Every proof in `formal/`, with each task's outcome and depth; an undecided proof fails (see the guide "Proofs and coverage") |
-| `make coverage` | The module runs that reach some line or branch arm that no other run reaches (`COVERAGE_TESTS` on the large build and `COVERAGE_TESTS_SMALL` on the small build) under Verilator with line coverage, then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt`. A test that fails under Verilator fails the check |
+| `make coverage` | The module runs that reach some line or branch arm that no other run reaches, and `test_calo_basic`, the one that sends cluster frames to the block (`COVERAGE_TESTS` on the large build and `COVERAGE_TESTS_SMALL` on the small build), under Verilator with line coverage, then line and branch coverage of `rtl/` against the 90% target, with the exclusions in `dv/coverage_exclusions.txt`. A test that fails under Verilator fails the check |
 | `.ci/run` | What CI runs, after installing the Python packages |
 
 `make test` prints one line a module as it runs and ends with the line
