@@ -279,7 +279,7 @@ Weaknesses
        unbounded proof did not converge in 30 minutes. The aligner's order proof is unbounded.
    * - ``test_segments`` and the large build of ``test_scrub`` are left out of ``make coverage``
      - Under Verilator with coverage, ``test_segments`` takes about 500 CPU seconds and is the only run that
-       reaches two lines of ``fsy_noise_filter.sv`` (bleed width 3). The large build of ``test_scrub`` takes
+       reaches one line of ``fsy_noise_filter.sv`` (bleed width 3). The large build of ``test_scrub`` takes
        about 650 and is the only run that reaches the row wrap of a full scrub pass (one branch arm of
        ``fsy_scrubber.sv``). One line of ``fsy_crc32_64.sv`` is reached by no run.
    * - The coverage run's selection was measured once

@@ -1365,18 +1365,18 @@ against them, and counter bins from the counters read at the end of a run.
 Line and branch coverage
 ------------------------
 
-``make coverage`` runs a selection of module runs under Verilator with line coverage and reports the lines
-and branch arms of ``rtl/`` against a target of 90% each. The guide "Proofs and coverage" describes how the
-points are counted and excluded. The selection holds ``test_regs``, ``test_spy``, ``test_lanes``,
+``make coverage`` runs a selection of module runs under Verilator with line coverage and reports the lines and
+branch arms of ``rtl/`` against a target of 90% each. The guide "Proofs and coverage" describes how the points
+are counted and excluded. The selection holds ``test_regs``, ``test_spy``, ``test_lanes``,
 ``test_drift_cases``, ``test_drift_coverage``, ``test_drift_mutants``, ``test_drift_mutants_lanes``,
-``test_share_cases``, ``test_share_latency`` and the finder, FIFO, compactor and hit window benches on the
-large build, and the linker bench and ``test_scrub`` on the small build. It was chosen from one run of every
-module on both builds under Verilator, as the cheapest set that reaches every point those runs reach
-together, save the three points that ``doc/known_issues.rst`` lists. For that choice, ``test_drift``,
-``test_drift_cases`` and ``test_stress`` were run on a copy of the RTL whose refinement range check was
-written as two comparisons, because the committed check stops them under Verilator. The two sharing modules
-were added later for the share units and the aligner's queued window, and the compactor bench for its old
-segments, without choosing the selection again.
+``test_share_cases``, ``test_share_latency``, ``test_calo_basic`` and the finder, FIFO, compactor, hit window,
+polar-angle refinement, cluster receiver and cluster matching benches on the large build, and the linker bench
+and ``test_scrub`` on the small build. It was chosen from one run of every module on both builds under
+Verilator, as the cheapest set that reaches every point those runs reach together, save the three points that
+``doc/known_issues.rst`` lists. For that choice, ``test_drift``, ``test_drift_cases`` and ``test_stress`` were
+run on a copy of the RTL whose refinement range check was written as two comparisons, because the committed
+check stops them under Verilator. The two sharing modules were added later for the share units and the
+aligner's queued window, and the compactor bench for its old segments, without choosing the selection again.
 
 For two-frame mode the selection was run together with ``test_window``, ``test_window_cases`` and the hit
 window bench on both builds, and the compactor bench on the small build. The selection alone already reaches
@@ -1387,16 +1387,44 @@ model adds 31 branch arms of that file, all reached. ``test_window_cases`` reach
 79 CPU seconds, and ``test_window`` (289 CPU seconds) reaches nothing more. The hit window bench therefore
 joined the selection on the large build, and the two top-level modules did not.
 
-The figures below come from the run of ``make coverage`` in the CI run that the README gives, which took
-749 CPU seconds. Every module of the selection passed under Verilator. The lines missed are the two noise filter lines and the CRC line that the
-known issues list, the default arm of the aligner's two-state window case, the relative-mode return of the
-linker's window start, and two returns of the candidate position function in ``fsy_link_marks.sv`` (the
-lower halo band and the kept segments). The last three are reached but not counted. They are the only
-``if`` arms in ``rtl/`` that hold just a ``return``, and Verilator counted no hit on any of them, while in
-the same data each function's block count exceeds the count of the arm's ``else`` by the calls that took
-the arm (5.9 and 13.1 million calls in the linker bench for the two returns of ``fsy_link_marks.sv``, and
-0.4 million for the linker's). The four branch arms missed in ``fsy_link_marks.sv`` are those two arms in the
-bench's model and in the top's.
+For the cluster matching the selection was run with the cluster receiver and matching benches on the tree
+that first held all of the cluster units. The two benches reach every line and branch arm of
+``fsy_calo_rx.sv``, ``fsy_calo_match.sv`` and ``fsy_predict_table.sv`` except the default arm of the
+receiver's state case, which is excluded because its three named states are the only values that the state
+register is given. Of the points that the cluster matching added to the other units, the run missed 14 lines
+and two branch arms of ``fsy_regs.sv`` and one branch arm of ``fsy_spy.sv``: the read and write arms of
+``CALO_CTRL``, the decode of the prediction table window, the forwarding of its requests and responses, the
+words 4 to 7 of the cluster lane's counter block, which read zero, and the spy's decode of the present word
+0x86080. ``test_regs`` now reaches all of them, because it checks the reset value and reserved bits of
+``CALO_CTRL``, both banks of the prediction table after reset, its bank rule, the cluster lane's counters
+after reset and the spy's cluster words against the specification. In the same run ``test_drift_coverage``
+failed, under Verilator and on the simulator alike. It probed the end of the halo block at 0x85020 + 0xFFC,
+which is the spy cluster word 0x8601C, and it now probes the last word of each unused block within its own
+4 KiB block, so its run again reaches the default arm of the register block's spy decode.
+
+``test_calo_basic`` reaches no point beyond the rest of the selection, but it is the only run of the
+selection that sends cluster frames to the block. Every other run leaves the cluster lane idle with
+``CALO_CTRL`` at zero, and line and branch points cannot tell idle values from real ones in the straight-line
+code of the cluster path: the aligner's ``CALO_CTRL`` snapshot, the match beat and trailer fields of the
+formatter, the cluster counters, interrupt cause 12 and the spy's cluster rows. ``test_calo_basic`` was
+therefore added on the large build, where it takes about 60 CPU seconds, so that cluster frames, matches and
+absent causes pass through that code while it is measured.
+
+The figures below come from one run of ``make coverage`` on the RTL of the cluster matching with the spy's
+cluster row checks, on the 8-core development machine with other runs beside it. The module runs and Verilator
+builds took 852 CPU seconds on the large build and 306 on the small build, and every module of the selection
+passed under Verilator. The lines missed are the noise filter line of the widest bleed and the CRC line that
+the known issues list, the relative-mode return of the linker's window start, and two returns of the candidate
+position function in ``fsy_link_marks.sv`` (the lower halo band and the kept segments). The last three are
+reached but not counted. They are the only ``if`` arms in ``rtl/`` that hold just a ``return``, and Verilator
+counted no hit on any of them, while in the data of the first coverage run each function's block count
+exceeded the count of the arm's ``else`` by the calls that took the arm (5.9 and 13.1 million calls in the
+linker bench for the two returns of ``fsy_link_marks.sv``, and 0.4 million for the linker's). The four branch
+arms missed in ``fsy_link_marks.sv`` are those two arms in the bench's model and in the top's. The other
+branch arms missed are the arms of those lines in the CRC unit and the linker, the saturation of a counter and
+of the error log's lost entries, and the scrubber's row wrap that the known issues list. The default arm of
+the aligner's window case, whose one-bit state takes only its two named values, and the fitter's row bias
+function, which builds a constant at elaboration, are excluded.
 
 .. list-table::
    :header-rows: 1
@@ -1407,14 +1435,14 @@ bench's model and in the top's.
      - Coverage
      - Measured by
    * - Lines
-     - 3,576
-     - 3,583
-     - 99.8%
+     - 4,604
+     - 4,609
+     - 99.9%
      - ``make coverage``
    * - Branch arms
-     - 2,469
-     - 2,479
-     - 99.6%
+     - 3,463
+     - 3,474
+     - 99.7%
      - ``make coverage``
 
 The units of two-frame mode are covered as follows in the same run.
@@ -1429,11 +1457,48 @@ The units of two-frame mode are covered as follows in the same run.
      - 54 of 54 (100%)
      - 67 of 67 (100%)
    * - ``fsy_compactor.sv``
-     - 158 of 158 (100%)
-     - 187 of 187 (100%)
+     - 164 of 164 (100%)
+     - 195 of 195 (100%)
    * - ``fsy_link_marks.sv``
      - 59 of 61 (96.7%)
      - 67 of 71 (94.4%)
    * - ``fsy_road_linker.sv``
-     - 318 of 319 (99.7%)
-     - 354 of 356 (99.4%)
+     - 323 of 324 (99.7%)
+     - 359 of 361 (99.4%)
+
+The units of the cluster matching, and the units that it changed, are covered as follows in the same run.
+The receiver's excluded default arm is one line and one branch arm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branch arms
+   * - ``fsy_calo_rx.sv``
+     - 229 of 229 (100%)
+     - 269 of 269 (100%)
+   * - ``fsy_calo_match.sv``
+     - 188 of 188 (100%)
+     - 221 of 221 (100%)
+   * - ``fsy_predict_table.sv``
+     - 34 of 34 (100%)
+     - 40 of 40 (100%)
+   * - ``fsy_aligner.sv``
+     - 209 of 209 (100%)
+     - 85 of 85 (100%)
+   * - ``fsy_record_fmt.sv``
+     - 165 of 165 (100%)
+     - 73 of 73 (100%)
+   * - ``fsy_regs.sv``
+     - 430 of 430 (100%)
+     - 79 of 79 (100%)
+   * - ``fsy_counters.sv``
+     - 69 of 69 (100%)
+     - 10 of 11 (90.9%)
+   * - ``fsy_spy.sv``
+     - 392 of 392 (100%)
+     - 120 of 120 (100%)
+   * - ``fsy_top.sv``
+     - 89 of 89 (100%)
+     - 21 of 21 (100%)
