@@ -170,6 +170,45 @@ Rows M94 to M97 were drawn for the fitter's carry-save products, on the lines ne
 ``84dd91d``, the last one before the products changed. The fitter (``fsy_track_fitter.sv`` alone) drew two
 control and two datapath rows with ``MUTANT_COUNT=4`` and ``test_tracks`` as its test.
 
+Rows M98 to M109 were drawn for calorimeter cluster matching, on the lines new or changed since the release
+1.4 commit ``20e0bb6``. The cluster receiver and the matching unit were drawn together with
+``MUTANT_COUNT=8``, so each drew two control and two datapath rows, and the three changed units below were
+drawn together with ``MUTANT_COUNT=6``, one control and one datapath row each::
+
+   make mutants-draw MUTANT_SINCE=20e0bb6 MUTANT_COUNT=8 MUTANT_DRAW="\
+       calo_rx:calo_rx:rtl/fsy_calo_rx.sv \
+       calo_match:calo_match:rtl/fsy_calo_match.sv,rtl/fsy_predict_table.sv"
+   make mutants-draw MUTANT_SINCE=20e0bb6 MUTANT_COUNT=6 MUTANT_DRAW="\
+       record_fmt:test_record_fmt_unit:rtl/fsy_record_fmt.sv \
+       regs:test_regs:rtl/fsy_regs.sv,rtl/fsy_counters.sv \
+       aligner:test_calo_basic:rtl/fsy_aligner.sv"
+
+The aligner's new lines only carry the cluster settings from the close to the release and hold no line that
+the draw takes, so it drew no row. The changed lines of ``fsy_counters.sv`` hold none either. The spy's cluster
+rows are drawn on their own once its cluster capture is final.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - First test
+     - Rows
+   * - calo_rx (``fsy_calo_rx``)
+     - ``calo_rx``
+     - M98 to M101
+   * - calo_match (``fsy_calo_match``, ``fsy_predict_table``)
+     - ``calo_match``
+     - M102 to M105
+   * - record_fmt
+     - ``test_record_fmt_unit``
+     - M106, M107
+   * - regs (``fsy_regs``, ``fsy_counters``)
+     - ``test_regs``
+     - M108, M109
+   * - aligner (``fsy_aligner`` only)
+     - ``test_calo_basic``
+     - none
+
 Running the rows
 ----------------
 
@@ -950,6 +989,102 @@ Rows
      - ``result.carry_word = ((first | second) | (first & third) | (second & third)) << 1;``
      - ``test_tracks``
      - killed
+   * - M98
+     - calo_rx
+     - ``rtl/fsy_calo_rx.sv``
+     - 422
+     - ``buffer_valid_q <= '0;``
+     - ``buffer_valid_q <= 1;``
+     - ``calo_rx``
+     -
+   * - M99
+     - calo_rx
+     - ``rtl/fsy_calo_rx.sv``
+     - 520
+     - ``absent_q <= 1'b0;``
+     - ``absent_q <= 1'b1;``
+     - ``calo_rx``
+     -
+   * - M100
+     - calo_rx
+     - ``rtl/fsy_calo_rx.sv``
+     - 220
+     - ``assign cadence_error = trailer_seen_q && gap_q < GAP_W'(CADENCE_MIN);``
+     - ``assign cadence_error = trailer_seen_q || gap_q < GAP_W'(CADENCE_MIN);``
+     - ``calo_rx``
+     -
+   * - M101
+     - calo_rx
+     - ``rtl/fsy_calo_rx.sv``
+     - 256
+     - ``beat_d = beat_q + BEAT_IDX_W'(1);``
+     - ``beat_d = beat_q - BEAT_IDX_W'(1);``
+     - ``calo_rx``
+     -
+   * - M102
+     - calo_match
+     - ``rtl/fsy_predict_table.sv``
+     - 58
+     - ``bus_active_q <= 1'b1;``
+     - ``bus_active_q <= 1'b0;``
+     - ``calo_match``
+     -
+   * - M103
+     - calo_match
+     - ``rtl/fsy_calo_match.sv``
+     - 479
+     - ``assign bank_busy[b] = |(in_use_q & (b == 1 ? slot_bank_q : ~slot_bank_q));``
+     - ``assign bank_busy[b] = |(in_use_q | (b == 1 ? slot_bank_q : ~slot_bank_q));``
+     - ``calo_match``
+     -
+   * - M104
+     - calo_match
+     - ``rtl/fsy_calo_match.sv``
+     - 184
+     - ``bin = MOMENTUM_BIN_W'(MOMENTUM_BINS - 1);``
+     - ``bin = MOMENTUM_BIN_W'(MOMENTUM_BINS + 1);``
+     - ``calo_match``
+     -
+   * - M105
+     - calo_match
+     - ``rtl/fsy_calo_match.sv``
+     - 257
+     - ``cluster_term = ~DIFF_W'($signed(cluster_code));``
+     - ``cluster_term = DIFF_W'($signed(cluster_code));``
+     - ``calo_match``
+     -
+   * - M106
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 437
+     - ``end else if (match_place) begin``
+     - ``end else if (!(match_place)) begin``
+     - ``test_record_fmt_unit``
+     -
+   * - M107
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 567
+     - ``calo_result_i.index[track_place] != '0;``
+     - ``calo_result_i.index[track_place] == '0;``
+     - ``test_record_fmt_unit``
+     -
+   * - M108
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 844
+     - ``irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart) ||``
+     - ``irq_events[IRQ_SEQUENCE] = summary_valid_q || (summary_q.lane_seq || summary_q.restart) ||``
+     - ``test_regs``
+     -
+   * - M109
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 846
+     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0 || events_q.calo_cadence;``
+     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0 && events_q.calo_cadence;``
+     - ``test_regs``
+     -
 
 Rows that are not killed
 ------------------------
