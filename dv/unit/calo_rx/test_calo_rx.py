@@ -38,6 +38,7 @@ RELEASE_OFFSET = 8
 RELEASE_GAP = 58
 
 EVENTS = ["crc", "timeout", "seq", "cadence", "absent", "late", "replaced"]
+QUIET_OUTPUTS = ["clusters_valid_o", "locked_o"] + [f"{name}_o" for name in EVENTS]
 
 
 @dataclass
@@ -322,6 +323,12 @@ class Bench:
             await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         await FallingEdge(dut.clk_i)
+
+        # Check the outputs before the first edge out of reset, where the counters already take
+        # the events, so that a reset leaves every count at zero
+        shown = {name: int(getattr(dut, name).value) for name in QUIET_OUTPUTS}
+        assert not any(shown.values()), f"outputs out of reset: {shown}"
+        dut._log.info("no copy, lock or event out of reset")
 
     async def run(self, plan, cycles):
         """Drive the plan cycle by cycle, step the reference and check what the unit gives."""
