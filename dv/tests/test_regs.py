@@ -3,6 +3,7 @@
 import numpy as np
 import pyuvm
 
+from fsymodel import calo as CA
 from fsymodel import params as P
 from fsymodel import records as R
 from fsymodel import regs as MR
@@ -12,13 +13,16 @@ import coverage_points as CV
 import fsy_regs as RG
 from lane_stim import random_hits
 from flows import (check, check_lane_counters, check_sector_counters, drive, irq_causes,
-                   plan_frames, statuses, summary)
+                   lane_stats, plan_frames, statuses, summary)
 from fsy_env import OKAY, SLVERR, FsyTest
 from scoreboard import Scoreboard, split_packets
 
 STALL_SPACING = 35
 STALL_BEATS = 5
 SUMMARY_LATE = 1 << 10
+CLUSTER_EARLY = 4
+CADENCE_BREAK = 20
+SEQUENCE_JUMP = 5
 
 
 def reset_values(build, regs):
@@ -281,6 +285,54 @@ class test_w1c_and_irq(FsyTest):
         except AssertionError as error:
             failures.append(str(error))
         assert not failures, "; ".join(failures)
+
+
+@pyuvm.test()
+class test_cluster_lane_causes(FsyTest):
+    """The cluster lane's sequence and cadence errors raise causes 9 and 10 on their own.
+
+    The hit lanes carry ten clean frames and CALO_CTRL keeps its reset value, so only the
+    cluster lane can raise either cause. Frames 1 to 8 get a cluster frame that completes 4
+    cycles before their anchor, except that frame 5's trailer comes 20 cycles after frame 4's
+    and frame 7's header carries a number 5 ahead. IRQ_STATUS and the cluster lane's counters
+    must equal the model's.
+    """
+
+    async def body(self):
+        regs = self.bus.load_regs()
+        await self.wait_init()
+        plan = plan_frames(self, 10, first_number=0x300, seed=61)
+        lanes = plan.lanes()
+        self.bench.drive_lanes(lanes)
+
+        # Send the cluster frames with one cadence break and one sequence jump
+        numbers = [frames[0].number for frames in plan.frames]
+        for index in range(1, 9):
+            complete = self.bench.anchor_of(numbers[index]) - CLUSTER_EARLY
+            if index == 5:
+                complete = self.bench.anchor_of(numbers[4]) - CLUSTER_EARLY + CADENCE_BREAK
+            number = numbers[index] + (SEQUENCE_JUMP if index == 7 else 0)
+            self.bench.drive_calo(CA.frame_samples(CA.cluster_frame(number, []), complete))
+        last = max(c for items in lanes for c, _ in items)
+        self.logger.info(f"cluster frames for frames 1 to 8 of {numbers[0]:#x} to {numbers[-1]:#x}, "
+                         f"hit lanes until cycle {last}")
+        await self.bench.wait_until(last + 250)
+        await self.drain()
+
+        # Compare the causes and the cluster lane's counters with the model
+        expected, _ = check(self, lanes)
+        stats = lane_stats(expected.stats)
+        assert stats[P.LANES]["sequence"] > 0 and stats[P.LANES]["cadence"] == 1, stats[P.LANES]
+        assert not any(lane["sequence"] or lane["cadence"] for lane in stats[:P.LANES]), stats
+        want = irq_causes(expected)
+        status = await self.bus.read_ok(regs.IRQ_STATUS)
+        CV.sample_irq(status)
+        self.logger.info(f"IRQ_STATUS {status:#05x}, expected {want:#05x}, cluster lane counters "
+                         f"{stats[P.LANES]}")
+        assert want & (1 << MR.IRQ_SEQUENCE | 1 << MR.IRQ_CADENCE) == \
+            1 << MR.IRQ_SEQUENCE | 1 << MR.IRQ_CADENCE, f"model causes {want:#05x}"
+        assert status == want, f"IRQ_STATUS {status:#05x}, expected {want:#05x}"
+        await check_lane_counters(self, expected, lanes=range(P.LANES + 1))
 
 
 @pyuvm.test()
