@@ -469,14 +469,6 @@ Rows
      - ``end else if (!(req_valid_o)) begin``
      - ``test_regs::test_reset_values``
      - killed
-   * - M28
-     - regs
-     - ``rtl/fsy_regs.sv``
-     - 824
-     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;``
-     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence == '0;``
-     - ``test_regs::test_reset_values``
-     - killed
    * - M29
      - scrub_spy
      - ``rtl/fsy_spy.sv``
@@ -996,7 +988,7 @@ Rows
      - ``buffer_valid_q <= '0;``
      - ``buffer_valid_q <= 1;``
      - ``calo_rx``
-     -
+     - killed
    * - M99
      - calo_rx
      - ``rtl/fsy_calo_rx.sv``
@@ -1004,7 +996,7 @@ Rows
      - ``absent_q <= 1'b0;``
      - ``absent_q <= 1'b1;``
      - ``calo_rx``
-     -
+     - killed
    * - M100
      - calo_rx
      - ``rtl/fsy_calo_rx.sv``
@@ -1012,7 +1004,7 @@ Rows
      - ``assign cadence_error = trailer_seen_q && gap_q < GAP_W'(CADENCE_MIN);``
      - ``assign cadence_error = trailer_seen_q || gap_q < GAP_W'(CADENCE_MIN);``
      - ``calo_rx``
-     -
+     - killed
    * - M101
      - calo_rx
      - ``rtl/fsy_calo_rx.sv``
@@ -1020,7 +1012,7 @@ Rows
      - ``beat_d = beat_q + BEAT_IDX_W'(1);``
      - ``beat_d = beat_q - BEAT_IDX_W'(1);``
      - ``calo_rx``
-     -
+     - killed
    * - M102
      - calo_match
      - ``rtl/fsy_predict_table.sv``
@@ -1028,7 +1020,7 @@ Rows
      - ``bus_active_q <= 1'b1;``
      - ``bus_active_q <= 1'b0;``
      - ``calo_match``
-     -
+     - killed
    * - M103
      - calo_match
      - ``rtl/fsy_calo_match.sv``
@@ -1036,7 +1028,7 @@ Rows
      - ``assign bank_busy[b] = |(in_use_q & (b == 1 ? slot_bank_q : ~slot_bank_q));``
      - ``assign bank_busy[b] = |(in_use_q | (b == 1 ? slot_bank_q : ~slot_bank_q));``
      - ``calo_match``
-     -
+     - killed
    * - M104
      - calo_match
      - ``rtl/fsy_calo_match.sv``
@@ -1044,7 +1036,7 @@ Rows
      - ``bin = MOMENTUM_BIN_W'(MOMENTUM_BINS - 1);``
      - ``bin = MOMENTUM_BIN_W'(MOMENTUM_BINS + 1);``
      - ``calo_match``
-     -
+     - killed
    * - M105
      - calo_match
      - ``rtl/fsy_calo_match.sv``
@@ -1052,7 +1044,7 @@ Rows
      - ``cluster_term = ~DIFF_W'($signed(cluster_code));``
      - ``cluster_term = DIFF_W'($signed(cluster_code));``
      - ``calo_match``
-     -
+     - killed
    * - M106
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -1060,7 +1052,7 @@ Rows
      - ``end else if (match_place) begin``
      - ``end else if (!(match_place)) begin``
      - ``test_record_fmt_unit``
-     -
+     - killed
    * - M107
      - record_fmt
      - ``rtl/fsy_record_fmt.sv``
@@ -1068,7 +1060,7 @@ Rows
      - ``calo_result_i.index[track_place] != '0;``
      - ``calo_result_i.index[track_place] == '0;``
      - ``test_record_fmt_unit``
-     -
+     - killed
    * - M108
      - regs
      - ``rtl/fsy_regs.sv``
@@ -1076,15 +1068,15 @@ Rows
      - ``irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart) ||``
      - ``irq_events[IRQ_SEQUENCE] = summary_valid_q || (summary_q.lane_seq || summary_q.restart) ||``
      - ``test_regs``
-     -
+     - killed
    * - M109
      - regs
      - ``rtl/fsy_regs.sv``
      - 846
      - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0 || events_q.calo_cadence;``
      - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0 && events_q.calo_cadence;``
-     - ``test_regs``
-     -
+     - ``test_regs::test_cluster_lane_causes``
+     - killed
 
 Rows that are not killed
 ------------------------
@@ -1208,6 +1200,26 @@ Row M50 left the table when the linker's candidate offsets came to be formed fro
 picks, which removed its line (``middle_phi |= candidate_phi[MIDDLE][c] & {PHI_W{middle_pick[e][c]}};``).
 Without M20 and M50, rows M01 to M93 number 86, and with M94 to M97 the table holds 90 rows. Of them 85 are
 killed, three are proved equivalent and two are waived (``make mutants``).
+
+Of rows M98 to M109, ten were killed by the tests that they name in their first run (``make mutants
+UNITS=calo_rx,calo_match,record_fmt,regs``), and M99 and M109 survived.
+
+M99 sets the cluster receiver's absent event at reset. The event shows only until the first edge out of reset,
+but the sector counters take it at that edge, so CALO_ABSENT reads 1 after a reset with no frame, and the top
+level's ``calo_ignored_in_reset`` assertion fails. The receiver's bench sampled the outputs only after that
+edge. Each of its tests now checks that the receiver shows no copy, lock or event before the first
+edge out of reset, and ``calo_rx`` kills the row.
+
+M109 raises cause 10 only when a hit lane and the cluster lane break the cadence together. A hit lane frame of
+the large build is 26 beats long, so there only the cluster lane can break it, and no test of ``test_regs``
+drove the cluster lane. ``test_regs::test_cluster_lane_causes`` sends ten clean frames with the matching off
+and cluster frames that hold one cadence break and one sequence jump, and compares IRQ_STATUS and the cluster
+lane's counters with the model. It kills the row.
+
+Row M28 left the table when cause 10 came to take the cluster lane's cadence errors, which changed its line
+(``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;``). Row M109 is drawn on the new line. Without M28,
+rows M01 to M97 number 89, and with M98 to M109 the table holds 101 rows. Of them 96 are killed, three are
+proved equivalent and two are waived.
 
 .. list-table::
    :header-rows: 1
