@@ -1202,7 +1202,10 @@ Without M20 and M50, rows M01 to M93 number 86, and with M94 to M97 the table ho
 killed, three are proved equivalent and two are waived (``make mutants``).
 
 Of rows M98 to M109, ten were killed by the tests that they name in their first run (``make mutants
-UNITS=calo_rx,calo_match,record_fmt,regs``), and M99 and M109 survived.
+UNITS=calo_rx,calo_match,record_fmt,regs``), and M99 and M109 survived. Rows M103 and M107 change only
+signals that an assertion reads, the busy banks of the prediction table's ``WriteBusyBank`` and the stray index
+marks of the formatter's ``CaloIndexMatched``. Both assertions fail at the first table write or matching
+result of their bench, so the rows are killed although synthesis would drop their lines.
 
 M99 sets the cluster receiver's absent event at reset. The event shows only until the first edge out of reset,
 but the sector counters take it at that edge, so CALO_ABSENT reads 1 after a reset with no frame, and the top
