@@ -170,7 +170,7 @@ Rows M94 to M97 were drawn for the fitter's carry-save products, on the lines ne
 ``84dd91d``, the last one before the products changed. The fitter (``fsy_track_fitter.sv`` alone) drew two
 control and two datapath rows with ``MUTANT_COUNT=4`` and ``test_tracks`` as its test.
 
-Rows M98 to M109 were drawn for calorimeter cluster matching, on the lines new or changed since the release
+Rows M98 to M111 were drawn for calorimeter cluster matching, on the lines new or changed since the release
 1.4 commit ``20e0bb6``. The cluster receiver and the matching unit were drawn together with
 ``MUTANT_COUNT=8``, so each drew two control and two datapath rows, and the three changed units below were
 drawn together with ``MUTANT_COUNT=6``, one control and one datapath row each::
@@ -184,8 +184,12 @@ drawn together with ``MUTANT_COUNT=6``, one control and one datapath row each::
        aligner:test_calo_basic:rtl/fsy_aligner.sv"
 
 The aligner's new lines only carry the cluster settings from the close to the release and hold no line that
-the draw takes, so it drew no row. The changed lines of ``fsy_counters.sv`` hold none either. The spy's cluster
-rows are drawn on their own once its cluster capture is final.
+the draw takes, so it drew no row. The changed lines of ``fsy_counters.sv`` hold none either. The spy
+(``fsy_spy.sv`` alone) was drawn on its own with ``MUTANT_COUNT=2`` on the same base, once its cluster rows
+were taken from the deadline copy, and drew one control and one datapath row::
+
+   make mutants-draw MUTANT_SINCE=20e0bb6 MUTANT_COUNT=2 MUTANT_DRAW="\
+       scrub_spy:test_calo_basic:rtl/fsy_spy.sv"
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +212,9 @@ rows are drawn on their own once its cluster capture is final.
    * - aligner (``fsy_aligner`` only)
      - ``test_calo_basic``
      - none
+   * - scrub_spy (spy only)
+     - ``test_calo_basic``
+     - M110, M111
 
 Running the rows
 ----------------
@@ -1077,6 +1084,22 @@ Rows
      - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0 && events_q.calo_cadence;``
      - ``test_regs::test_cluster_lane_causes``
      - killed
+   * - M110
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 626
+     - ``end else if (cluster_write) begin``
+     - ``end else if (!(cluster_write)) begin``
+     - ``test_calo_basic``
+     -
+   * - M111
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 530
+     - ``cluster_row_q   <= cluster_row_q + 1'b1;``
+     - ``cluster_row_q   <= cluster_row_q - 1'b1;``
+     - ``test_calo_basic``
+     -
 
 Rows that are not killed
 ------------------------
