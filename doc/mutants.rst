@@ -1091,7 +1091,7 @@ Rows
      - ``end else if (cluster_write) begin``
      - ``end else if (!(cluster_write)) begin``
      - ``test_calo_basic``
-     -
+     - killed
    * - M111
      - scrub_spy
      - ``rtl/fsy_spy.sv``
@@ -1099,7 +1099,7 @@ Rows
      - ``cluster_row_q   <= cluster_row_q + 1'b1;``
      - ``cluster_row_q   <= cluster_row_q - 1'b1;``
      - ``test_calo_basic``
-     -
+     - killed
 
 Rows that are not killed
 ------------------------
@@ -1242,9 +1242,14 @@ drove the cluster lane. ``test_regs::test_cluster_lane_causes`` sends ten clean 
 and cluster frames that hold one cadence break and one sequence jump, and compares IRQ_STATUS and the cluster
 lane's counters with the model. It kills the row.
 
+The spy's rows M110 and M111 were run with ``make mutants UNITS=scrub_spy`` and both are killed by
+``test_calo_basic``. M110 shifts the kept clusters in every cycle but a row write, which the spy's
+``ClusterRowsOfCopy`` assertion finds at the first cluster row, and M111 steps the cluster rows downwards, so
+that the frozen rows of ``test_calo_basic::test_calo_basic_spy`` differ from the model's.
+
 Row M28 left the table when cause 10 came to take the cluster lane's cadence errors, which changed its line
 (``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;``). Row M109 is drawn on the new line. Without M28,
-rows M01 to M97 number 89, and with M98 to M109 the table holds 101 rows. Of them 96 are killed, three are
+rows M01 to M97 number 89, and with M98 to M111 the table holds 103 rows. Of them 98 are killed, three are
 proved equivalent and two are waived.
 
 .. list-table::
