@@ -4,9 +4,10 @@ Forsythia-TF is a Level-1 track trigger for one sector of a drift chamber with s
 It takes one hit frame per 32 cycles on six 64-bit lanes, finds superlayer segments by shift-and-sum, pairs
 them into region segments, links them through a road table and fits each road with a linear fit. Drift times
 sent in the lane frames refine each segment's position to 1/16 of a cell before the fit. A table looked up by
-the fitted polar and azimuth codes then removes the projection error from each polar code. Every frame leaves
-as one packet of a status record, up to 16 track records and a trailer on a 64-bit AXI4-Stream port, at one
-fixed latency. Sectors form a ring: each block sends the region segments of its two edge bands to its
+the fitted polar and azimuth codes then removes the projection error from each polar code, and every track is
+matched with the calorimeter clusters of its frame, which arrive on a seventh lane. Every frame leaves as one
+packet of a status record, up to 16 track records, a match beat and a trailer on a 64-bit AXI4-Stream port, at
+one fixed latency. Sectors form a ring: each block sends the region segments of its two edge bands to its
 neighbours on share ports and links its own inner segments also against the neighbours' bands, so tracks that
 cross a sector edge are found by the sector that owns their inner segment. In two-frame mode the segment
 search of each frame runs on the hits of that frame and the one before, so tracks whose drift times spread
@@ -14,16 +15,16 @@ their hits over a frame boundary are found, and a track that the previous frame 
 again. Registers and tables are reached over AXI4-Lite. The design is hand-written SystemVerilog for one
 480 MHz clock in ASAP7.
 
-This is release 1.4, which the BUILD register gives as major version 1, minor version 4. It adds the
-polar-angle refinement. The axial superlayers see a track in projection onto the sector midplane, so the
-fitted polar code carries an error that is even in the azimuth and that no linear fit can remove. A refinement
-unit after the track fitter reads one SECDED-protected table word per track, from 1,024 words a bank indexed
-by polar and azimuth bin, and adds a correction that is linear in azimuth within its bin. The table and its
-bin word swap with the roads and coefficients, and `POLAR_CTRL` turns the refinement on. Release 1.4 also
-closes every frame packet with a trailer beat, which carries the frame's refinement enable and a flag for an
-uncorrectable refinement word, so a frame packet is now 3 + n beats and the latency is 156 cycles in every
-mode. With the refinement off every track record is what release 1.3 gives. Every unit of the large build,
-which is the sector's real size, is laid out on its own as well. The open items are listed in
+This is release 1.5, which the BUILD register gives as major version 1, minor version 5. It adds the
+calorimeter cluster matching. The calorimeter trigger sends each frame's 16 clusters on a seventh lane in the
+hit lanes' frame format. A cluster receiver keeps good cluster frames in four buffers matched by frame number
+and copies the frame's clusters, qualified under its own `E_MIN`, at the frame's halo deadline. A matching unit
+after the polar-angle refinement predicts each track's position at the calorimeter face from its refined codes
+and an entry of a prediction table chosen by charge and momentum bin, and picks the nearest qualifying cluster
+in the entry's window. The frame packet gains a match beat with each track's cluster index, and the trailer
+gives the frame's cluster state, the count of qualifying clusters and the matched mask. A frame packet is now
+4 + n beats and the latency is 157 cycles in every mode. With `CALO_CTRL` at its reset value every record is
+what release 1.4 gives apart from the match beat, which is then zero. The open items are listed in
 `doc/known_issues.rst`.
 
 ```
@@ -43,9 +44,13 @@ which is the sector's real size, is laid out on its own as well. The open items 
                                                |
                                                v
  AXI4-Stream <-- out_fifo <-- record_fmt <-- polar_refine
+                                  ^              |
+                                  +- calo_match <+
+                                        ^  clusters at the halo deadline
+ cluster lane --> calo_rx (4 buffers) --+
 
  AXI4-Lite --> axil_slave --> regs --+-- config bus to shift table, masks, roads, coefficients, spy,
-                                     |   refinement table and bin words
+                                     |   refinement table and bin words, prediction table
                                      +-- counters, error log, interrupt, scrubber, spy buffer
 ```
 
@@ -72,9 +77,15 @@ which is the sector's real size, is laid out on its own as well. The open items 
 - Polar-angle refinement after the fit: one read per track of a SECDED-protected table of 1,024 words a bank
   (32 polar by 32 azimuth bins), with the bin bases and shifts in a bin word of each bank, a correction
   linear in azimuth within the bin, and the refined polar code saturated to 16 bits.
-- Hitless bank swaps, background scrubbing, error log, interrupt and a spy buffer for one frame.
-- Frame packets of a status record, up to 16 track records and a trailer beat that carries the frame's
-  refinement enable and uncorrectable refinement errors, at most 19 beats, with TLAST on the trailer.
+- Calorimeter cluster matching: a seventh lane with the hit lanes' receiver rules, four cluster buffers
+  matched by frame number, the clusters of each frame copied at its halo deadline and qualified under the
+  frame's `E_MIN`, a prediction table of 2 banks x 32 entries by charge and momentum bin swapped with the
+  roads, 16 clusters compared in parallel and the nearest in the window picked, one track a cycle.
+- Hitless bank swaps, background scrubbing, error log, interrupt and a spy buffer for one frame, the
+  frame's clusters included.
+- Frame packets of a status record, up to 16 track records, a match beat and a trailer beat that carries the
+  frame's refinement and matching enables, uncorrectable refinement errors, cluster state and matched mask, at
+  most 20 beats, with TLAST on the trailer.
 - A 64-frame output FIFO that holds 64 full frame packets besides 128 gap records, drops whole frames and
   reports every dropped or lost frame in a gap record.
 - Two builds from one source: large (256 wires per layer) and small (128 wires per layer).
