@@ -252,6 +252,10 @@ trailers less than 26 cycles apart cannot be sent.
    * -
      - ``test_reset_mid_traffic``
      - Reset under traffic, no transfer in reset, an access in the first cycle after reset
+   * -
+     - ``test_cluster_lane_causes``
+     - A cadence break and a sequence jump on the cluster lane alone, with clean hit lanes and the matching
+       off, raise causes 9 and 10 and count on the cluster lane as the model does (mutation row M109)
    * - ``test_segments``
      - ``test_documents_pattern``
      - The reference documents' example gives one region segment
