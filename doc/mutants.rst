@@ -1252,6 +1252,11 @@ Row M28 left the table when cause 10 came to take the cluster lane's cadence err
 rows M01 to M97 number 89, and with M98 to M111 the table holds 103 rows. Of them 98 are killed, three are
 proved equivalent and two are waived.
 
+Every row of the table was then run once with ``make mutants MUTANT_JOBS=4`` on the RTL of release 1.5, on a
+busy machine. The 103 rows took 1,034 seconds (1,873 CPU seconds), and each test named in the table passed on
+the unchanged copy. Of the rows, 98 are killed, M14, M40 and M92 are proved equivalent and M49 and M54 are
+waived, so no earlier row regressed.
+
 .. list-table::
    :header-rows: 1
 
