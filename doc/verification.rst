@@ -1043,8 +1043,8 @@ counters of the cluster lane, the sector counters, ``IRQ_STATUS`` and the error 
        track's window, a tie, and decoys below ``E_MIN``, invalid and one past a window edge. In the last
        round one frame has no cluster frame, one a CRC error within the input contract, which gives it
        cause bad, and the last a CRC error 30 cycles after its anchor, after its release, which leaves its
-       own cause missing, so that both causes reach the summary, the log, cause 12 and ``CALO_ABSENT``. The prediction table reads back as written and
-       every frame leaves at L = 157
+       own cause missing, so that both causes reach the summary, the log, cause 12 and ``CALO_ABSENT``.
+       The prediction table reads back as written and every frame leaves at L = 157
    * -
      - ``test_calo_basic_reset_value``
      - With ``CALO_CTRL`` at its reset value, cluster frames leave every trailer and match beat zero above
