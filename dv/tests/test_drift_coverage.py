@@ -8,7 +8,8 @@ from fsymodel import drift as DR
 from fsy_env import SLVERR, FsyTest
 from table_loader import TableLoader
 
-SPY_UNUSED_BLOCKS = [0x85020, 0x86084, 0x87000]
+# First and last word of each unused stretch of the spy window
+SPY_UNUSED_BLOCKS = [(0x85020, 0x85FFC), (0x86084, 0x86FFC), (0x87000, 0x87FFC)]
 
 
 @pyuvm.test()
@@ -55,9 +56,9 @@ class test_spy_unused_blocks(FsyTest):
     async def body(self):
         await self.wait_init()
         for block in SPY_UNUSED_BLOCKS:
-            for address in (block, block + 0xFFC):
+            for address in block:
                 value, response = await self.bus.read(address)
                 assert (value, response) == (0, SLVERR), \
                     f"read of {address:#x} gave {value:#x} response {response}"
                 assert await self.bus.write(address, 0xFFFFFFFF) == SLVERR, f"write to {address:#x}"
-        self.logger.info(f"spy blocks {', '.join(f'{b:#x}' for b in SPY_UNUSED_BLOCKS)} unmapped")
+        self.logger.info(f"spy blocks {', '.join(f'{b[0]:#x}' for b in SPY_UNUSED_BLOCKS)} unmapped")
