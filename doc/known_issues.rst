@@ -116,13 +116,15 @@ Weaknesses
    * - The large build's tightest frame is on time with one cycle to spare
      - A frame released 40 cycles after its anchor (after a time-out close), with an input-loss gap record
        and 16 matches from the last two inner segments, has its fitter done two cycles before the formatter
-       launches it by the schedule budget of L = 156. ``test_share_latency_worst`` and
+       launches it by the schedule budget of L = 157. ``test_share_latency_worst`` and
        ``test_window_latency_worst`` run this frame on both builds, without and with two-frame mode, and it
        is on time, also with the polar-angle refinement on (``test_polar_latency_share_worst`` and
        ``test_polar_latency_window_worst``) and with every mode on
-       (``test_polar_latency_all_modes_worst``). A second cycle added between the compactor and the
-       formatter would make it late. The refinement's bound on the launch lies 14 cycles before the
-       budget's launch for this frame. The small build has 9 cycles to spare.
+       (``test_polar_latency_all_modes_worst``), and with the cluster matching on as well
+       (``test_calo::test_calo_latency_share_worst``, ``test_calo_latency_window_worst`` and
+       ``test_calo_latency_all_modes_worst``). A second cycle added between the compactor and the formatter
+       would make it late. The bound of the refinement and the matching on the launch lies 7 cycles before
+       the budget's launch for this frame. The small build has 9 cycles to spare.
    * - The crossing figure holds for sparse events
      - The ring test's 99.63% is measured on events whose tracks lie at least 12 wires apart. With denser
        events crossing tracks near an edge merge into one segment or take each other's road window, and the
