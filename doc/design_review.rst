@@ -351,7 +351,8 @@ showed, each with the fix now in the design and the test that covers it.
        fill a store of 1,280 beats, and an input-loss gap record that the 128 gap places promise finds no
        beat.
      - High
-     - The output FIFO's store holds 64 x 19 + 128 = 1,344 beats.
+     - The output FIFO's store holds 64 x 19 + 128 = 1,344 beats, and 64 x 20 + 128 = 1,408 since the match
+       beat joined the packet.
      - ``test_polar_cases::test_polar_p3_full_packets_and_gaps``, ``fifo`` unit test ``test_full_store``
    * - P4
      - The refinement table has no reset contents and the scrubber runs from reset, so random words decode as
