@@ -981,6 +981,33 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
 The ring test (``make test TESTS=ring BUILD=small``) and the gate-level tests run with the refinement on,
 and every frame packet must end with its trailer.
 
+Cluster receiver unit bench
+---------------------------
+
+The unit bench ``calo_rx`` (``dv/unit/calo_rx``) drives the cluster receiver at its ports on both builds and
+checks it against a reference written from the specification's cluster lane, buffer and cause rules, cycle by
+cycle on the specification's own cycles. The bench strobes a deadline one cycle after its cycle and a release
+8 cycles after its cycle, as the send unit and the aligner do. Every deadline copy is compared whole, in
+order and within 8 cycles of its deadline, and the counter events by their totals. Before the first clock
+edge after reset every test checks that the receiver shows no copy, no lock and no event. The checks of the
+receiver's proof run bound into every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_arrival_rules``
+     - Every arrival rule, a late frame against each of the last two deadlines, freeing at the fourth
+       deadline, and an early frame that arrives exactly on the deadline of the frame released three before it,
+       with frame numbers that wrap through zero
+   * - ``test_causes``
+     - Bad frames decided in and one cycle after a release cycle, a time-out in RECEIVE whose last cycle is a
+       release cycle, a time-out in IDLE that decides nothing, CRC, marker and lane-id faults, a header on
+       another lane id in HUNT, cadence and sequence errors and the lock bit
+   * - ``test_random_traffic``
+     - 220 deadlines of random cluster frames, gaps, faults, early and late frames and snapshots
+
 Cluster matching unit bench
 ---------------------------
 
