@@ -170,6 +170,52 @@ Rows M94 to M97 were drawn for the fitter's carry-save products, on the lines ne
 ``84dd91d``, the last one before the products changed. The fitter (``fsy_track_fitter.sv`` alone) drew two
 control and two datapath rows with ``MUTANT_COUNT=4`` and ``test_tracks`` as its test.
 
+Rows M98 to M111 were drawn for calorimeter cluster matching, on the lines new or changed since the release
+1.4 commit ``20e0bb6``. The cluster receiver and the matching unit were drawn together with
+``MUTANT_COUNT=8``, so each drew two control and two datapath rows, and the three changed units below were
+drawn together with ``MUTANT_COUNT=6``, one control and one datapath row each::
+
+   make mutants-draw MUTANT_SINCE=20e0bb6 MUTANT_COUNT=8 MUTANT_DRAW="\
+       calo_rx:calo_rx:rtl/fsy_calo_rx.sv \
+       calo_match:calo_match:rtl/fsy_calo_match.sv,rtl/fsy_predict_table.sv"
+   make mutants-draw MUTANT_SINCE=20e0bb6 MUTANT_COUNT=6 MUTANT_DRAW="\
+       record_fmt:test_record_fmt_unit:rtl/fsy_record_fmt.sv \
+       regs:test_regs:rtl/fsy_regs.sv,rtl/fsy_counters.sv \
+       aligner:test_calo_basic:rtl/fsy_aligner.sv"
+
+The aligner's new lines only carry the cluster settings from the close to the release and hold no line that
+the draw takes, so it drew no row. The changed lines of ``fsy_counters.sv`` hold none either. The spy
+(``fsy_spy.sv`` alone) was drawn on its own with ``MUTANT_COUNT=2`` on the same base, once its cluster rows
+were taken from the deadline copy, and drew one control and one datapath row::
+
+   make mutants-draw MUTANT_SINCE=20e0bb6 MUTANT_COUNT=2 MUTANT_DRAW="\
+       scrub_spy:test_calo_basic:rtl/fsy_spy.sv"
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - First test
+     - Rows
+   * - calo_rx (``fsy_calo_rx``)
+     - ``calo_rx``
+     - M98 to M101
+   * - calo_match (``fsy_calo_match``, ``fsy_predict_table``)
+     - ``calo_match``
+     - M102 to M105
+   * - record_fmt
+     - ``test_record_fmt_unit``
+     - M106, M107
+   * - regs (``fsy_regs``, ``fsy_counters``)
+     - ``test_regs``
+     - M108, M109
+   * - aligner (``fsy_aligner`` only)
+     - ``test_calo_basic``
+     - none
+   * - scrub_spy (spy only)
+     - ``test_calo_basic``
+     - M110, M111
+
 Running the rows
 ----------------
 
@@ -428,14 +474,6 @@ Rows
      - 159
      - ``end else if (req_valid_o) begin``
      - ``end else if (!(req_valid_o)) begin``
-     - ``test_regs::test_reset_values``
-     - killed
-   * - M28
-     - regs
-     - ``rtl/fsy_regs.sv``
-     - 824
-     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;``
-     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence == '0;``
      - ``test_regs::test_reset_values``
      - killed
    * - M29
@@ -950,6 +988,118 @@ Rows
      - ``result.carry_word = ((first | second) | (first & third) | (second & third)) << 1;``
      - ``test_tracks``
      - killed
+   * - M98
+     - calo_rx
+     - ``rtl/fsy_calo_rx.sv``
+     - 422
+     - ``buffer_valid_q <= '0;``
+     - ``buffer_valid_q <= 1;``
+     - ``calo_rx``
+     - killed
+   * - M99
+     - calo_rx
+     - ``rtl/fsy_calo_rx.sv``
+     - 520
+     - ``absent_q <= 1'b0;``
+     - ``absent_q <= 1'b1;``
+     - ``calo_rx``
+     - killed
+   * - M100
+     - calo_rx
+     - ``rtl/fsy_calo_rx.sv``
+     - 220
+     - ``assign cadence_error = trailer_seen_q && gap_q < GAP_W'(CADENCE_MIN);``
+     - ``assign cadence_error = trailer_seen_q || gap_q < GAP_W'(CADENCE_MIN);``
+     - ``calo_rx``
+     - killed
+   * - M101
+     - calo_rx
+     - ``rtl/fsy_calo_rx.sv``
+     - 256
+     - ``beat_d = beat_q + BEAT_IDX_W'(1);``
+     - ``beat_d = beat_q - BEAT_IDX_W'(1);``
+     - ``calo_rx``
+     - killed
+   * - M102
+     - calo_match
+     - ``rtl/fsy_predict_table.sv``
+     - 58
+     - ``bus_active_q <= 1'b1;``
+     - ``bus_active_q <= 1'b0;``
+     - ``calo_match``
+     - killed
+   * - M103
+     - calo_match
+     - ``rtl/fsy_calo_match.sv``
+     - 479
+     - ``assign bank_busy[b] = |(in_use_q & (b == 1 ? slot_bank_q : ~slot_bank_q));``
+     - ``assign bank_busy[b] = |(in_use_q | (b == 1 ? slot_bank_q : ~slot_bank_q));``
+     - ``calo_match``
+     - killed
+   * - M104
+     - calo_match
+     - ``rtl/fsy_calo_match.sv``
+     - 184
+     - ``bin = MOMENTUM_BIN_W'(MOMENTUM_BINS - 1);``
+     - ``bin = MOMENTUM_BIN_W'(MOMENTUM_BINS + 1);``
+     - ``calo_match``
+     - killed
+   * - M105
+     - calo_match
+     - ``rtl/fsy_calo_match.sv``
+     - 257
+     - ``cluster_term = ~DIFF_W'($signed(cluster_code));``
+     - ``cluster_term = DIFF_W'($signed(cluster_code));``
+     - ``calo_match``
+     - killed
+   * - M106
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 437
+     - ``end else if (match_place) begin``
+     - ``end else if (!(match_place)) begin``
+     - ``test_record_fmt_unit``
+     - killed
+   * - M107
+     - record_fmt
+     - ``rtl/fsy_record_fmt.sv``
+     - 567
+     - ``calo_result_i.index[track_place] != '0;``
+     - ``calo_result_i.index[track_place] == '0;``
+     - ``test_record_fmt_unit``
+     - killed
+   * - M108
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 844
+     - ``irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart) ||``
+     - ``irq_events[IRQ_SEQUENCE] = summary_valid_q || (summary_q.lane_seq || summary_q.restart) ||``
+     - ``test_regs``
+     - killed
+   * - M109
+     - regs
+     - ``rtl/fsy_regs.sv``
+     - 846
+     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0 || events_q.calo_cadence;``
+     - ``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0 && events_q.calo_cadence;``
+     - ``test_regs::test_cluster_lane_causes``
+     - killed
+   * - M110
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 626
+     - ``end else if (cluster_write) begin``
+     - ``end else if (!(cluster_write)) begin``
+     - ``test_calo_basic``
+     - killed
+   * - M111
+     - scrub_spy
+     - ``rtl/fsy_spy.sv``
+     - 530
+     - ``cluster_row_q   <= cluster_row_q + 1'b1;``
+     - ``cluster_row_q   <= cluster_row_q - 1'b1;``
+     - ``test_calo_basic``
+     - killed
 
 Rows that are not killed
 ------------------------
@@ -1073,6 +1223,39 @@ Row M50 left the table when the linker's candidate offsets came to be formed fro
 picks, which removed its line (``middle_phi |= candidate_phi[MIDDLE][c] & {PHI_W{middle_pick[e][c]}};``).
 Without M20 and M50, rows M01 to M93 number 86, and with M94 to M97 the table holds 90 rows. Of them 85 are
 killed, three are proved equivalent and two are waived (``make mutants``).
+
+Of rows M98 to M109, ten were killed by the tests that they name in their first run (``make mutants
+UNITS=calo_rx,calo_match,record_fmt,regs``), and M99 and M109 survived. Rows M103 and M107 change only
+signals that an assertion reads, the busy banks of the prediction table's ``WriteBusyBank`` and the stray index
+marks of the formatter's ``CaloIndexMatched``. Both assertions fail at the first table write or matching
+result of their bench, so the rows are killed although synthesis would drop their lines.
+
+M99 sets the cluster receiver's absent event at reset. The event shows only until the first edge out of reset,
+but the sector counters take it at that edge, so CALO_ABSENT reads 1 after a reset with no frame, and the top
+level's ``calo_ignored_in_reset`` assertion fails. The receiver's bench sampled the outputs only after that
+edge. Each of its tests now checks that the receiver shows no copy, lock or event before the first
+edge out of reset, and ``calo_rx`` kills the row.
+
+M109 raises cause 10 only when a hit lane and the cluster lane break the cadence together. A hit lane frame of
+the large build is 26 beats long, so there only the cluster lane can break it, and no test of ``test_regs``
+drove the cluster lane. ``test_regs::test_cluster_lane_causes`` sends ten clean frames with the matching off
+and cluster frames that hold one cadence break and one sequence jump, and compares IRQ_STATUS and the cluster
+lane's counters with the model. It kills the row.
+
+The spy's rows M110 and M111 were run with ``make mutants UNITS=scrub_spy`` and both are killed by
+``test_calo_basic``. M110 shifts the kept clusters in every cycle but a row write, which the spy's
+``ClusterRowsOfCopy`` assertion finds at the first cluster row, and M111 steps the cluster rows downwards, so
+that the frozen rows of ``test_calo_basic::test_calo_basic_spy`` differ from the model's.
+
+Row M28 left the table when cause 10 came to take the cluster lane's cadence errors, which changed its line
+(``irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0;``). Row M109 is drawn on the new line. Without M28,
+rows M01 to M97 number 89, and with M98 to M111 the table holds 103 rows. Of them 98 are killed, three are
+proved equivalent and two are waived.
+
+Every row of the table was then run once with ``make mutants MUTANT_JOBS=4`` on the RTL of release 1.5, on a
+busy machine. The 103 rows took 1,034 seconds (1,873 CPU seconds), and each test named in the table passed on
+the unchanged copy. Of the rows, 98 are killed, M14, M40 and M92 are proved equivalent and M49 and M54 are
+waived, so no earlier row regressed.
 
 .. list-table::
    :header-rows: 1

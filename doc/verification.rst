@@ -252,6 +252,10 @@ trailers less than 26 cycles apart cannot be sent.
    * -
      - ``test_reset_mid_traffic``
      - Reset under traffic, no transfer in reset, an access in the first cycle after reset
+   * -
+     - ``test_cluster_lane_causes``
+     - A cadence break and a sequence jump on the cluster lane alone, with clean hit lanes and the matching
+       off, raise causes 9 and 10 and count on the cluster lane as the model does (mutation row M109)
    * - ``test_segments``
      - ``test_documents_pattern``
      - The reference documents' example gives one region segment
@@ -977,6 +981,33 @@ arithmetic written in the bench. Review findings P1 to P5 are named where a test
 The ring test (``make test TESTS=ring BUILD=small``) and the gate-level tests run with the refinement on,
 and every frame packet must end with its trailer.
 
+Cluster receiver unit bench
+---------------------------
+
+The unit bench ``calo_rx`` (``dv/unit/calo_rx``) drives the cluster receiver at its ports on both builds and
+checks it against a reference written from the specification's cluster lane, buffer and cause rules, cycle by
+cycle on the specification's own cycles. The bench strobes a deadline one cycle after its cycle and a release
+8 cycles after its cycle, as the send unit and the aligner do. Every deadline copy is compared whole, in
+order and within 8 cycles of its deadline, and the counter events by their totals. Before the first clock
+edge after reset every test checks that the receiver shows no copy, no lock and no event. The checks of the
+receiver's proof run bound into every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_arrival_rules``
+     - Every arrival rule, a late frame against each of the last two deadlines, freeing at the fourth
+       deadline, and an early frame that arrives exactly on the deadline of the frame released three before it,
+       with frame numbers that wrap through zero
+   * - ``test_causes``
+     - Bad frames decided in and one cycle after a release cycle, a time-out in RECEIVE whose last cycle is a
+       release cycle, a time-out in IDLE that decides nothing, CRC, marker and lane-id faults, a header on
+       another lane id in HUNT, cadence and sequence errors and the lock bit
+   * - ``test_random_traffic``
+     - 220 deadlines of random cluster frames, gaps, faults, early and late frames and snapshots
+
 Cluster matching unit bench
 ---------------------------
 
@@ -1043,8 +1074,8 @@ counters of the cluster lane, the sector counters, ``IRQ_STATUS`` and the error 
        track's window, a tie, and decoys below ``E_MIN``, invalid and one past a window edge. In the last
        round one frame has no cluster frame, one a CRC error within the input contract, which gives it
        cause bad, and the last a CRC error 30 cycles after its anchor, after its release, which leaves its
-       own cause missing, so that both causes reach the summary, the log, cause 12 and ``CALO_ABSENT``. The prediction table reads back as written and
-       every frame leaves at L = 157
+       own cause missing, so that both causes reach the summary, the log, cause 12 and ``CALO_ABSENT``.
+       The prediction table reads back as written and every frame leaves at L = 157
    * -
      - ``test_calo_basic_reset_value``
      - With ``CALO_CTRL`` at its reset value, cluster frames leave every trailer and match beat zero above
