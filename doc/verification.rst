@@ -1443,7 +1443,7 @@ absent causes pass through that code while it is measured.
 
 The figures below come from one run of ``make coverage`` on the RTL of the cluster matching with the spy's
 cluster row checks, on the 8-core development machine with other runs beside it. The module runs and Verilator
-builds took 852 CPU seconds on the large build and 306 on the small build, and every module of the selection
+builds took 1,013 CPU seconds on the large build and 308 on the small build, and every module of the selection
 passed under Verilator. The lines missed are the noise filter line of the widest bleed and the CRC line that
 the known issues list, the relative-mode return of the linker's window start, and two returns of the candidate
 position function in ``fsy_link_marks.sv`` (the lower halo band and the kept segments). The last three are
