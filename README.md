@@ -99,8 +99,8 @@ versions, are in `tools/README.rst`.
 
 Each figure was measured by the make target named beside it, on the large build with seed 1 unless the row
 says otherwise. The targets are the requirements' figures, and for two-frame mode and the polar-angle
-refinement the figures set in the verification plan (`doc/verification.rst`), since the requirements give
-none for them.
+refinement and the cluster matching the figures set in the verification plan (`doc/verification.rst`), since
+the requirements give none for them.
 
 The track generator has two geometries. In the plain geometry the axial images of a track follow its polar
 angle θ. In the projected geometry they follow atan(tan θ cos φ), as the axial superlayers see a track at
@@ -110,13 +110,18 @@ draw superlayer and region images directly, without a polar angle.
 
 | Quantity | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Latency, last input beat to last output beat, 8 segments per region and 16 tracks per frame at one frame per 32 cycles | one value, at most 160 cycles | 156 cycles on all 48 frames | `make test TESTS=test_tracks` (`test_latency_caps`) |
-| The same with six time beats on every lane frame (32 beats, no idle cycle) and drift refinement on, both builds | one value, at most 160 cycles | 156 cycles on all 48 frames of each build | `make test TESTS=test_drift` (`test_drift_full_rate`) |
-| The same with segment sharing on and both neighbours' packets arriving exactly K = 12 cycles after the block's own, both builds | one value, at most 160 cycles | 156 cycles on all 40 frames of each build | `make test TESTS=test_share` (`test_share_latency_caps`) |
-| The same with two-frame mode and sharing on, a union in every frame after the first, both builds | one value, at most 160 cycles | 156 cycles on all 40 frames of each build, 39 unions | `make test TESTS=test_window` (`test_window_latency_caps`) |
-| The same with every mode on: six time beats on every lane frame and drift refinement, sharing with packets at K = 12, two-frame mode and the polar-angle refinement with a random word in every bin, both builds | one value, at most 160 cycles | 156 cycles on all 40 frames of each build, 39 unions, all 640 polar codes changed by the refinement | `make test TESTS=test_polar` (`test_polar_latency_all_modes`) |
-| The tightest frames: released 40 and 38 cycles after their anchors, with an input-loss gap record, 16 matches from the last two inner segments, caps reached and packets at K, both builds, two-frame mode off and on | one value, at most 160 cycles, no frame late | 156 cycles, no frame late | `make test TESTS="test_share_latency test_window"` (`test_share_latency_worst`, `test_window_latency_worst`) |
-| The same tightest frames with the polar-angle refinement on, both builds, two-frame mode off and on | one value, at most 160 cycles, no frame late | 156 cycles, no frame late, polar codes changed by the refinement and every trailer with the enable set | `make test TESTS=test_polar` (`test_polar_latency_share_worst`, `test_polar_latency_window_worst`, and `test_polar_latency_all_modes_worst` with drift refinement and time beats on as well) |
+| Latency, last input beat to last output beat, 8 segments per region and 16 tracks per frame at one frame per 32 cycles | one value, at most 160 cycles | 157 cycles on all 48 frames | `make test TESTS=test_tracks` (`test_latency_caps`) |
+| The same with six time beats on every lane frame (32 beats, no idle cycle) and drift refinement on, both builds | one value, at most 160 cycles | 157 cycles on all 48 frames of each build | `make test TESTS=test_drift` (`test_drift_full_rate`) |
+| The same with segment sharing on and both neighbours' packets arriving exactly K = 12 cycles after the block's own, both builds | one value, at most 160 cycles | 157 cycles on all 40 frames of each build | `make test TESTS=test_share` (`test_share_latency_caps`) |
+| The same with two-frame mode and sharing on, a union in every frame after the first, both builds | one value, at most 160 cycles | 157 cycles on all 40 frames of each build, 39 unions | `make test TESTS=test_window` (`test_window_latency_caps`) |
+| The same with every mode on: six time beats on every lane frame and drift refinement, sharing with packets at K = 12, two-frame mode and the polar-angle refinement with a random word in every bin, both builds | one value, at most 160 cycles | 157 cycles on all 40 frames of each build, 39 unions, all 640 polar codes changed by the refinement | `make test TESTS=test_polar` (`test_polar_latency_all_modes`) |
+| The tightest frames: released 40 and 38 cycles after their anchors, with an input-loss gap record, 16 matches from the last two inner segments, caps reached and packets at K, both builds, two-frame mode off and on | one value, at most 160 cycles, no frame late | 157 cycles, no frame late | `make test TESTS="test_share_latency test_window"` (`test_share_latency_worst`, `test_window_latency_worst`) |
+| The same tightest frames with the polar-angle refinement on, both builds, two-frame mode off and on | one value, at most 160 cycles, no frame late | 157 cycles, no frame late, polar codes changed by the refinement and every trailer with the enable set | `make test TESTS=test_polar` (`test_polar_latency_share_worst`, `test_polar_latency_window_worst`, and `test_polar_latency_all_modes_worst` with drift refinement and time beats on as well) |
+| Latency with every mode on as above and the cluster matching with 16 qualifying clusters and 16 matched tracks a frame, one frame per 32 cycles, both builds | one value, at most 160 cycles | 157 cycles on all 40 frames of each build, 640 tracks matched | `make test TESTS=test_calo` (`test_calo_latency_all_modes`) |
+| Latency with cluster frames from 32 cycles before the anchor up to the cluster deadline and one cycle past it, both builds | one value, at most 160 cycles | 157 cycles on all 36 frames of each build, clusters up to the deadline used, the late one counted in CALO_LATE | `make test TESTS=test_calo` (`test_calo_latency_cluster_timing`) |
+| The tightest frames with the polar-angle refinement and the matching on, two-frame mode off and on, and with every mode on, both builds | one value, at most 160 cycles, no frame late | 157 cycles, no frame late, every track matched | `make test TESTS=test_calo` (`test_calo_latency_share_worst`, `test_calo_latency_window_worst`, `test_calo_latency_all_modes_worst`) |
+| Tracks matched to their own calorimeter cluster, 1,400 generated tracks of the projected geometry in 700 frames with noise clusters at least 2 degrees (polar) or 6 degrees (azimuth) apart, drift and polar-angle refinement on, prediction table fitted on another seed, counted over reported tracks whose own cluster qualifies | at least 99% to the own cluster, at most 1% to another | 99.76% (1,226 of 1,229), none to another. Tracks whose cluster was dropped matching noise: none of 126 (0.81 expected from the cluster density) | `make test TESTS=test_calo` (`test_calo_matching`) |
+| The same on the small build | the same | 99.68% (1,262 of 1,266), none to another. Dropped: none of 127 (0.54 expected) | `make test TESTS=test_calo BUILD=small` (`test_calo_matching`) |
 | Tracks whose hits spread over two frames reported, 1,150 generated tracks at least 12 wires apart, two-frame mode on (D_pos 1, D_phi 2), counted over the tracks that the model reports when all their hits are in one frame | at least 99% reported, at most 1% reported in two frames | 99.42% (1,022 of 1,028), none in two frames. Mode off: 43.87% (451 of 1,028) | `make test TESTS=test_window` (`test_window_split_tracks`) |
 | The same on the small build | the same | 99.43% (1,042 of 1,048), none in two frames. Mode off: 58.02% (608 of 1,048) | `make test TESTS=test_window BUILD=small` (`test_window_split_tracks`) |
 | Fake tracks per frame in that run, mode on and off | printed | large 0.095 and 0.011, small 0.002 and 0.000 | `make test TESTS=test_window` (`test_window_split_tracks`) |
