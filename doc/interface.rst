@@ -1225,8 +1225,8 @@ deadline:
      - no
      - missing (1)
 
-Release cycles are those of Sector frame assembly, so for a frame that waits for no earlier release the
-window of bad decisions ends at its ``t_anchor``. The causes are judged by releases rather than by
+Release cycles are those of Sector frame assembly, so for a frame whose lanes all complete within its window
+and that waits for no earlier release the window of bad decisions ends at its ``t_anchor``. The causes are judged by releases rather than by
 deadlines because a cluster frame of F completes before the deadline of the frame before F under the input
 contract. With frames 32 cycles apart, a bad cluster frame decided exactly 32 cycles before F's ``t_anchor``
 is decided in the release cycle of the frame before F and counts for that frame.
