@@ -485,7 +485,7 @@ def test_secded_corrects_singles_and_flags_doubles(width):
 
 def test_register_reset_values_and_access():
     rf = RG.RegisterFile(P.LARGE)
-    expected = {RG.ID: 0x46535954, RG.BUILD: 0x14100100,
+    expected = {RG.ID: 0x46535954, RG.BUILD: 0x15100100,
                 RG.SIZES: 0x04002000, RG.CTRL: 0, RG.STATUS: RG.INIT_DONE,
                 RG.SL_MIN: 0x24924, RG.REGION_MIN: 0x888, RG.DEAD_CREDIT: 2,
                 RG.FILTER: 0x22, RG.SLOPE_TOL: 7, RG.LANE_TIMEOUT: 32,
@@ -498,7 +498,7 @@ def test_register_reset_values_and_access():
     for address, value in expected.items():
         assert rf.read(address) == (value, RG.OKAY), hex(address)
     small = RG.RegisterFile(P.SMALL)
-    assert small.read(RG.BUILD)[0] == 0x14080080
+    assert small.read(RG.BUILD)[0] == 0x15080080
     assert small.read(RG.SIZES)[0] == 0x04000800
     for address in (0x064, 0x0FC, RG.lane_counter_address(7, 0),
                     0x1FC, RG.sector_counter_address(30), 0x800):
