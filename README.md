@@ -140,40 +140,39 @@ draw superlayer and region images directly, without a polar angle.
 | The same on the small build | at least 99% | 1.0000 (1,197 of 1,197) | `make test TESTS=test_pairing BUILD=small` |
 | Fake region segments per frame in that run | printed | 0.000 in both builds | `make test TESTS=test_pairing` |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
-| Regression, top-level and unit tests, both builds | every test passes | 383 passed, 0 failed, of which `test_polar_resolution` on the large build is the listed expected failure | `make test` |
-| Reference model self-tests | every test passes | 167 passed | `make test-model` |
-| Line and branch coverage of `rtl/` | 90% each | 99.7% (4,016 of 4,028) of lines, 99.6% (2,864 of 2,875) of branches | `make coverage` |
-| Proofs of frame-order conservation, of the receiver's overrun rule, of the share receive rule and of the union rule | every task passes | 10 of 10: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles, hit window unbounded | `make formal` |
-| Mutation table, 90 deliberate one-line bugs (15 on the two-frame lines, 11 on the polar-angle refinement's lines and 4 on the fitter's carry-save products) | each killed, at most two waived | 85 killed, 3 proved equivalent (M14, M40 and M92), 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
-| Whole of CI on 8 cores | about half an hour | 1,344 s (22 minutes), 391 passed, 0 failed | `.ci/run` |
-| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack (aim: at least 100 ps, and a layout estimate that is not negative) | worst +93.6 ps (segment finder), TNS 0, 1,742,779 cells, 316,689 flip-flops, 340,892 um2 with 32 RAM macros. The 100 ps aim is not met and the layout estimate is -42.8 ps, a listed miss in `doc/known_issues.rst` | `make synth` |
-| The same on the small build | no negative slack | worst +146.9 ps, TNS 0, layout estimate +12.3 ps, 992,153 cells, 184,036 flip-flops, 237,999 um2 with 32 RAM macros | `make synth BUILD=small` |
-| Synthesized netlist equal to the RTL | proved | every unit and parameter set of both builds and the top against its units, 37 proofs a build, none open or undecided | `make equiv-units`, `make equiv` |
-| Layout of the small build, unit by unit, at 480 MHz, ports timed against the propagated clock | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | met by all 22 units, the worst setup +356.3 ps (spy, WC) and hold +6.3 ps (fitter, WC) | `make pnr` |
-| Layout of the large build, unit by unit, the same way | the same | met by all 22 units, the worst setup +94.9 ps (compactor, WC) and hold +4.2 ps (noise filter, WC) | `make pnr BUILD=large` |
-| Layout of the whole small build at 480 MHz, ports timed against the propagated clock | the same, proved unit by unit | met: every net routed, no DRC violation, worst setup +303.8 ps (WC), worst hold +7.9 ps (BC), 2,681 s of layout flow, 13.1 GB | `make pnr PNR_UNIT=fsy_top` |
-| Synthesized small build from an unknown start | every control output known after reset | met, share send valids included, every control output known 10 ns into reset | `make gatelevel` (`test_reset_from_unknown`) |
-| Synthesized small build, frames to records | bit-exact with the model | met: 6 frames, a pair of them forming unions in two-frame mode, 10 tracks and 2 repeats, 10 polar codes changed by the refinement, every packet with its trailer bit-exact at latency 156, in 3,544 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
+| Regression, top-level and unit tests, both builds | every test passes | 468 passed, 0 failed, of which `test_polar_resolution` on the large build is the listed expected failure | `make test` |
+| Reference model self-tests | every test passes | 208 passed | `make test-model` |
+| Line and branch coverage of `rtl/` | 90% each | 99.9% (4,604 of 4,609) of lines, 99.7% (3,463 of 3,474) of branches | `make coverage` |
+| Proofs of frame-order conservation, of the receiver's overrun rule, of the share receive rule, of the union rule and of the cluster buffer rules | every task passes | 13 of 13: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles, hit window unbounded, cluster receiver unbounded and bounded at 40 cycles | `make formal` |
+| Mutation table, 103 deliberate one-line bugs (15 on the two-frame lines, 11 on the polar-angle refinement's lines, 4 on the fitter's carry-save products and 14 on the cluster matching's lines) | each killed, at most two waived | 98 killed, 3 proved equivalent (M14, M40 and M92), 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
+| Whole of CI on 8 cores | about half an hour | 1,344 s (22 minutes), 476 passed, 0 failed | `.ci/run` |
+| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack (aim: at least 100 ps, and a layout estimate that is not negative) | worst +14.7 ps (the fitter's frame slot into the record formatter's result time), TNS 0, 1,828,595 cells, 334,576 flip-flops, 352,696 um2 with 32 RAM macros. The 100 ps aim is not met and the layout estimate is -43.3 ps (noise filter to segment finder), a listed miss in `doc/known_issues.rst` | `make synth` |
+| The same on the small build | no negative slack | worst +126.6 ps (the register block's error log), TNS 0, layout estimate +9.0 ps (spy buffer), 1,072,140 cells, 201,921 flip-flops, 249,246 um2 with 32 RAM macros | `make synth BUILD=small` |
+| Synthesized netlist equal to the RTL | proved | every unit and parameter set of both builds and the top against its units, 39 proofs a build, none open or undecided | `make equiv-units`, `make equiv` |
+| Layout of the small build, unit by unit, at 480 MHz, ports timed against the propagated clock | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | met by all 24 units, the eight that release 1.5 added or changed laid out on its RTL, the worst setup +268.4 ps (spy, WC) and hold +6.3 ps (fitter, WC) | `make pnr` |
+| Layout of the large build, unit by unit, the same way | the same | met by all 24 units, the same eight on release 1.5's RTL, the worst setup +94.9 ps (compactor, WC) and hold +4.2 ps (noise filter, WC) | `make pnr BUILD=large` |
+| Layout of the whole small build at 480 MHz, ports timed against the propagated clock | the same, proved unit by unit | not met: hold -4.0 ps at BC on 2 endpoints (lane receivers into the aligner), and -2.3 ps on 1 endpoint in a second attempt with a 10 ps hold repair margin, a listed miss in `doc/known_issues.rst`. Every net routed, no DRC violation, worst setup +282.8 ps (WC), 4,291 s of layout flow, 14.2 GB | `make pnr PNR_UNIT=fsy_top` |
+| Synthesized small build from an unknown start | every control output known after reset | met, every control output known 10 ns into reset | `make gatelevel` (`test_reset_from_unknown`) |
+| Synthesized small build, frames to records | bit-exact with the model | GATELEVEL_PENDING | `make gatelevel` (`test_tracks_gate_level`) |
 
 Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone of commit
-c3af5d4 with an empty HOME on the 8-core development machine, with nothing else running, which took 1,344 s.
-Synthesis, equivalence, layout and the gate-level tests run outside CI, with the synthesis and equivalence
-tools on 2 to 4 threads and the layout flow on 4 threads, with other runs beside them. They ran on the RTL of
-commit 83ed159, and later commits change no RTL. The fitter's unit layouts, its first proofs and the two
-whole-build syntheses ran on commit bf64505, which differs from 83ed159 only by one fitter assertion that
-synthesis leaves out, and the fitter's netlist of both commits is the same. `make synth` took 1,263 s and
-9.4 GB for the large build and 366 s and 5.5 GB for the small one. `.ci/run` prints each check's CPU time
-(user and system, children included), and that run gave these:
+225e448 with an empty HOME on the 8-core development machine, with the whole small build's layout and the
+gate-level run beside it, which took 1,344 s. Synthesis, equivalence, layout and the gate-level tests run
+outside CI, with the synthesis and equivalence tools on 2 threads and the layout flow on 4 threads, with other
+runs beside them. For release 1.5 they ran on the RTL of commit 5bdea1d, and later commits change no RTL. The
+rows of the unit layouts that release 1.5 did not touch are release 1.4's, on commit 83ed159 (see Layout).
+`make synth` took 497 s and 9.2 GB for the large build and 1,025 s and 5.5 GB for the small one, on a loaded
+machine. `.ci/run` prints each check's CPU time (user and system, children included), and that run gave these:
 
 | Check | CPU seconds | Measured by |
 | --- | --- | --- |
-| Lint, both builds | 50 | `make lint` |
-| Elaboration, both builds | 12 | `make elab` |
-| Regression, 383 tests | 3,625 | `make test` |
-| Model self-tests | 43 | `make test-model` |
-| Proofs, 10 tasks, beside the regression | 698 | `make formal` |
-| Mutation table, 90 rows, beside the coverage | 2,374 | `make mutants` |
-| Coverage, beside the mutation table | 1,859 | `make coverage` |
+| Lint, both builds | 30 | `make lint` |
+| Elaboration, both builds | 6 | `make elab` |
+| Regression, 468 tests | 2,646 | `make test` |
+| Model self-tests | 37 | `make test-model` |
+| Proofs, 13 tasks, beside the regression | 794 | `make formal` |
+| Mutation table, 103 rows, beside the coverage | 1,744 | `make mutants` |
+| Coverage, beside the mutation table | 1,307 | `make coverage` |
 
 ## Layout
 
@@ -186,8 +185,12 @@ the whole small build with the same settings and constraints, and its row closes
 BUILD=large` lays out every unit of the large build in the same way, with the same configuration, constraints
 and sign-off.
 
-The table gives the `make pnr` runs of the release 1.4 logic, every unit on the RTL of commit 83ed159 (the
-fitter's netlist is the same as that of bf64505, on which it was laid out). Slack is in ps, and the cell count
+The table gives the `make pnr` runs of the release 1.5 logic (commit 5bdea1d) for the units that the cluster
+matching added or changed: the cluster receiver, the matching unit, the aligner, the record formatter, the
+output FIFO, the register block, the scrubber and the spy, and the whole small build. The other units' rows
+are the release 1.4 runs on commit 83ed159 (the fitter's netlist is the same as that of bf64505, on which it
+was laid out). Their RTL is unchanged, and of release 1.5's additions to the package they read none, so they
+were not laid out again. Slack is in ps, and the cell count
 includes the buffers that placement, clock tree and hold repair add. Run times are wall-clock times of the
 layout flow with 4 threads on the 8-core development machine, with up to six other runs beside them (a load
 of up to 27), so they are not a measure of the layout effort. Peak memory is that of the flow's largest stage.
@@ -195,7 +198,7 @@ of up to 27), so they are not a measure of the layout effort. Peak memory is tha
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) | Peak (GB) |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: |
 | `fsy_lane_rx` | 1,886 | 0 | 296 | 45.6% | 1084.2 | 10.4 | 1345.8 | 11.8 | 0 | 0 | proved | 61 | 0.4 |
-| `fsy_aligner` | 123,691 | 0 | 17,752 | 42.8% | 460.8 | 24.5 | 1138.3 | 8.3 | 0 | 0 | proved | 505 | 1.8 |
+| `fsy_aligner` | 124,378 | 0 | 17,839 | 42.8% | 410.1 | 15.9 | 1162.8 | 7.6 | 0 | 0 | proved | 369 | 1.8 |
 | `fsy_hit_window` | 42,145 | 0 | 5,923 | 47.8% | 591.1 | 20.9 | 1079.3 | 15.8 | 0 | 0 | proved | 175 | 0.8 |
 | `fsy_wire_mask` | 143,548 | 0 | 20,476 | 44.1% | 503.8 | 22.2 | 1052.9 | 17.4 | 0 | 0 | proved | 403 | 2.4 |
 | `fsy_noise_filter` | 83,950 | 0 | 10,121 | 18.5% | 616.9 | 11.6 | 1105.6 | 7.1 | 0 | 0 | proved | 351 | 1.8 |
@@ -210,20 +213,27 @@ of up to 27), so they are not a measure of the layout effort. Peak memory is tha
 | `fsy_road_linker` | 58,688 | 8 | 34,598 | 40.6% | 660.0 | 27.8 | 1141.1 | 8.6 | 0 | 0 | proved | 192 | 1.2 |
 | `fsy_track_fitter` | 23,987 | 11 | 40,767 | 40.4% | 701.0 | 6.3 | 1066.4 | 6.9 | 0 | 0 | proved | 152 | 0.8 |
 | `fsy_polar_refine` | 6,226 | 1 | 4,466 | 12.6% | 582.7 | 10.8 | 1120.0 | 6.5 | 0 | 0 | proved | 66 | 0.5 |
-| `fsy_record_fmt` | 43,539 | 0 | 6,124 | 41.5% | 501.8 | 42.0 | 1051.7 | 13.8 | 0 | 0 | proved | 136 | 0.8 |
-| `fsy_out_fifo` | 8,130 | 6 | 17,901 | 40.6% | 437.5 | 34.1 | 1019.3 | 9.9 | 0 | 0 | proved | 120 | 0.5 |
+| `fsy_calo_rx` | 22,131 | 0 | 3,318 | 43.0% | 764.2 | 11.2 | 1301.1 | 9.5 | 0 | 0 | proved | 299 | 0.5 |
+| `fsy_calo_match` | 47,917 | 0 | 7,236 | 42.0% | 604.5 | 25.7 | 1234.5 | 7.2 | 0 | 0 | proved | 202 | 0.9 |
+| `fsy_record_fmt` | 46,135 | 0 | 6,518 | 41.5% | 361.6 | 41.8 | 981.3 | 13.8 | 0 | 0 | proved | 132 | 0.8 |
+| `fsy_out_fifo` | 8,145 | 6 | 17,912 | 40.6% | 460.4 | 42.8 | 1032.7 | 10.1 | 0 | 0 | proved | 275 | 0.5 |
 | `fsy_axil_slave` | 704 | 0 | 98 | 52.6% | 993.1 | 29.5 | 1088.1 | 18.8 | 0 | 0 | proved | 67 | 0.4 |
-| `fsy_regs` | 31,849 | 0 | 4,531 | 42.8% | 581.5 | 10.2 | 1095.0 | 7.0 | 0 | 0 | proved | 145 | 0.6 |
-| `fsy_scrubber` | 763 | 0 | 104 | 48.0% | 1046.8 | 38.8 | 1322.2 | 18.6 | 0 | 0 | proved | 45 | 0.4 |
-| `fsy_spy` | 20,630 | 6 | 16,642 | 42.8% | 356.3 | 14.9 | 1012.7 | 8.8 | 0 | 0 | proved | 172 | 0.9 |
-| `fsy_top` (whole small build) | 1,100,205 | 32 | 248,570 | 41.6% | 303.8 | 26.7 | 1002.0 | 7.9 | 0 | 0 | by unit | 2,681 | 13.1 |
+| `fsy_regs` | 34,682 | 0 | 4,900 | 43.0% | 526.2 | 9.0 | 1062.7 | 8.1 | 0 | 0 | proved | 480 | 0.7 |
+| `fsy_scrubber` | 761 | 0 | 105 | 48.3% | 1085.1 | 37.0 | 1339.7 | 19.0 | 0 | 0 | proved | 117 | 0.4 |
+| `fsy_spy` | 24,490 | 6 | 17,147 | 42.8% | 268.4 | 23.0 | 956.6 | 8.3 | 0 | 0 | proved | 174 | 1.0 |
+| `fsy_top` (whole small build) | 1,193,383 | 32 | 261,259 | 41.8% | 282.8 | 11.5 | 1032.7 | -4.0 | 0 | 0 | by unit | 4,291 | 14.2 |
 
-The whole small build's synthesis gave 992,153 cells and 184,036 flip-flops. Its layout took 317 s of synthesis
-and 2,681 s of layout flow with 4 threads (floorplan 3 minutes, placement 10, clock tree 7, global routing 5,
-detailed routing 11, and fill, GDS merge and final report 7). The flow stopped once in the fill stage when the
-disk was full, and it was resumed from that stage with nothing else changed. Its peak memory was 13.1 GB, in
-detailed routing (`make pnr PNR_UNIT=fsy_top`, from the flow's stage log). The routed netlist was not proved
-equal to the RTL as a whole, because a build is proved unit by unit.
+The whole small build's synthesis gave 1,072,140 cells and 201,921 flip-flops. Its layout took 1,025 s of
+synthesis and 4,291 s of layout flow with 4 threads (floorplan 5 minutes, placement 14, clock tree 11 plus 19
+minutes held while the machine's memory was short, global routing 6, detailed routing 7, and fill, final report
+and GDS merge 7). The flow stopped once in the final report when the disk was full, and it was resumed from
+that stage with nothing else changed. Its peak memory was 14.2 GB, in detailed routing (`make pnr
+PNR_UNIT=fsy_top`, from the flow's stage log). The layout misses hold at BC by 4.0 ps on two paths from lane
+receivers into the aligner (`g_lane[2].u_lane_rx/event_q[28]` to `u_aligner/tail_q[148]`, and the same from
+lane 1 at -1.5 ps), where 41.5 ps of clock skew between the two registers was left after detailed routing.
+A second attempt, with a hold repair margin of 10 ps from global routing on and the clock tree kept, gave
+-2.3 ps on one endpoint. The miss is listed in `doc/known_issues.rst`. The routed netlist was not proved equal
+to the RTL as a whole, because a build is proved unit by unit.
 
 The aligner, wire mask, noise filter, region pairer and compactor have more than 40,000 cells after
 synthesis in both builds, and so do the large build's hit window, drift refinement unit, road linker and record
@@ -239,8 +249,8 @@ macro with its halo.
 Every port delay of `syn/fsy.sdc` counts, in layout, from the clock's arrival at one register of the unit
 (for `fsy_top` the first lane receiver's `beat_q[0]`), with separate minimum and maximum delays. Before the
 clock tree that arrival is 0, and after it the port paths see the propagated arrival at each corner, as the
-registers of the unit before and after do inside the block. The whole build's ports saw 577 to 605 ps at
-WC and 361 to 377 ps at BC (`make pnr PNR_UNIT=fsy_top`). A port is therefore timed within the tree's skew of
+registers of the unit before and after do inside the block. The whole build's ports saw 735 to 772 ps at
+WC and 433 to 454 ps at BC (`make pnr PNR_UNIT=fsy_top`). A port is therefore timed within the tree's skew of
 the other registers, not against its earliest and latest arrival. `scripts/pnr_report.py` fails a unit whose
 ports are still timed against an ideal clock. The sign-off hook also writes the worst hold path into the
 noise filter and the wire mask, whose inputs missed hold in earlier unit layouts with an ideal port clock
@@ -248,21 +258,21 @@ noise filter and the wire mask, whose inputs missed hold in earlier unit layouts
 
 | Instance | Hold WC | Hold BC |
 | --- | ---: | ---: |
-| `u_noise_filter` | 58.6 | 12.2 |
-| `u_wire_mask` | 58.8 | 16.4 |
+| `u_noise_filter` | 53.1 | 13.2 |
+| `u_wire_mask` | 58.0 | 16.0 |
 
 ### Large build
 
 The large build's table gives its `make pnr BUILD=large` runs on the same RTL as the small build's table
-(commit 83ed159, the fitter laid out on bf64505 with the same netlist), in the same terms. Every unit meets
-every target. The thinnest margins are the noise filter's hold of +4.2 ps at WC and the compactor's setup of
+(commit 5bdea1d for the units that the cluster matching added or changed, commit 83ed159 for the others, the
+fitter laid out on bf64505 with the same netlist), in the same terms. Every unit meets every target. The thinnest margins are the noise filter's hold of +4.2 ps at WC and the compactor's setup of
 +94.9 ps at WC, both on paths from input ports. The ports saw the propagated clock at 21 to 560 ps at WC and BC,
 depending on the unit's size.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) | Peak (GB) |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: |
 | `fsy_lane_rx` | 1,866 | 0 | 293 | 45.3% | 1083.9 | 12.2 | 1344.2 | 9.1 | 0 | 0 | proved | 72 | 0.4 |
-| `fsy_aligner` | 196,112 | 0 | 28,189 | 42.7% | 467.7 | 21.5 | 1166.3 | 7.7 | 0 | 0 | proved | 429 | 2.7 |
+| `fsy_aligner` | 197,697 | 0 | 28,296 | 42.8% | 419.3 | 14.9 | 1182.2 | 8.3 | 0 | 0 | proved | 310 | 2.7 |
 | `fsy_hit_window` | 83,643 | 0 | 11,770 | 21.6% | 631.8 | 10.4 | 1095.3 | 10.7 | 0 | 0 | proved | 313 | 1.4 |
 | `fsy_wire_mask` | 293,835 | 0 | 41,643 | 33.6% | 326.5 | 24.7 | 918.8 | 17.7 | 0 | 0 | proved | 736 | 5.0 |
 | `fsy_noise_filter` | 190,632 | 0 | 22,271 | 10.8% | 356.4 | 4.2 | 936.9 | 7.3 | 0 | 0 | proved | 352 | 2.7 |
@@ -277,16 +287,18 @@ depending on the unit's size.
 | `fsy_road_linker` | 53,924 | 8 | 34,171 | 40.6% | 668.3 | 29.6 | 1137.7 | 10.9 | 0 | 0 | proved | 214 | 1.2 |
 | `fsy_track_fitter` | 23,987 | 11 | 40,767 | 40.4% | 701.0 | 6.3 | 1066.4 | 6.9 | 0 | 0 | proved | 185 | 0.8 |
 | `fsy_polar_refine` | 6,226 | 1 | 4,466 | 12.6% | 582.7 | 10.8 | 1120.0 | 6.5 | 0 | 0 | proved | 112 | 0.5 |
-| `fsy_record_fmt` | 43,539 | 0 | 6,124 | 41.5% | 501.8 | 42.0 | 1051.7 | 13.8 | 0 | 0 | proved | 267 | 0.8 |
-| `fsy_out_fifo` | 8,130 | 6 | 17,901 | 40.6% | 437.5 | 34.1 | 1019.3 | 9.9 | 0 | 0 | proved | 211 | 0.5 |
+| `fsy_calo_rx` | 22,131 | 0 | 3,318 | 43.0% | 764.2 | 11.2 | 1301.1 | 9.5 | 0 | 0 | proved | 127 | 0.5 |
+| `fsy_calo_match` | 47,917 | 0 | 7,236 | 42.0% | 604.5 | 25.7 | 1234.5 | 7.2 | 0 | 0 | proved | 246 | 0.9 |
+| `fsy_record_fmt` | 46,135 | 0 | 6,518 | 41.5% | 361.6 | 41.8 | 981.3 | 13.8 | 0 | 0 | proved | 183 | 0.8 |
+| `fsy_out_fifo` | 8,145 | 6 | 17,912 | 40.6% | 460.4 | 42.8 | 1032.7 | 10.1 | 0 | 0 | proved | 90 | 0.5 |
 | `fsy_axil_slave` | 704 | 0 | 98 | 52.6% | 993.1 | 29.5 | 1088.1 | 18.8 | 0 | 0 | proved | 67 | 0.4 |
-| `fsy_regs` | 31,729 | 0 | 4,527 | 42.6% | 559.1 | 10.5 | 1079.1 | 8.1 | 0 | 0 | proved | 250 | 0.6 |
-| `fsy_scrubber` | 768 | 0 | 106 | 47.7% | 1068.4 | 37.8 | 1331.5 | 19.4 | 0 | 0 | proved | 81 | 0.4 |
-| `fsy_spy` | 29,814 | 6 | 17,470 | 43.8% | 283.1 | 12.4 | 1043.5 | 8.1 | 0 | 0 | proved | 286 | 1.0 |
+| `fsy_regs` | 34,385 | 0 | 4,860 | 42.8% | 524.8 | 12.4 | 1062.7 | 8.4 | 0 | 0 | proved | 199 | 0.7 |
+| `fsy_scrubber` | 769 | 0 | 106 | 47.6% | 1065.9 | 34.6 | 1329.5 | 19.1 | 0 | 0 | proved | 59 | 0.4 |
+| `fsy_spy` | 32,971 | 6 | 17,928 | 43.8% | 362.9 | 14.2 | 994.9 | 8.9 | 0 | 0 | proved | 209 | 1.0 |
 
-The whole large build is not laid out. Its synthesis gives 1,742,779 cells, 1.76 times the small build's
-992,153, and the small build's layout peaked at 13.1 GB, so the large build's projects to about 23 GB, which is
-all of the development machine's memory (see `doc/known_issues.rst`).
+The whole large build is not laid out. Its synthesis gives 1,828,595 cells, 1.71 times the small build's
+1,072,140, and the small build's layout peaked at 14.2 GB, so the large build's projects to about 24 GB, more
+than the development machine's memory (see `doc/known_issues.rst`).
 
 ## Running the checks
 
