@@ -153,7 +153,7 @@ draw superlayer and region images directly, without a polar angle.
 | Layout of the large build, unit by unit, the same way | the same | met by all 24 units, the same eight on release 1.5's RTL, the worst setup +94.9 ps (compactor, WC) and hold +4.2 ps (noise filter, WC) | `make pnr BUILD=large` |
 | Layout of the whole small build at 480 MHz, ports timed against the propagated clock | the same, proved unit by unit | not met: hold -4.0 ps at BC on 2 endpoints (lane receivers into the aligner), and -2.3 ps on 1 endpoint in a second attempt with a 10 ps hold repair margin, a listed miss in `doc/known_issues.rst`. Every net routed, no DRC violation, worst setup +282.8 ps (WC), 4,291 s of layout flow, 14.2 GB | `make pnr PNR_UNIT=fsy_top` |
 | Synthesized small build from an unknown start | every control output known after reset | met, every control output known 10 ns into reset | `make gatelevel` (`test_reset_from_unknown`) |
-| Synthesized small build, frames to records | bit-exact with the model | GATELEVEL_PENDING | `make gatelevel` (`test_tracks_gate_level`) |
+| Synthesized small build, frames to records | bit-exact with the model | met: 6 frames, a pair of them forming unions in two-frame mode, 10 tracks and 2 repeats, 10 polar codes changed by the refinement, every packet with its match beat and trailer bit-exact at latency 157, in 1,819 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
 
 Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone of commit
 225e448 with an empty HOME on the 8-core development machine, with the whole small build's layout and the
