@@ -9,7 +9,6 @@ from fsymodel import calo_tracks as C
 from fsymodel import frame as F
 from fsymodel import params as P
 from fsymodel import polar_table as PT
-from fsymodel import share as SH
 from fsymodel import stream as S
 from fsymodel import tables as TB
 
@@ -17,14 +16,11 @@ import calo_truth as CTR
 import fsy_regs as RG
 import polar_runs as PR
 import share_ports as SP
-from drift_stim import link_rows
 from table_loader import rows_read, subset_tables
-from test_polar import (DRIFT_ON, test_polar_latency_all_modes_worst,
-                        test_polar_latency_share_worst, test_polar_latency_window_worst,
-                        timed_caps, timed_release)
-from test_window import BAND_SHIFT, WindowTest, alternating_layouts, frame_statuses
+from test_polar import (DRIFT_ON, send_all_modes, test_polar_latency_all_modes_worst,
+                        test_polar_latency_share_worst, test_polar_latency_window_worst)
+from test_window import WindowTest, frame_statuses
 
-import track_stimulus as TS
 
 BUILDS = ["large", "small"]
 
@@ -214,46 +210,8 @@ class CaloAllModes(CaloLoad, PR.PolarLoad, WindowTest):
         raise NotImplementedError
 
     async def body(self):
-        build = self.build
-        cfg = SP.tracking_config()
         rng = np.random.default_rng(self.SEED)
-        layouts = alternating_layouts(build, rng)
-        lists = [F.run_frame(hits, F.Tables(build), cfg, tracking=False).region_lists
-                 for hits in layouts]
-        assert all(len(kept) == P.SEG_CAP for frame in lists for kept in frame)
-        links = [[(i, i, i), (i, (i + 1) % P.SEG_CAP, (i + 2) % P.SEG_CAP)]
-                 for i in range(P.SEG_CAP)]
-        classes = [int(c) for c in rng.choice(P.CLASSES, 6, replace=False)]
-        roads = link_rows(build, lists, [sum(links, [])] * 2, classes)
-
-        # Put a first entry that reaches the upper halo ahead of every row
-        reach = F.encode_road(build.positions - 1, 8, build.positions - 1, 8, classes[0])
-        for position, slope_bin in zip(*roads.any(axis=-1).nonzero()):
-            row = roads[position, slope_bin]
-            row[1:] = row[:-1].copy()
-            row[0] = reach
-        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(rng, classes))
-        await self.setup_run(tables, DRIFT_ON, RG.window_ctrl())
-        await self.share_ctrl(SP.SHARE_ON)
-        await self.enable_polar()
-        await self.enable_calo()
-
-        # Send the frames with time beats, each neighbour packet at the frame's deadline
-        frames = [layouts[index % 2] for index in range(self.FRAMES)]
-        entries, counts = timed_caps(build, rng, layouts, self.FRAMES)
-        upper = []
-        for hits in layouts:
-            moved = np.zeros_like(hits)
-            moved[..., :-BAND_SHIFT] = hits[..., BAND_SHIFT:]
-            upper.append(moved)
-        numbers, last = self.run.send(frames, start=self.bench.cycle + LEAD, entries=entries,
-                                      time_counts=counts)
-        timing = {released.frame: released for released in timed_release(self)}
-        for index, number in enumerate(numbers):
-            deadline = timing[number].send_cycle + SH.TOLERANCE
-            for edge, planes in ((SH.LOWER, layouts), (SH.UPPER, upper)):
-                beats = SP.band_packet(build, planes[(index + 1 + edge) % 2], number, 1 - edge)
-                self.ports.drive_packet(edge, beats, deadline)
+        numbers, last, timing = await send_all_modes(self, rng, self.enable_calo, LEAD)
 
         # Send the cluster frames where the test places them
         targets = self.cluster_targets(timing, numbers)

@@ -168,6 +168,58 @@ def timed_caps(build, rng, layouts, frames):
     return entries, counts
 
 
+async def send_all_modes(test, rng, enable_more=None, lead=LEAD):
+    """Load and enable every mode, then send the every-mode run at one frame per 32 cycles.
+
+    The frames alternate between two layouts of eight region segments per region, every lane
+    carries T = 6 time beats, and each neighbour packet comes at its frame's deadline.
+    enable_more, when given, is awaited after the polar-angle refinement is enabled, and the
+    first frame starts `lead` cycles from now. Return the frame numbers, the last input cycle
+    and the released frames by number.
+    """
+    build = test.build
+    cfg = SP.tracking_config()
+    layouts = alternating_layouts(build, rng)
+    lists = [F.run_frame(hits, F.Tables(build), cfg, tracking=False).region_lists
+             for hits in layouts]
+    assert all(len(kept) == P.SEG_CAP for frame in lists for kept in frame)
+    links = [[(i, i, i), (i, (i + 1) % P.SEG_CAP, (i + 2) % P.SEG_CAP)]
+             for i in range(P.SEG_CAP)]
+    classes = [int(c) for c in rng.choice(P.CLASSES, 6, replace=False)]
+    roads = link_rows(build, lists, [sum(links, [])] * 2, classes)
+
+    # Put a first entry that reaches the upper halo ahead of every row
+    reach = F.encode_road(build.positions - 1, 8, build.positions - 1, 8, classes[0])
+    for position, slope_bin in zip(*roads.any(axis=-1).nonzero()):
+        row = roads[position, slope_bin]
+        row[1:] = row[:-1].copy()
+        row[0] = reach
+    tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(rng, classes))
+    await test.setup_run(tables, DRIFT_ON, RG.window_ctrl())
+    await test.share_ctrl(SP.SHARE_ON)
+    await test.enable_polar()
+    if enable_more is not None:
+        await enable_more()
+
+    # Send the frames with time beats and each neighbour packet at the frame's deadline
+    frames = [layouts[index % 2] for index in range(test.FRAMES)]
+    entries, counts = timed_caps(build, rng, layouts, test.FRAMES)
+    upper = []
+    for hits in layouts:
+        moved = np.zeros_like(hits)
+        moved[..., :-BAND_SHIFT] = hits[..., BAND_SHIFT:]
+        upper.append(moved)
+    numbers, last = test.run.send(frames, start=test.bench.cycle + lead, entries=entries,
+                                  time_counts=counts)
+    timing = {released.frame: released for released in timed_release(test)}
+    for index, number in enumerate(numbers):
+        deadline = timing[number].send_cycle + SH.TOLERANCE
+        for edge, planes in ((SH.LOWER, layouts), (SH.UPPER, upper)):
+            beats = SP.band_packet(build, planes[(index + 1 + edge) % 2], number, 1 - edge)
+            test.ports.drive_packet(edge, beats, deadline)
+    return numbers, last, timing
+
+
 @pyuvm.test()
 class test_polar_latency_all_modes(PR.PolarLoad, WindowTest):
     """Every mode on at the caps, one frame per 32 cycles: one constant L on every frame.
@@ -185,45 +237,8 @@ class test_polar_latency_all_modes(PR.PolarLoad, WindowTest):
     FRAMES = 40
 
     async def body(self):
-        build = self.build
-        cfg = SP.tracking_config()
         rng = np.random.default_rng(self.SEED)
-        layouts = alternating_layouts(build, rng)
-        lists = [F.run_frame(hits, F.Tables(build), cfg, tracking=False).region_lists
-                 for hits in layouts]
-        assert all(len(kept) == P.SEG_CAP for frame in lists for kept in frame)
-        links = [[(i, i, i), (i, (i + 1) % P.SEG_CAP, (i + 2) % P.SEG_CAP)]
-                 for i in range(P.SEG_CAP)]
-        classes = [int(c) for c in rng.choice(P.CLASSES, 6, replace=False)]
-        roads = link_rows(build, lists, [sum(links, [])] * 2, classes)
-
-        # Put a first entry that reaches the upper halo ahead of every row
-        reach = F.encode_road(build.positions - 1, 8, build.positions - 1, 8, classes[0])
-        for position, slope_bin in zip(*roads.any(axis=-1).nonzero()):
-            row = roads[position, slope_bin]
-            row[1:] = row[:-1].copy()
-            row[0] = reach
-        tables = F.Tables(build, roads=roads, coefs=TS.random_coefficients(rng, classes))
-        await self.setup_run(tables, DRIFT_ON, RG.window_ctrl())
-        await self.share_ctrl(SP.SHARE_ON)
-        await self.enable_polar()
-
-        # Send the frames with time beats and each neighbour packet at the frame's deadline
-        frames = [layouts[index % 2] for index in range(self.FRAMES)]
-        entries, counts = timed_caps(build, rng, layouts, self.FRAMES)
-        upper = []
-        for hits in layouts:
-            moved = np.zeros_like(hits)
-            moved[..., :-BAND_SHIFT] = hits[..., BAND_SHIFT:]
-            upper.append(moved)
-        numbers, last = self.run.send(frames, start=self.bench.cycle + LEAD, entries=entries,
-                                      time_counts=counts)
-        timing = {released.frame: released for released in timed_release(self)}
-        for index, number in enumerate(numbers):
-            deadline = timing[number].send_cycle + SH.TOLERANCE
-            for edge, planes in ((SH.LOWER, layouts), (SH.UPPER, upper)):
-                beats = SP.band_packet(build, planes[(index + 1 + edge) % 2], number, 1 - edge)
-                self.ports.drive_packet(edge, beats, deadline)
+        numbers, last, _ = await send_all_modes(self, rng)
         await self.bench.wait_until(last + 1)
         await self.drain()
 
