@@ -840,9 +840,10 @@ module fsy_regs
     irq_events[IRQ_LOG_LOST] = log_lost_event;
     irq_events[IRQ_SPY_FROZEN] = spy_freeze_q;
     irq_events[IRQ_LATE_FRAME] = events_q.late_frame;
-    // The cluster lane has no status bit, so its sequence errors raise the cause as they are counted
-    irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart) ||
-        events_q.calo_seq;
+    // Raise the sequence cause as each lane sequence error is counted, since a completion
+    // discarded as late reaches no frame summary
+    irq_events[IRQ_SEQUENCE] = events_q.lane_seq != '0 || events_q.calo_seq ||
+        summary_valid_q && summary_q.restart;
     irq_events[IRQ_CADENCE] = events_q.lane_cadence != '0 || events_q.calo_cadence;
     irq_events[IRQ_HALO] = summary_valid_q && summary_q.halo != '0;
     irq_events[IRQ_CALO] = summary_valid_q && summary_q.calo != CALO_NONE;
