@@ -552,7 +552,8 @@ pattern's nominal crossing in the reference layer, and adding ``N[k][0]`` carrie
 refined offset of the track's layer-0 coordinate from the cell w. The segment is then refined. A segment with
 no timed layer, and every segment of a frame whose ``DRIFT_CTRL.REFINE_EN`` snapshot is clear, has c = 0 and
 is not refined.
-``REFINE_EN`` is a datapath register, taken at release like the thresholds.
+``REFINE_EN`` is a datapath register, taken by each frame at its close (see Sector frame assembly) like the
+thresholds.
 
 The distance table has 16 unsigned 4-bit entries in 1/16 cell. The defaults are set by reset in both banks:
 ``Dist[t] = floor(8 t / 15 + 1/2)``, rising from 0 at bin 0 to half a cell at bin 15, and ``N[k][l]`` the
@@ -628,8 +629,9 @@ at most half the RMS of the unrefined estimate's error.
 Road linker
 ~~~~~~~~~~~
 
-Linking runs when the frame's track enable snapshot (``CTRL.TRACK_EN`` and ``STATUS.INIT_DONE`` at release)
-is set. Otherwise the status record sets ``tracking_off`` and the frame has no tracks.
+Linking runs when the frame's track enable snapshot, ``CTRL.TRACK_EN`` and ``STATUS.INIT_DONE`` at its close
+(see Sector frame assembly), is set. Otherwise the status record sets ``tracking_off`` and the frame has no
+tracks.
 
 For each kept inner segment in list order, the eight road entries at key ``{wa div 2, lo_a div 2}`` of the
 frame's table bank are read. Entry e matches when it decodes without a double-bit error, its valid bit is set,
@@ -1658,31 +1660,31 @@ Register map
      - RW
      - 0
      - 0 TIME_EN, time beats in lane frames, taken by each receiver at each header. 1 REFINE_EN,
-       drift-time refinement, taken by each frame at its release
+       drift-time refinement, taken by each frame at its close (see Sector frame assembly)
    * - 0x054
      - SHARE_CTRL
      - RW
      - 0
      - 0 SEND_EN, 1 RECV_LOWER_EN, 2 RECV_UPPER_EN (see Segment sharing). Datapath bits, taken by each
-       frame at its release
+       frame at its close (see Sector frame assembly)
    * - 0x058
      - WINDOW_CTRL
      - RW
      - 0
      - 0 TWO_FRAME_EN, 5:4 POS_TOL, 9:8 PHI_TOL (see Window control). Datapath bits, taken by each frame
-       at its release
+       at its close (see Sector frame assembly)
    * - 0x05C
      - POLAR_CTRL
      - RW
      - 0
      - 0 EN, polar-angle refinement (see Polar-angle refinement). Datapath bit, taken by each frame at its
-       release
+       close (see Sector frame assembly)
    * - 0x060
      - CALO_CTRL
      - RW
      - 0
      - 0 EN, cluster matching. 7:4 MOM_SHIFT, 0 to 15. 31:16 E_MIN (see Matching). Datapath fields, taken
-       by each frame at its release
+       by each frame at its close (see Sector frame assembly)
    * - 0x100
      - Lane counters
      - RO

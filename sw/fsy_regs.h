@@ -97,18 +97,18 @@
 #define FSY_STATUS_FIFO_FRAMES_SHIFT 16u
 #define FSY_STATUS_FIFO_FRAMES_MASK 0x007F0000u
 
-/* DRIFT_CTRL: time beats are taken at each header, refinement at each release */
+/* DRIFT_CTRL: time beats are taken at each header, refinement at each close */
 #define FSY_DRIFT_CTRL_TIME_EN (1u << 0)
 #define FSY_DRIFT_CTRL_REFINE_EN (1u << 1)
 #define FSY_DRIFT_CTRL_RESET 0u
 
-/* SHARE_CTRL: taken by each frame at its release */
+/* SHARE_CTRL: taken by each frame at its close */
 #define FSY_SHARE_CTRL_SEND_EN (1u << 0)
 #define FSY_SHARE_CTRL_RECV_LOWER_EN (1u << 1)
 #define FSY_SHARE_CTRL_RECV_UPPER_EN (1u << 2)
 #define FSY_SHARE_CTRL_RESET 0u
 
-/* WINDOW_CTRL: taken by each frame at its release, tolerances 0 to 3 */
+/* WINDOW_CTRL: taken by each frame at its close, tolerances 0 to 3 */
 #define FSY_WINDOW_CTRL_TWO_FRAME_EN (1u << 0)
 #define FSY_WINDOW_CTRL_POS_TOL_SHIFT 4u
 #define FSY_WINDOW_CTRL_POS_TOL_MASK 0x00000030u
@@ -116,11 +116,11 @@
 #define FSY_WINDOW_CTRL_PHI_TOL_MASK 0x00000300u
 #define FSY_WINDOW_CTRL_RESET 0u
 
-/* POLAR_CTRL: taken by each frame at its release */
+/* POLAR_CTRL: taken by each frame at its close */
 #define FSY_POLAR_CTRL_EN (1u << 0)
 #define FSY_POLAR_CTRL_RESET 0u
 
-/* CALO_CTRL: taken by each frame at its release, momentum shift 0 to 15 */
+/* CALO_CTRL: taken by each frame at its close, momentum shift 0 to 15 */
 #define FSY_CALO_CTRL_EN (1u << 0)
 #define FSY_CALO_CTRL_MOM_SHIFT_SHIFT 4u
 #define FSY_CALO_CTRL_MOM_SHIFT_MASK 0x000000F0u
