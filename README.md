@@ -178,7 +178,7 @@ machine. `.ci/run` prints each check's CPU time (user and system, children inclu
 
 `make pnr` lays out each unit of the small build on its own at 480 MHz, with the port delays of `syn/fsy.sdc`,
 and times the routed and extracted layout at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC,
-0.77 V, 25 C) of ASAP7. A unit that `fsy_top` instantiates several times is laid out once. The register block
+0.77 V, 0 C) of ASAP7. A unit that `fsy_top` instantiates several times is laid out once. The register block
 is laid out as the four modules that `fsy_top` instantiates (`fsy_axil_slave`, `fsy_regs`, `fsy_scrubber` and
 `fsy_spy`), and the two-register reset synchronizer is not laid out. `make pnr PNR_UNIT=fsy_top` lays out
 the whole small build with the same settings and constraints, and its row closes the table. `make pnr
