@@ -165,9 +165,11 @@ error log, returns every lane receiver and the cluster receiver to hunting, forg
 the share packet buffers and the cluster buffers and forgets their past deadlines, clears the cluster
 registers, zeroes both prediction tables, forgets the kept frame and the used marks, restores the default
 shift table in both banks, clears both mask banks, sets both road banks to absolute window mode, zeroes both refinement bin words, makes bank 0 active for tables and masks, disarms the spy
-buffer, and starts the memory initializer. Frames in flight are lost without records. The initializer writes
-zero data with valid check bits to every row of the road, coefficient and refinement table stores (both
-banks) and clears the spy buffer, then sets ``STATUS.INIT_DONE``, within 2,200 cycles. Table window accesses made before that are
+buffer, and starts the memory initializer. Frames in flight are lost without records. A reset during a frame
+packet ends it without its trailer beat, so reset the stream receiver with the block or discard the beats
+received since its last TLAST. The initializer writes zero data with valid check bits to every row of the
+road, coefficient and refinement table stores (both banks) and clears the spy buffer, then sets
+``STATUS.INIT_DONE``, within 2,200 cycles. Table window accesses made before that are
 held (no ready or no response) until the initializer is done, refused ones included. Register accesses are served at once.
 
 Lane input
