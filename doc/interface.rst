@@ -1542,7 +1542,8 @@ accesses respond within 4 cycles. Table window accesses respond within 64 cycles
 A write gets SLVERR and has no effect when its address is unmapped, its strobes are not all set, it targets a
 read-only register or the spy window, a field is out of its range, or it targets a table bank that is not
 writable (see Banks and swaps). A read of an unmapped address returns zero with SLVERR. Reserved bits read as
-zero and are ignored on write. All offsets are byte addresses.
+zero and are ignored on write. All offsets are byte addresses. An address with either of its two lowest bits
+set is unmapped.
 
 Register map
 ~~~~~~~~~~~~

@@ -540,6 +540,38 @@ def test_register_fields_and_commands():
     assert rf.read(RG.LOG_POP) == (0, RG.OKAY)
 
 
+def test_unaligned_addresses_are_unmapped():
+    banks = B.TableBanks(P.LARGE)
+    spy = SP.Spy(P.LARGE)
+    rf = RG.RegisterFile(P.LARGE, tables=banks, spy=spy)
+
+    # Fill an aligned word of each kind
+    assert rf.write(RG.SLOPE_TOL, 5) == RG.OKAY
+    assert rf.write(B.road_address(1, 5, 3, 2), 0x1234) == RG.OKAY
+    assert rf.write(B.predict_address(1, 7, 1), 0xABCD) == RG.OKAY
+    spy.holding = True
+    spy.words = {SP.status_address(1): 0x5A5A}
+    aligned = [RG.ID, RG.SLOPE_TOL, RG.sector_counter_address(0),
+               B.road_address(1, 5, 3, 2), B.predict_address(1, 7, 1),
+               SP.status_address(1)]
+    before = [rf.read(address) for address in aligned]
+    assert all(response == RG.OKAY for _, response in before)
+
+    # Offsets 1 to 3 read zero and refuse every write
+    for address in aligned:
+        for low in (1, 2, 3):
+            assert rf.read(address + low) == (0, RG.SLVERR), \
+                hex(address + low)
+            assert rf.write(address + low, 7) == RG.SLVERR, \
+                hex(address + low)
+    assert rf.write(RG.CTRL + 1, RG.TABLE_SWAP) == RG.SLVERR
+    assert not rf.pending["table"] and not rf.commands
+    assert [rf.read(address) for address in aligned] == before
+    assert B.decode_window(B.road_address(1, 5, 3, 2) + 2, P.LARGE) is None
+    assert not SP.mapped(SP.status_address(1) + 1, P.LARGE)
+    print("every address with bit 0 or 1 set refused, nothing changed")
+
+
 def test_window_ctrl_fields_and_reserved_bits():
     rf = RG.RegisterFile(P.LARGE)
     for value in (0x331, 0x001, 0x210, 0x100):

@@ -71,7 +71,8 @@ def signed3(value):
 
 def decode_window(address, build):
     """Return (pair, bank, store, index) of a table window word, or None."""
-    address &= ~3
+    if address & 3:
+        return None
     if SHIFT_BASE <= address < SHIFT_BASE + 0x200:
         offset = address - SHIFT_BASE
         bank, part, k = offset >> 8, (offset & 0xFF) >> 6, (offset & 0x3F) >> 2
@@ -385,7 +386,7 @@ class Schedule:
         if response == RG.OKAY:
             swaps = [pair for pair in PAIRS
                      if self.registers.pending[pair] and not before[pair]]
-            self.history.append((cycle, address & ~3, data, swaps))
+            self.history.append((cycle, address, data, swaps))
         return response
 
     def swap(self, cycle, pair):

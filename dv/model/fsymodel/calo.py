@@ -204,7 +204,8 @@ def predict_address(bank, entry, j):
 
 def decode_address(address):
     """(bank, entry, word) of a prediction table window address, or None."""
-    address &= ~3
+    if address & 3:
+        return None
     if not PREDICT_BASE <= address < PREDICT_BASE + 2 * PREDICT_BANK_STRIDE:
         return None
     bank, offset = divmod(address - PREDICT_BASE, PREDICT_BANK_STRIDE)

@@ -353,9 +353,8 @@ class RegisterFile:
     # Bus side
     def write(self, address, data, strobe=FULL_STROBE):
         """Apply a bus write; return OKAY or SLVERR."""
-        address &= ~3
         data &= MASK32
-        if strobe != FULL_STROBE:
+        if address & 3 or strobe != FULL_STROBE:
             return SLVERR
         if is_spy_window(address):
             return SLVERR
@@ -397,7 +396,8 @@ class RegisterFile:
 
     def read(self, address):
         """Return (data, response) of a bus read."""
-        address &= ~3
+        if address & 3:
+            return 0, SLVERR
         if is_spy_window(address):
             if self.spy is None or not self.spy.mapped(address, self.build):
                 return 0, SLVERR

@@ -133,7 +133,7 @@ class Replay:
             self.responses.append((cycle, event.address, response))
             if response != RG.OKAY:
                 return
-            address = event.address & ~3
+            address = event.address
             if address == RG.SPY_TRIGGER:
                 self.triggers.append((cycle, event.data & RG.SUMMARY_MASK))
             if address == RG.CTRL:

@@ -83,7 +83,8 @@ def halo_words(halo):
 
 def mapped(address, build):
     """True when a spy window address holds a word."""
-    address &= ~3
+    if address & 3:
+        return False
     base, offset = address & ~0xFFF, address & 0xFFF
     row, within = divmod(offset, ROW_STRIDE)
     if base == HITS_BASE:
@@ -232,4 +233,4 @@ class Spy:
         """Spy window word; zero when nothing is frozen."""
         if not self.frozen:
             return 0
-        return self.words.get(address & ~3, 0)
+        return self.words.get(address, 0)
