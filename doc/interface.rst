@@ -2008,7 +2008,9 @@ Windows
      - Bit i is set when cell 32j + i of superlayer s is a segment
    * - Spy region lists
      - 0x82000 + 0x40 region + 8 entry + 4 half, entry below 8
-     - Kept region segment (``rseg_t``), half 0 bits 31:0, half 1 bits 36:32
+     - Kept region segment, 37 bits in half 0 (bits 31:0) and half 1 (bits 36:32): 36 valid, 35:28 ``wa``,
+       27:24 p, 23:20 sum, 19:16 ``lo_a``, 15:12 ``lo_s``, 11:6 axial and 5:0 stereo layer-hit vector
+       (layer l in bit l)
    * - Spy status
      - 0x83000 + 4 k, k below 4
      - Status beat 0 bits 31:0, 63:32, status beat 1 bits 31:0, 63:32
@@ -2023,6 +2025,8 @@ Windows
      - 0x86000 + 8 cluster + 4 half, cluster below 16, and 0x86080
      - The cluster register's cluster beat, half 0 bits 31:0, half 1 bits 63:32 with bits 62:48 zero (all
        zero when the clusters were absent). Word 0x86080: bit 0 present
+
+An address whose index lies past its table is unmapped.
 
 Road entry: bit 0 valid, 7:1 middle low position, 10:8 middle length minus 1, 17:11 outer low position,
 20:18 outer length minus 1, 30:21 class, 31 zero.
