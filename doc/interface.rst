@@ -357,7 +357,7 @@ goes to the expected number if it is among the tied numbers, and otherwise to th
 lane. With no such completion the sector number is the expected number. The expected number is the previous
 released sector number plus 1. After reset it is unknown, and a window with neither a good completion nor an
 expected number releases nothing: its completions are taken, the frame is counted as discarded and no record
-is written.
+is written, and its lane codes are not counted.
 
 The frame's *entry lists* are handed to the refinement with its data. Lane l's list holds the 24 entry places
 of its completion when its code is OK. Places from 4T up, and every place of a lane with any other code, are
