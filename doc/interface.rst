@@ -1108,9 +1108,9 @@ initializer leave every table word and both bin words zero.
 A single-bit error in a table word that a track reads is corrected and counted in ``POLAR_SEC``, and it
 changes no record. A double-bit error sets the track's three codes to zero and its ``coef_error`` bit, with
 the saturation bit clear and the other bits unchanged, counts ``POLAR_DED`` and sets ``polar_ded`` in the
-frame's trailer beat. Both reach the frame's summary (bits 15 and 16), and through it the error log, the
-spy trigger and interrupt causes 4 and 5. ``coef_ded`` in the status record stays the coefficient store's
-own flag.
+frame's trailer beat. Both reach the frame's summary (bits 15 and 16), and through it the error log and the
+spy trigger, and their counts set interrupt causes 4 and 5. ``coef_ded`` in the status record stays the
+coefficient store's own flag.
 
 Calorimeter cluster matching
 ----------------------------
@@ -1913,42 +1913,57 @@ LOG_HEAD1 bit 31 is clear when the log is empty.
 Interrupt
 ~~~~~~~~~
 
-``irq_o`` is high while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit. A cause sets its bit when
-the event happens. Writing 1 clears a bit, and an event in the same cycle wins, so the bit stays set.
+``irq_o`` is high while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit. A cause sets its bit
+at the time the table gives. *At the summary* is when the frame's summary is formed (see Frame summary and
+error log), and *when counted* is the edge at which the event's counter counts it (see Counters). Writing 1
+clears a bit, and an event in the same cycle wins, so the bit stays set.
 
 .. list-table::
    :header-rows: 1
 
    * - Bit
      - Cause
+     - Set
    * - 0
      - Lane error (any lane code CRC, TIMEOUT, LATE, SKEWED, MISALIGNED or OVERRUN)
+     - At the summary
    * - 1
      - Input-loss gap
+     - At the summary
    * - 2
      - FIFO drop
+     - When counted
    * - 3
      - Region or track overflow
+     - At the summary
    * - 4
      - Corrected ECC error anywhere (any SEC counter event, the refinement table's included)
+     - When counted
    * - 5
      - Uncorrectable ECC error anywhere (any DED counter event)
+     - When counted
    * - 6
      - Error log entry lost
+     - When the entry is lost
    * - 7
      - Spy buffer frozen
+     - At the freeze
    * - 8
      - Late frame
+     - When counted
    * - 9
-     - Lane sequence error or restart, the cluster lane's sequence errors included
+     - Lane sequence error or restart
+     - When counted for a sequence error of any lane, the cluster lane included, also for a completion that
+       no window takes. At the summary for a restart
    * - 10
      - Cadence error on any lane, the cluster lane included
+     - When counted
    * - 11
-     - Halo not complete on an enabled edge (a frame summary with a halo cause), set with the frame's other
-       summary causes
+     - Halo not complete on an enabled edge (a frame summary with a halo cause)
+     - At the summary
    * - 12
-     - Clusters absent with cluster matching enabled (a frame summary with a cluster cause), set with the
-       frame's other summary causes
+     - Clusters absent with cluster matching enabled (a frame summary with a cluster cause)
+     - At the summary
 
 Register write against a hardware update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
