@@ -788,9 +788,9 @@ Sending
 Every released frame whose ``SHARE_CTRL.SEND_EN`` snapshot is set sends one packet on each send port: the
 lower port sends the lower edge's band with edge 0 and the upper port the upper edge's band with edge 1.
 Frames are sent in release order, with at least 21 idle cycles between packets. The packet's timing depends
-on its release only. Its *send cycle* ``t_send``, in which its last beat is on the ports, is
-``t_anchor + 41`` in the large build and ``t_anchor + 33`` in the small build for a frame that every lane
-completes within its window and that waits for no earlier release. A frame released w cycles later sends w
+on its release only. Its *send cycle* ``t_send``, the edge at which a receive port wired directly to it
+samples its last beat, is ``t_anchor + 41`` in the large build and ``t_anchor + 33`` in the small build for a
+frame that every lane completes within its window and that waits for no earlier release. A frame released w cycles later sends w
 cycles later. A frame released with ``SEND_EN`` clear has a send cycle too, which the receive deadline below
 uses, but sends nothing.
 
