@@ -1511,12 +1511,14 @@ for 128 gap records besides 64 frame packets of the largest size (20 beats), 1,4
 
 Dropped frames form *drop runs*. A run covers consecutive frame numbers only. It is closed when a frame
 arrives whose number does not continue it, when a frame packet is accepted, or when a frame packet leaves the
-FIFO. A closed run becomes a FIFO-overflow gap record naming its first and last frame. Every gap record,
+FIFO. An input-loss gap record closes an open drop run as it enters, so the run's record goes ahead of it. A
+closed run becomes a FIFO-overflow gap record naming its first and last frame. Every gap record,
 whether from a drop run or an input loss, takes its place in the output order at the time it is formed and
 leaves after every packet formed before it and before every packet formed after it. When the 128 gap places
 are in use, gap records wait in a gap queue of four. While any gap record waits there, frame packets are
-dropped. A frame packet that would close an open drop run while all 128 gap places are in use is dropped as
-well and joins the run, because its run's record could not be placed ahead of it. If the queue is full a new gap record is merged into the newest queued one: that record's last
+dropped. A frame packet that continues an open drop run while all 128 gap places are in use is dropped as
+well, because the run's record could not be placed ahead of it. It joins the run, and the run's last frame
+becomes its number. If the queue is full a new gap record is merged into the newest queued one: that record's last
 frame becomes the new record's last frame and its merged bit is set. A merged record is the one case where a
 gap record covers frame numbers that were delivered.
 
