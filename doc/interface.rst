@@ -1583,8 +1583,9 @@ Register map
      - STATUS
      - RO
      - 0
-     - 0 INIT_DONE, 1 TABLE_SWAP_PENDING, 2 MASK_SWAP_PENDING, 3 TABLE_BANK, 4 MASK_BANK, 5 SPY_ARMED,
-       6 SPY_FROZEN, 13:8 lanes locked, 14 cluster lane locked, 22:16 frame packets in the output FIFO
+     - 0 INIT_DONE, 1 TABLE_SWAP_PENDING, 2 MASK_SWAP_PENDING, 3 TABLE_BANK and 4 MASK_BANK (the bank that
+       the latest released frame uses), 5 SPY_ARMED, 6 SPY_FROZEN, 13:8 lanes locked, 14 cluster lane
+       locked, 22:16 frame packets in the output FIFO
    * - 0x014
      - SL_MIN
      - RW
