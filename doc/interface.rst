@@ -2126,7 +2126,8 @@ first frame that ``CTRL.SPY_REQUEST`` reaches, is frozen. ``SPY_REQUEST`` also a
 not armed. Both commands and SPY_TRIGGER reach frames by the rule for register writes (Sector frame
 assembly), so an arm, a request or a trigger answered after a window has closed applies from the next frame
 on. At the freeze the buffer disarms, sets ``SPY_FROZEN`` and interrupt cause 7, and SPY_FRAME holds the frame
-number. The spy windows read the frozen capture and read zero when nothing is frozen. Until the memory
+number. The spy windows read the frozen capture and read zero when nothing is frozen. A spy window read
+returns the capture in force at a cycle between its acceptance and its response. Until the memory
 initializer is done the buffer captures nothing, so an armed buffer ignores the frames released before then
 and stays armed.
 
