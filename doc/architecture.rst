@@ -125,7 +125,7 @@ Aligner (``fsy_aligner``)
      - To the receivers
    * - ``cfg_i``
      - ``cfg_t``
-     - Live register values, snapshotted at release
+     - Live register values, snapshotted at the close
    * - ``table_bank_i``, ``mask_bank_i``
      - 1, 1
      - Banks that a frame released now uses
