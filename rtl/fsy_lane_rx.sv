@@ -59,6 +59,8 @@ module fsy_lane_rx
   logic        [ TIME_BEATS_W-1:0] time_beats_q;
   logic        [LANE_BUFFER_W-1:0] buffer_d;
   logic        [LANE_BUFFER_W-1:0] buffer_q;
+  logic                            placed_d;
+  logic                            placed_q;
   logic        [      BUFFERS-1:0] in_use_d;
   logic        [      BUFFERS-1:0] in_use_q;
   logic        [      BUFFERS-1:0] taken_d;
@@ -96,11 +98,9 @@ module fsy_lane_rx
   logic                            two_waiting;
   logic                            buffer_spare;
   logic        [LANE_BUFFER_W-1:0] free_index;
-  logic                            accept;
   logic                            provisional;
   logic                            start;
-  logic                            overrun_at_header;
-  logic                            overrun_judged;
+  logic                            place;
   logic                            overrun;
 
   // Lane errors
@@ -149,7 +149,7 @@ module fsy_lane_rx
   // until its frame is released, and the frame being received is not a completion.
   assign in_use_now = in_use_q & ~buffer_free_i;
   assign taken_d = (taken_q | buffer_taken_i) & in_use_now;
-  assign receiving = state_q == RX_RECEIVE ? BUFFERS'(1) << buffer_q : '0;
+  assign receiving = state_q == RX_RECEIVE && placed_q ? BUFFERS'(1) << buffer_q : '0;
   assign waiting = in_use_now & ~taken_d & ~receiving;
   assign two_waiting = (waiting[0] && waiting[1]) || (waiting[0] && waiting[2]) ||
       (waiting[1] && waiting[2]);
@@ -157,15 +157,21 @@ module fsy_lane_rx
 
   // Judge a header that finds two completions waiting two cycles later, when every take and late
   // discard that the aligner made before that header has arrived. The frame is received meanwhile
-  // and dropped if both are still waiting. Without a spare buffer the header is refused at once,
-  // since within the input contract no take can then arrive in time.
-  assign accept = header_seen && !two_waiting;
-  assign provisional = header_seen && two_waiting && buffer_spare;
-  assign overrun_at_header = header_seen && two_waiting && !buffer_spare;
-  assign overrun_judged = judge_q[1] && two_waiting;
-  assign overrun = overrun_at_header || overrun_judged;
-  assign start = accept || provisional;
+  // and dropped if both are still waiting.
+  assign start = header_seen;
+  assign provisional = header_seen && two_waiting;
+  assign overrun = judge_q[1] && two_waiting;
   assign judge_d = {judge_q[0], provisional};
+
+  // Place the frame in a free buffer at its first hit beat, not at the header, because an accepted
+  // header can find all three buffers in use. By the first hit beat the aligner has freed every
+  // late completion before the header and every frame that left its decision 6 or more cycles
+  // before the header. A hand-over comes at least 5 cycles after the previous frame left, so of the
+  // frames taken before the header only the last one can still hold a buffer. With at most one
+  // completion held at an accepted header, a buffer is then free. A refused frame may find none,
+  // and its beats are not written.
+  assign place = data_beat && beat_q == '0 && buffer_spare && !overrun;
+  assign placed_d = start ? 1'b0 : placed_q || place;
 
   always_comb begin
     free_index = '0;
@@ -176,7 +182,7 @@ module fsy_lane_rx
     end
   end
 
-  assign buffer_d = start ? free_index : buffer_q;
+  assign buffer_d = place ? free_index : buffer_q;
 
   // Take T from the header when time beats are enabled
   assign time_beats_d = start ? (time_enable_q ? header_time : '0) : time_beats_q;
@@ -207,7 +213,7 @@ module fsy_lane_rx
       RX_RECEIVE: begin
         if (trailer_beat) begin
           state_d = good_trailer ? RX_IDLE : RX_HUNT;
-        end else if (timeout || overrun_judged) begin
+        end else if (timeout || overrun) begin
           state_d = RX_HUNT;
         end
       end
@@ -232,12 +238,12 @@ module fsy_lane_rx
     end
   end
 
-  // Take a buffer at a good header, drop a partial or refused frame's buffer
-  assign free_buffer = timeout_receive || overrun_judged;
+  // Drop a partial or refused frame's buffer
+  assign free_buffer = (timeout_receive || overrun) && placed_q;
 
   always_comb begin
     in_use_d = in_use_now;
-    if (start) begin
+    if (place) begin
       in_use_d[buffer_d] = 1'b1;
     end
     if (free_buffer) begin
@@ -247,8 +253,8 @@ module fsy_lane_rx
 
   // Form the hit and time beat write, beat HB + j for time beat j
   always_comb begin
-    write_d.we = data_beat && !overrun_judged;
-    write_d.buffer = buffer_q;
+    write_d.we = data_beat && (placed_q || place) && !overrun;
+    write_d.buffer = buffer_d;
     write_d.beat = beat_q;
     write_d.data = data_q;
   end
@@ -287,6 +293,7 @@ module fsy_lane_rx
       last_beat_q <= FIRST_TIME_BEAT;
       time_beats_q <= '0;
       buffer_q <= '0;
+      placed_q <= 1'b0;
       in_use_q <= '0;
       taken_q <= '0;
       judge_q <= '0;
@@ -304,6 +311,7 @@ module fsy_lane_rx
       last_beat_q <= last_beat_d;
       time_beats_q <= time_beats_d;
       buffer_q <= buffer_d;
+      placed_q <= placed_d;
       in_use_q <= in_use_d;
       taken_q <= taken_d;
       judge_q <= judge_d;
@@ -350,12 +358,18 @@ module fsy_lane_rx
   `FSY_ASSERT_KNOWN(FreeKnown, buffer_free_i, clk_i, rst_ni)
   `FSY_ASSERT_KNOWN(TimeEnableKnown, time_enable_i, clk_i, rst_ni)
   `FSY_ASSERT(FreeOnlyInUse, (buffer_free_i & ~in_use_q) == '0, clk_i, rst_ni)
-  `FSY_ASSERT(FreeNotReceiving, state_q == RX_RECEIVE |-> !buffer_free_i[buffer_q], clk_i, rst_ni)
-  `FSY_ASSERT(NoReallocation, start |-> !in_use_now[buffer_d], clk_i, rst_ni)
+  `FSY_ASSERT(FreeNotReceiving, (receiving & buffer_free_i) == '0, clk_i, rst_ni)
+  `FSY_ASSERT(NoReallocation, place |-> !in_use_now[buffer_d], clk_i, rst_ni)
   `FSY_ASSERT(TakenOnlyInUse, (buffer_taken_i & ~in_use_q) == '0, clk_i, rst_ni)
-  `FSY_ASSERT(TakenNotReceiving, state_q == RX_RECEIVE |-> !taken_d[buffer_q], clk_i, rst_ni)
+  `FSY_ASSERT(TakenNotReceiving, (receiving & taken_d) == '0, clk_i, rst_ni)
   `FSY_ASSERT(OneTakenAwaitsRelease, $onehot0(taken_q), clk_i, rst_ni)
-  `FSY_ASSERT(ReceiveOwnsBuffer, state_q == RX_RECEIVE |-> in_use_q[buffer_q], clk_i, rst_ni)
+  `FSY_ASSERT(ReceiveOwnsBuffer, (receiving & ~in_use_q) == '0, clk_i, rst_ni)
+  `FSY_ASSERT(WriteOnlyPlaced, write_d.we |-> placed_d, clk_i, rst_ni)
+
+  // Check that a frame whose first hit beat found no free buffer is refused by the next cycle
+  `FSY_ASSERT(UnplacedFrameRefused, state_q == RX_RECEIVE && beat_q != '0 && !placed_q |-> overrun,
+              clk_i, rst_ni)
+  `FSY_COVER(HeaderFindsNoBuffer, header_seen && !buffer_spare, clk_i, rst_ni)
 
   // Overrun judgement
   `FSY_ASSERT(AtMostTwoWaiting, $countones(waiting) <= 2, clk_i, rst_ni)

@@ -79,7 +79,6 @@ module fsy_aligner_checks
   logic [  LANES-1:0]                                 judging_q;
   logic [  LANES-1:0]                                 judged_q;
   logic [  LANES-1:0]                                 two_held_q;
-  logic [  LANES-1:0]                                 all_in_use_q;
   logic [  LANES-1:0]                                 overrun_event;
   logic [  LANES-1:0]                                 overrun_exact;
 
@@ -127,7 +126,7 @@ module fsy_aligner_checks
       overrun_event[lane] = lane_event_i[lane].kind == LANE_EV_ABORT &&
           lane_event_i[lane].cause == ABORT_OVERRUN;
       overrun_exact[lane] = judged_q[lane] ? overrun_event[lane] == two_held_q[lane] :
-          !overrun_event[lane] || all_in_use_q[lane];
+          !overrun_event[lane];
     end
   end
 
@@ -168,7 +167,6 @@ module fsy_aligner_checks
       judging_q <= '0;
       judged_q <= '0;
       two_held_q <= '0;
-      all_in_use_q <= '0;
     end else begin
       completed_q <= completed_d;
       done_q <= done;
@@ -177,8 +175,7 @@ module fsy_aligner_checks
       // Note what the aligner held when each new frame was judged
       for (int lane = 0; lane < LANES; lane++) begin
         in_frame_q[lane] <= lane_state_i[lane].in_frame;
-        judged_q[lane] <= judging_q[lane] && lane_state_i[lane].in_frame;
-        all_in_use_q[lane] <= lane_state_i[lane].held == '1;
+        judged_q[lane]   <= judging_q[lane] && lane_state_i[lane].in_frame;
       end
       judging_q  <= started;
       two_held_q <= head_valid_i & tail_valid_i;
@@ -260,7 +257,7 @@ module fsy_aligner_checks
         oldest_now[lane][head_i[lane].buffer]);
 
     // Overrun: a started frame is dropped exactly when two completions were held at its header,
-    // and a header is refused at once only with every buffer in use
+    // and every good header starts a frame
     OverrunExact :
     assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_exact[lane]);
 
@@ -300,15 +297,13 @@ module fsy_aligner_checks
                 rst_ni)
 
     // Overrun: a started frame is dropped exactly when two completions were held at its header,
-    // and a header is refused at once only with every buffer in use
+    // and every good header starts a frame
     `FSY_ASSERT(OverrunExact,
                 started[lane] ##1 lane_state_i[lane].in_frame |=> overrun_event[lane] == $past(
                     head_valid_i[lane] && tail_valid_i[lane]
                 ),
                 clk_i, rst_ni)
-    `FSY_ASSERT(OverrunAtOnceWhenFull,
-                overrun_event[lane] && !judged_q[lane] |-> $past(lane_state_i[lane].held) == '1,
-                clk_i, rst_ni)
+    `FSY_ASSERT_NEVER(OverrunOnlyJudged, overrun_event[lane] && !judged_q[lane], clk_i, rst_ni)
 
     for (genvar b = 0; b < BUFFERS; b++) begin : g_sim_buffer
       `FSY_ASSERT(FreeOnlyCompleted, buffer_free_i[lane][b] |-> completed_q[lane][b], clk_i, rst_ni)

@@ -29,7 +29,8 @@ module fsy_aligner_props
   // data is not driven, so the lane buffers and the raw frame fall out of the proof. A header
   // that finds two completions waiting is judged two cycles later, and a trailer or time-out
   // before then counts as a hit beat or an idle cycle, because the receiver's shortest frame and
-  // time-out are longer than that.
+  // time-out are longer than that. A frame takes its buffer at its first hit beat, and a trailer
+  // before any hit beat also counts as one, because a lane frame has at least one.
 
   localparam int unsigned BUFFERS = LANE_BUFFERS;
 
@@ -100,6 +101,9 @@ module fsy_aligner_props
     rx_state_e                       state_q;
     logic        [LANE_BUFFER_W-1:0] buffer_d;
     logic        [LANE_BUFFER_W-1:0] buffer_q;
+    logic                            placed_d;
+    logic                            placed_q;
+    logic                            hit_seen_q;
     logic        [      BUFFERS-1:0] in_use_now;
     logic        [      BUFFERS-1:0] in_use_d;
     logic        [      BUFFERS-1:0] in_use_q;
@@ -115,11 +119,11 @@ module fsy_aligner_props
     logic        [      FRAME_W-1:0] frame_q;
     logic                            locked;
     logic                            header_seen;
-    logic                            accept;
     logic                            provisional;
-    logic                            overrun_judged;
     logic                            overrun;
     logic                            start;
+    logic                            place;
+    logic                            hit_beat;
     logic                            trailer_beat;
     logic                            framing_error;
     logic                            timeout;
@@ -129,25 +133,28 @@ module fsy_aligner_props
     // Decode the abstract beat
     assign locked = state_q != RX_HUNT;
     assign header_seen = beat_i[lane] && header_i[lane] && state_q != RX_RECEIVE;
-    assign trailer_beat = beat_i[lane] && trailer_i[lane] && state_q == RX_RECEIVE && judge_q == '0;
+    assign trailer_beat = beat_i[lane] && trailer_i[lane] && state_q == RX_RECEIVE && judge_q == '0 &&
+        hit_seen_q;
+    assign hit_beat = beat_i[lane] && state_q == RX_RECEIVE && !trailer_beat;
     assign framing_error = beat_i[lane] && !header_i[lane] && state_q == RX_IDLE;
     assign timeout = locked && !beat_i[lane] && timeout_i[lane] && judge_q == '0;
     assign timeout_receive = timeout && state_q == RX_RECEIVE;
 
-    // Allocate a buffer at a good header, and judge it two cycles later if two completions wait
+    // Judge a header two cycles later if two completions wait, and take a buffer at the first hit
+    // beat
     assign in_use_now = in_use_q & ~buffer_free[lane];
     assign taken_d = (taken_q | buffer_taken[lane]) & in_use_now;
-    assign receiving = state_q == RX_RECEIVE ? BUFFERS'(1) << buffer_q : '0;
+    assign receiving = state_q == RX_RECEIVE && placed_q ? BUFFERS'(1) << buffer_q : '0;
     assign waiting = in_use_now & ~taken_d & ~receiving;
     assign two_waiting = (waiting[0] && waiting[1]) || (waiting[0] && waiting[2]) ||
         (waiting[1] && waiting[2]);
     assign buffer_spare = in_use_now != '1;
-    assign accept = header_seen && !two_waiting;
-    assign provisional = header_seen && two_waiting && buffer_spare;
-    assign overrun_judged = judge_q[1] && two_waiting;
-    assign overrun = (header_seen && two_waiting && !buffer_spare) || overrun_judged;
-    assign start = accept || provisional;
+    assign start = header_seen;
+    assign provisional = header_seen && two_waiting;
+    assign overrun = judge_q[1] && two_waiting;
     assign judge_d = {judge_q[0], provisional};
+    assign place = hit_beat && !hit_seen_q && buffer_spare && !overrun;
+    assign placed_d = start ? 1'b0 : placed_q || place;
 
     always_comb begin
       free_index = '0;
@@ -158,14 +165,14 @@ module fsy_aligner_props
       end
     end
 
-    assign buffer_d = start ? free_index : buffer_q;
+    assign buffer_d = place ? free_index : buffer_q;
 
     always_comb begin
       in_use_d = in_use_now;
-      if (start) begin
+      if (place) begin
         in_use_d[buffer_d] = 1'b1;
       end
-      if (timeout_receive || overrun_judged) begin
+      if ((timeout_receive || overrun) && placed_q) begin
         in_use_d[buffer_q] = 1'b0;
       end
     end
@@ -182,7 +189,7 @@ module fsy_aligner_props
         RX_RECEIVE: begin
           if (trailer_beat) begin
             state_d = crc_ok_i[lane] ? RX_IDLE : RX_HUNT;
-          end else if (timeout || overrun_judged) begin
+          end else if (timeout || overrun) begin
             state_d = RX_HUNT;
           end
         end
@@ -226,6 +233,8 @@ module fsy_aligner_props
       if (!rst_ni) begin
         state_q <= RX_HUNT;
         buffer_q <= '0;
+        placed_q <= 1'b0;
+        hit_seen_q <= 1'b0;
         in_use_q <= '0;
         taken_q <= '0;
         judge_q <= '0;
@@ -234,6 +243,8 @@ module fsy_aligner_props
       end else begin
         state_q <= state_d;
         buffer_q <= buffer_d;
+        placed_q <= placed_d;
+        hit_seen_q <= !start && (hit_seen_q || hit_beat);
         in_use_q <= in_use_d;
         taken_q <= taken_d;
         judge_q <= judge_d;
@@ -243,6 +254,11 @@ module fsy_aligner_props
         end
       end
     end
+
+    // Check that a frame whose first hit beat found no free buffer is refused by the next cycle
+    UnplacedFrameRefused :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(state_q == RX_RECEIVE && hit_seen_q && !placed_q) || overrun);
 
     assign lane_write[lane] = '0;
     assign lane_state[lane].locked = locked;
