@@ -94,17 +94,27 @@ Lane receiver (``fsy_lane_rx``, six instances, parameter ``LANE``)
      - ``lane_state_t``
      - ``locked`` (RECEIVE or IDLE), ``in_frame``, buffers in use
 
-The receiver owns the allocation of its three buffers. A buffer is taken at a good header and is in use until
-``buffer_free_i`` frees it. A good header is an overrun when two buffers hold completions that no window has
-taken, so the third buffer can keep a taken frame until its release. The receiver learns of a take two cycles
-after the close, so a header that finds two completions waiting is received into the spare buffer and judged
-two cycles later, when every take and late discard made before it has arrived. If both completions still
-wait, the frame is dropped, the overrun is counted, the buffer is freed and the lane hunts. A header is
-refused at once only when all three buffers are in use. A receiver takes T from a good header while
-``time_enable_i`` is set, checks it against its complement, writes the time beats after the hit beats and
-hands T over with the completion. The stamp of a
-completion is ``now_i`` in the cycle the trailer is evaluated, so all stamps carry the same offset from the
-port cycle.
+The receiver owns the allocation of its three buffers. A frame takes a free buffer at its first hit beat, and
+the buffer is in use until ``buffer_free_i`` frees it. A good header is an overrun when two buffers hold
+completions that no window has taken, so the third buffer can keep a taken frame until its release. The
+receiver learns of a take two cycles after the close, so every good header starts a frame, and a header that
+finds two completions waiting is judged two cycles later, when every take and late discard made before it
+has arrived. If both completions still wait, the frame is dropped, the overrun is counted, its buffer is
+freed and the lane hunts.
+
+A receiver takes T from a good header while ``time_enable_i`` is set, checks it against its complement, writes
+the time beats after the hit beats and hands T over with the completion. The stamp of a completion is
+``now_i`` in the cycle the trailer is evaluated, so all stamps carry the same offset from the port cycle.
+
+The buffer is taken at the first hit beat because a header that the judgement accepts can find all three
+buffers in use. That happens when the lane holds one completion, a window took another at a hand-over in the
+cycle before the header, and the frame before that window was released 5 cycles before that hand-over. The
+released frame's buffer is freed one cycle after the header, in time for the first hit beat. In general, by
+the first hit beat every late completion before the header and every frame that left the decision 6 or more
+cycles before the header has been freed. Since a hand-over comes at least 5 cycles after the previous frame
+left, only the frame of the last hand-over before the header can still hold a buffer besides the completions
+held at the header, of which an accepted header finds at most one. A frame whose first hit beat finds no free
+buffer is therefore one that its judgement refuses, and its beats are not written.
 
 Aligner (``fsy_aligner``)
 

@@ -17,13 +17,15 @@ Aligner proof
 ~~~~~~~~~~~~~
 
 The proof in ``formal/aligner/`` checks that the aligner conserves the order of sector frames. The harness
-``fsy_aligner_props`` drives the aligner from abstract lane receivers. Each receiver runs the control logic
-of the lane receiver, that is its three states, the allocation of its three buffers, the judgement of a
-header two cycles after it and its events, but every beat is a free choice: a good header, a hit beat, a trailer with a free CRC outcome, or any other beat. A
-time-out may end any cycle without a beat on a locked lane. Frames may therefore be any length from one
-beat on, and completions may come in any cycle that the receiver's own rules allow. A trailer or a time-out in the
-two cycles after a header that is being judged counts as a hit beat or an idle cycle, as in the receiver. Frame numbers, sequence
-and cadence flags, the start value of the cycle counter and the register inputs are free.
+``fsy_aligner_props`` drives the aligner from abstract lane receivers. Each receiver runs the control logic of
+the lane receiver, that is its three states, the allocation of its three buffers at the first hit beat, the
+judgement of a header two cycles after it and its events, but every beat is a free choice: a good header, a
+hit beat, a trailer with a free CRC outcome, or any other beat. A time-out may end any cycle without a beat on
+a locked lane. A completed frame may therefore be as short as a header, one hit beat and a trailer, and
+completions may come in any cycle that the receiver's own rules allow. A trailer or a time-out in the two
+cycles after a header that is being judged counts as a hit beat or an idle cycle, as in the receiver, and so
+does a trailer before the frame's first hit beat, since every lane frame has hit beats. Frame numbers,
+sequence and cadence flags, the start value of the cycle counter and the register inputs are free.
 
 The properties sit in ``fsy_aligner_checks``, which a ``bind`` statement attaches to every instance of
 ``fsy_aligner``. They watch the aligner at its ports: a completion event hands a buffer to the aligner and a
@@ -70,8 +72,13 @@ then.
      - A window is handed over to the decision at most 23 cycles after the cycle it opens in, also when it
        was queued behind the previous frame.
    * - ``OverrunExact``
-     - A started frame is dropped as an overrun exactly when the aligner held two completions of its lane
-       at its header, and a header is refused at once only while all three buffers are in use.
+     - Every good header starts a frame, and a started frame is dropped as an overrun exactly when the
+       aligner held two completions of its lane at its header.
+   * - ``UnplacedFrameRefused``
+     - A frame whose first hit beat finds all three buffers in use is refused by its judgement no later than
+       the cycle after that beat, so a frame that the judgement accepts always finds a free buffer for its first
+       hit beat, even when its header found none. This property sits in the harness's receivers, and
+       ``fsy_lane_rx`` asserts the same rule.
 
 The proof runs at a size of three active lanes. Lanes 3 to 5 receive no beat and stay in HUNT, so they are
 never locked and never hold a completion. All other sizes are those of the design. The ``prove`` task
