@@ -580,14 +580,6 @@ Rows
      - ``end else if (event_i[lane].kind != LANE_EV_DONE) begin``
      - ``test_drift_mutants_lanes::test_time_beats_from_completion``
      - killed
-   * - M44
-     - lanes
-     - ``rtl/fsy_lane_rx.sv``
-     - 250
-     - ``write_d.we = data_beat && !overrun_judged;``
-     - ``write_d.we = data_beat || !overrun_judged;``
-     - ``test_drift_cases::test_time_header_bit_error``
-     - killed
    * - M45
      - share
      - ``rtl/fsy_share_rx.sv``
@@ -1163,9 +1155,9 @@ again with ``make mutants UNITS=share`` and all are killed, in 137 seconds with 
 used the other units as they were before the latency of 155 cycles, since the top-level tests do not pass
 against that schedule until the units that implement it are in.
 
-Rows M33, M38, M41 and M44 change no record in the tests that they name. They are killed by an assertion of
-their unit (``ReadBeforeWrite``, ``OffsetsInRange``, ``EntriesWithHits`` and ``WriteInFrame``), which the
-simulator reports as a failure of the run.
+Rows M33, M38 and M41 change no record in the tests that they name. They are killed by an assertion of their
+unit (``ReadBeforeWrite``, ``OffsetsInRange`` and ``EntriesWithHits``), which the simulator reports as a
+failure of the run.
 
 Of the rows drawn for the queued window, M60 and M61 changed only signals that the aligner's
 ``ThirdWindowWhileQueued`` assertion read, and M61 was first killed by
@@ -1256,6 +1248,11 @@ Every row of the table was then run once with ``make mutants MUTANT_JOBS=4`` on 
 busy machine. The 103 rows took 1,034 seconds (1,873 CPU seconds), and each test named in the table passed on
 the unchanged copy. Of the rows, 98 are killed, M14, M40 and M92 are proved equivalent and M49 and M54 are
 waived, so no earlier row regressed.
+
+Row M44 left the table when the lane receiver came to take a frame's buffer at its first hit beat, which
+changed its line (``write_d.we = data_beat && !overrun_judged;``). The receiver's rows M01 and M02 and the
+lane buffers' row M43 were run again with ``make mutants UNITS=lane_rx,lanes`` and all three are killed.
+Without M44 the table holds 102 rows. Of them 97 are killed, three are proved equivalent and two are waived.
 
 .. list-table::
    :header-rows: 1
