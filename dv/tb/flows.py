@@ -1,5 +1,8 @@
 """Drive a lane schedule, collect the stream and check it against the model."""
 
+import copy
+import itertools
+
 import numpy as np
 
 from fsymodel import params as P
@@ -135,6 +138,27 @@ async def check_sector_counters(test, expected, names=None):
     return got
 
 
+def lateness_choices(frames, limit=4):
+    """The model's frames, then each way to keep its frames of unspecified lateness on time.
+
+    Whether a frame released more than 40 cycles after its anchor is late is not specified, so
+    the registers may follow any of these. At most `limit` such frames are varied.
+    """
+    open_late = [index for index, (released, _, _) in enumerate(frames)
+                 if released.late and released.late_unspecified][:limit]
+    yield frames
+    for kept in itertools.product((False, True), repeat=len(open_late)):
+        if all(kept):
+            continue
+        choice = list(frames)
+        for index, late in zip(open_late, kept):
+            released, status, result = frames[index]
+            released = copy.copy(released)
+            released.late = late
+            choice[index] = (released, status, result)
+        yield choice
+
+
 def register_model(test, expected, ready=None):
     """Replay a checked run into the register model; return its RunState."""
     return RP.expected_registers(expected.frames, expected.stats, build=test.build, ready=ready)
@@ -146,8 +170,33 @@ async def check_run_registers(test, state, counters):
     `counters` holds the sector counters as read. Every log entry is popped, from the block and
     from the model alike.
     """
+    seen = await read_run_registers(test)
+    return compare_run_registers(test, state, counters, seen)
+
+
+async def read_run_registers(test):
+    """IRQ_STATUS, LOG_STATUS and every log entry of the block, popped; return them as a dict."""
     bus = test.bus
     regs = bus.load_regs()
+    irq = await bus.read_ok(regs.IRQ_STATUS)
+    status = await bus.read_ok(regs.LOG_STATUS)
+
+    # Pop every entry that the block holds
+    heads = []
+    for _ in range(min(status & RG.LOG_COUNT_MASK, RG.LOG_ENTRIES)):
+        heads.append((await bus.read_ok(regs.LOG_HEAD0), await bus.read_ok(regs.LOG_HEAD1)))
+        await bus.write_ok(regs.LOG_POP, 0)
+
+    # Check that the popped log reads empty
+    after = (await bus.read_ok(regs.LOG_STATUS), await bus.read_ok(regs.LOG_HEAD1))
+    return {"irq": irq, "status": status, "heads": heads, "after": after}
+
+
+def compare_run_registers(test, state, counters, seen):
+    """Compare what read_run_registers saw with a register model; return the problems.
+
+    The model's log is popped as the block's was.
+    """
     model = state.registers
     problems = []
 
@@ -156,33 +205,31 @@ async def check_run_registers(test, state, counters):
         want = model.sector_counters[RG.SECTOR[name]]
         if value != want:
             problems.append(f"{name} is {value}, the model says {want}")
-    irq = await bus.read_ok(regs.IRQ_STATUS)
+    irq = seen["irq"]
     if irq != model.irq_status:
         problems.append(f"IRQ_STATUS {irq:#05x}, the model says {model.irq_status:#05x}")
 
     # Compare the log level and lost count
-    status = await bus.read_ok(regs.LOG_STATUS)
+    status = seen["status"]
     want_status, _ = model.read(MR.LOG_STATUS)
     test.logger.info(f"LOG_STATUS {status:#x}, the model says {want_status:#x}, IRQ_STATUS {irq:#05x}")
     if status != want_status:
         problems.append(f"LOG_STATUS {status:#x}, the model says {want_status:#x}")
 
-    # Pop every entry that the block or the model holds
-    entries = min(max(status & RG.LOG_COUNT_MASK, len(model.log)), RG.LOG_ENTRIES)
+    # Compare every entry that the block or the model held
+    entries = min(max(len(seen["heads"]), len(model.log)), RG.LOG_ENTRIES)
     for index in range(entries):
-        head = (await bus.read_ok(regs.LOG_HEAD0), await bus.read_ok(regs.LOG_HEAD1))
+        head = seen["heads"][index] if index < len(seen["heads"]) else (0, 0)
         want = (model.read(MR.LOG_HEAD0)[0], model.read(MR.LOG_HEAD1)[0])
         if head != want:
             problems.append(f"log entry {index}: LOG_HEAD0 {head[0]:#x} LOG_HEAD1 {head[1]:#x}, "
                             f"the model says {want[0]:#x} {want[1]:#x}")
-        await bus.write_ok(regs.LOG_POP, 0)
         model.write(MR.LOG_POP, 0)
 
-    # Check that the popped log reads empty
-    status = await bus.read_ok(regs.LOG_STATUS)
-    head1 = await bus.read_ok(regs.LOG_HEAD1)
+    # Check that the popped log read empty
+    status, head1 = seen["after"]
     if status & RG.LOG_COUNT_MASK or head1 & RG.LOG_VALID:
-        problems.append(f"after {entries} pops LOG_STATUS {status:#x}, LOG_HEAD1 {head1:#x}")
+        problems.append(f"after {len(seen['heads'])} pops LOG_STATUS {status:#x}, LOG_HEAD1 {head1:#x}")
     test.logger.info(f"{entries} error log entries popped and compared with the model")
     return problems
 

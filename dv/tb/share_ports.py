@@ -16,7 +16,7 @@ from fsymodel import tracks as T
 import coverage_points as CV
 import fsy_regs as RG
 import track_stimulus as TS
-from flows import check_lane_counters, check_run_registers
+from flows import check_lane_counters, compare_run_registers, lateness_choices, read_run_registers
 from frame_runs import RunTest
 from fsy_env import OKAY
 from lane_stim import Schedule
@@ -449,6 +449,7 @@ class ShareTest(RunTest):
     """
 
     WATCHDOG = 30_000
+    LANE_TIMEOUT = 32
 
     def start_share(self):
         self.start_run()
@@ -509,7 +510,7 @@ class ShareTest(RunTest):
         can be placed from them.
         """
         frames, _ = S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
-                                copy.deepcopy(self.schedule), share=SH.ShareInput())
+                                copy.deepcopy(self.schedule), self.LANE_TIMEOUT, share=SH.ShareInput())
         return [released for released, _, _ in frames]
 
     def drive_neighbours(self, lower_lanes=None, upper_lanes=None, delay=LINK_DELAY, keep=None):
@@ -540,7 +541,8 @@ class ShareTest(RunTest):
         share = share if share is not None else self.ports.share_input()
         calo = calo if calo is not None else self.bench.calo_samples()
         frames, stats = S.run_lanes(self.run.lanes if lanes is None else lanes, self.build, None,
-                                    schedule, time_en=schedule.time_en, share=share, calo=calo)
+                                    schedule, self.LANE_TIMEOUT, time_en=schedule.time_en, share=share,
+                                    calo=calo)
         sent, counters = O.run_output(frames, self.bench.ready_function())
         CV.sample_frames(frames)
         self.logger.info(f"model: {len(frames)} frames released, "
@@ -571,11 +573,23 @@ class ShareTest(RunTest):
         self.logger.info(f"{label}{send_summary(self.ports, expected.frames)}")
         problems += await check_share_counters(self, expected.stats, label)
         if registers:
-            state = RP.expected_registers(expected.frames, expected.stats, events=self.events,
-                                          build=self.build, ready=self.bench.ready_function())
             counters = await self.bus.sector_counters()
-            problems += await check_run_registers(self, state, counters)
-            await check_lane_counters(self, expected)
+            seen = await read_run_registers(self)
+            results = []
+            for frames in lateness_choices(expected.frames):
+                state = RP.expected_registers(frames, expected.stats, events=self.events,
+                                              build=self.build, ready=self.bench.ready_function())
+                results.append(compare_run_registers(self, state, counters, seen))
+                if not results[-1]:
+                    break
+            problems += results[-1] if not results[-1] else results[0]
+
+            # Report lane counter mismatches with the others
+            for lane in range(P.LANES):
+                try:
+                    await check_lane_counters(self, expected, lanes=[lane])
+                except AssertionError as error:
+                    problems.append(f"{label}{str(error).splitlines()[0]}")
         self.fail_on(problems)
         return expected, packets
 
