@@ -269,8 +269,7 @@ def irq_causes(expected):
         logged > 32,
         False,
         any(r.late for r, _, _ in frames),
-        any(any(s.lane_seq) or s.restart for _, s, _ in frames)
-        or any(lane["sequence"] for lane in lanes[P.LANES:]),
+        any(s.restart for _, s, _ in frames) or any(lane["sequence"] for lane in lanes),
         any(lane["cadence"] for lane in lanes),
         False,
         any(result.matching.summary_cause for _, _, result in frames),
