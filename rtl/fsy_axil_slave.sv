@@ -35,92 +35,96 @@ module fsy_axil_slave
     output logic [AXIL_DATA_W-1:0] s_axil_rdata_o,
     output logic [            1:0] s_axil_rresp_o,
 
-    // Register file request, one at a time
-    output logic                   req_valid_o,
-    output logic                   req_write_o,
-    output logic [AXIL_ADDR_W-1:0] req_addr_o,
-    output logic [AXIL_DATA_W-1:0] req_wdata_o,
-    output logic [            3:0] req_wstrb_o,
-    input  logic                   rsp_valid_i,
-    input  logic                   rsp_error_i,
-    input  logic [AXIL_DATA_W-1:0] rsp_rdata_i
+    // Register file write, the payload held until the response is taken
+    output logic                   write_req_o,
+    output logic [AXIL_ADDR_W-1:0] write_addr_o,
+    output logic [AXIL_DATA_W-1:0] write_wdata_o,
+    output logic [            3:0] write_wstrb_o,
+    input  logic                   write_rsp_valid_i,
+    input  logic                   write_rsp_error_i,
+
+    // Register file read, the address held until the response is taken
+    output logic                   read_req_o,
+    output logic [AXIL_ADDR_W-1:0] read_addr_o,
+    input  logic                   read_rsp_valid_i,
+    input  logic                   read_rsp_error_i,
+    input  logic [AXIL_DATA_W-1:0] read_rsp_rdata_i
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  logic                   write_busy_q;
-  logic                   write_pending_q;
+  logic                   aw_held_q;
   logic [AXIL_ADDR_W-1:0] write_addr_q;
+  logic                   w_held_q;
   logic [AXIL_DATA_W-1:0] write_data_q;
   logic [            3:0] write_strb_q;
+  logic                   write_req_q;
   logic                   bvalid_q;
   logic [            1:0] bresp_q;
 
-  logic                   read_busy_q;
-  logic                   read_pending_q;
+  logic                   ar_held_q;
   logic [AXIL_ADDR_W-1:0] read_addr_q;
+  logic                   read_req_q;
   logic                   rvalid_q;
   logic [AXIL_DATA_W-1:0] rdata_q;
   logic [            1:0] rresp_q;
 
-  logic                   inflight_q;
-  logic                   inflight_write_q;
-  logic [AXIL_ADDR_W-1:0] req_addr_d;
-  logic [AXIL_ADDR_W-1:0] req_addr_q;
+  logic                   aw_take;
+  logic                   w_take;
+  logic                   b_take;
+  logic                   ar_take;
+  logic                   r_take;
 
-  logic                   write_accept;
-  logic                   read_accept;
-  logic                   issue_free;
-  logic                   issue_write;
-  logic                   issue_read;
+  // Be ready while nothing is held. The reset input is the output register of the block's reset
+  // synchronizer, so each ready stays a register output and a request waiting at reset release is
+  // taken in the first cycle after.
+  assign s_axil_awready_o = rst_ni && !aw_held_q;
+  assign s_axil_wready_o = rst_ni && !w_held_q;
+  assign s_axil_arready_o = rst_ni && !ar_held_q;
 
-  // Accept a write with both channels valid, and nothing while in reset. The reset input is
-  // used as data here so that a request waiting at reset release is taken in the first cycle.
-  assign write_accept = rst_ni && s_axil_awvalid_i && s_axil_wvalid_i && !write_busy_q;
-  assign read_accept = rst_ni && s_axil_arvalid_i && !read_busy_q;
-
-  assign s_axil_awready_o = write_accept;
-  assign s_axil_wready_o = write_accept;
-  assign s_axil_arready_o = read_accept;
-
-  // Issue one request at a time, the write first
-  assign issue_free = !inflight_q || rsp_valid_i;
-  assign issue_write = write_pending_q && issue_free;
-  assign issue_read = read_pending_q && !write_pending_q && issue_free;
-
-  assign req_valid_o = issue_write || issue_read;
-  assign req_write_o = write_pending_q;
-  assign req_addr_o = req_addr_q;
-  assign req_wdata_o = write_data_q;
-  assign req_wstrb_o = write_strb_q;
+  // Take handshakes from the hold bits alone, which reset holds clear, so the reset input reaches
+  // no data pin
+  assign aw_take = s_axil_awvalid_i && !aw_held_q;
+  assign w_take = s_axil_wvalid_i && !w_held_q;
+  assign b_take = bvalid_q && s_axil_bready_i;
+  assign ar_take = s_axil_arvalid_i && !ar_held_q;
+  assign r_take = rvalid_q && s_axil_rready_i;
 
   // Write channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_busy_q <= 1'b0;
-      write_pending_q <= 1'b0;
+      aw_held_q <= 1'b0;
       write_addr_q <= '0;
+      w_held_q <= 1'b0;
       write_data_q <= '0;
       write_strb_q <= '0;
+      write_req_q <= 1'b0;
       bvalid_q <= 1'b0;
       bresp_q <= RESP_OKAY;
     end else begin
-      if (write_accept) begin
-        write_busy_q <= 1'b1;
-        write_pending_q <= 1'b1;
+      if (aw_take) begin
+        aw_held_q <= 1'b1;
         write_addr_q <= s_axil_awaddr_i;
+      end else if (b_take) begin
+        aw_held_q <= 1'b0;
+      end
+      if (w_take) begin
+        w_held_q <= 1'b1;
         write_data_q <= s_axil_wdata_i;
         write_strb_q <= s_axil_wstrb_i;
-      end else if (issue_write) begin
-        write_pending_q <= 1'b0;
+      end else if (b_take) begin
+        w_held_q <= 1'b0;
       end
-      if (rsp_valid_i && inflight_write_q) begin
+
+      // Request the write in the cycle after the later of its two handshakes
+      write_req_q <= (aw_take || aw_held_q) && (w_take || w_held_q) && !(aw_held_q && w_held_q);
+
+      if (write_rsp_valid_i) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= rsp_error_i ? RESP_SLVERR : RESP_OKAY;
-      end else if (bvalid_q && s_axil_bready_i) begin
+        bresp_q  <= write_rsp_error_i ? RESP_SLVERR : RESP_OKAY;
+      end else if (b_take) begin
         bvalid_q <= 1'b0;
-        write_busy_q <= 1'b0;
       end
     end
   end
@@ -128,69 +132,42 @@ module fsy_axil_slave
   // Read channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_busy_q <= 1'b0;
-      read_pending_q <= 1'b0;
+      ar_held_q <= 1'b0;
       read_addr_q <= '0;
+      read_req_q <= 1'b0;
       rvalid_q <= 1'b0;
       rdata_q <= '0;
       rresp_q <= RESP_OKAY;
     end else begin
-      if (read_accept) begin
-        read_busy_q <= 1'b1;
-        read_pending_q <= 1'b1;
+      if (ar_take) begin
+        ar_held_q   <= 1'b1;
         read_addr_q <= s_axil_araddr_i;
-      end else if (issue_read) begin
-        read_pending_q <= 1'b0;
+      end else if (r_take) begin
+        ar_held_q <= 1'b0;
       end
-      if (rsp_valid_i && !inflight_write_q) begin
+      read_req_q <= ar_take;
+      if (read_rsp_valid_i) begin
         rvalid_q <= 1'b1;
-        rdata_q  <= rsp_rdata_i;
-        rresp_q  <= rsp_error_i ? RESP_SLVERR : RESP_OKAY;
-      end else if (rvalid_q && s_axil_rready_i) begin
+        rdata_q  <= read_rsp_rdata_i;
+        rresp_q  <= read_rsp_error_i ? RESP_SLVERR : RESP_OKAY;
+      end else if (r_take) begin
         rvalid_q <= 1'b0;
-        read_busy_q <= 1'b0;
       end
     end
   end
 
-  // Hold the address of the next request in a register of its own, chosen from the next states
-  // of the channels, since the register file decodes it over a long path
-  always_comb begin
-    logic                   write_pending;
-    logic [AXIL_ADDR_W-1:0] write_addr;
-    logic [AXIL_ADDR_W-1:0] read_addr;
-    write_pending = write_accept || write_pending_q && !issue_write;
-    write_addr = write_accept ? s_axil_awaddr_i : write_addr_q;
-    read_addr = read_accept ? s_axil_araddr_i : read_addr_q;
-    req_addr_d = write_pending ? write_addr : read_addr;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_addr_q <= '0;
-    end else begin
-      req_addr_q <= req_addr_d;
-    end
-  end
-
-  // Track the request in the register file
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_q <= 1'b0;
-      inflight_write_q <= 1'b0;
-    end else if (req_valid_o) begin
-      inflight_q <= 1'b1;
-      inflight_write_q <= req_write_o;
-    end else if (rsp_valid_i) begin
-      inflight_q <= 1'b0;
-    end
-  end
+  assign write_req_o = write_req_q;
+  assign write_addr_o = write_addr_q;
+  assign write_wdata_o = write_data_q;
+  assign write_wstrb_o = write_strb_q;
+  assign read_req_o = read_req_q;
+  assign read_addr_o = read_addr_q;
 
   assign s_axil_bvalid_o = bvalid_q;
-  assign s_axil_bresp_o  = bresp_q;
+  assign s_axil_bresp_o = bresp_q;
   assign s_axil_rvalid_o = rvalid_q;
-  assign s_axil_rdata_o  = rdata_q;
-  assign s_axil_rresp_o  = rresp_q;
+  assign s_axil_rdata_o = rdata_q;
+  assign s_axil_rresp_o = rresp_q;
 
   // Protection is ignored
   logic [5:0] unused_prot;
@@ -216,19 +193,53 @@ module fsy_axil_slave
   `FSY_ASSERT(RValidHeld, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
                           ({s_axil_rdata_o, s_axil_rresp_o}), clk_i, rst_ni)
 
-  // The held address is the one of the pending channel
-  `FSY_ASSERT(AddressOfPending, req_addr_q == (write_pending_q ? write_addr_q : read_addr_q),
+  // Ready only while nothing is held, and again once the response is taken
+  `FSY_ASSERT(AwReadyWhileFree, s_axil_awready_o |-> !aw_held_q && !s_axil_bvalid_o, clk_i, rst_ni)
+  `FSY_ASSERT(WReadyWhileFree, s_axil_wready_o |-> !w_held_q && !s_axil_bvalid_o, clk_i, rst_ni)
+  `FSY_ASSERT(ArReadyWhileFree, s_axil_arready_o |-> !ar_held_q && !s_axil_rvalid_o, clk_i, rst_ni)
+  `FSY_ASSERT(WriteReadyAfterResponse,
+              s_axil_bvalid_o && s_axil_bready_i |=> s_axil_awready_o && s_axil_wready_o, clk_i,
+              rst_ni)
+  `FSY_ASSERT(ReadReadyAfterResponse, s_axil_rvalid_o && s_axil_rready_i |=> s_axil_arready_o,
               clk_i, rst_ni)
 
-  // One write and one read outstanding
-  `FSY_ASSERT(AwWTogether, s_axil_awready_o == s_axil_wready_o, clk_i, rst_ni)
-  `FSY_ASSERT(OneWrite, s_axil_awready_o |-> !write_busy_q && !s_axil_bvalid_o, clk_i, rst_ni)
-  `FSY_ASSERT(OneRead, s_axil_arready_o |-> !read_busy_q && !s_axil_rvalid_o, clk_i, rst_ni)
-  `FSY_ASSERT(OneRequest, req_valid_o |-> !inflight_q || rsp_valid_i, clk_i, rst_ni)
-  `FSY_ASSERT(ResponseExpected, rsp_valid_i |-> inflight_q, clk_i, rst_ni)
-  `FSY_ASSERT(BValidBusy, s_axil_bvalid_o |-> write_busy_q && !write_pending_q, clk_i, rst_ni)
-  `FSY_ASSERT(RValidBusy, s_axil_rvalid_o |-> read_busy_q && !read_pending_q, clk_i, rst_ni)
-  `FSY_ASSERT_KNOWN(OutputsKnown, {s_axil_awready_o, s_axil_arready_o, s_axil_bvalid_o,
-                                   s_axil_rvalid_o, req_valid_o}, clk_i, rst_ni)
+  // Address and data held from the handshake until the response is taken
+  `FSY_ASSERT(AwHeld, aw_held_q && !b_take |=> aw_held_q && $stable(write_addr_q), clk_i, rst_ni)
+  `FSY_ASSERT(WHeld, w_held_q && !b_take |=> w_held_q && $stable({write_data_q, write_strb_q}),
+              clk_i, rst_ni)
+  `FSY_ASSERT(ArHeld, ar_held_q && !r_take |=> ar_held_q && $stable(read_addr_q), clk_i, rst_ni)
+
+  // One request and one response per access
+  `FSY_ASSERT(WriteRequestOnce, write_req_o |-> aw_held_q && w_held_q && !s_axil_bvalid_o, clk_i,
+              rst_ni)
+  `FSY_ASSERT(WriteRequestPulse, write_req_o |=> !write_req_o, clk_i, rst_ni)
+  `FSY_ASSERT(ReadRequestOnce, read_req_o |-> ar_held_q && !s_axil_rvalid_o, clk_i, rst_ni)
+  `FSY_ASSERT(WriteResponseExpected,
+              write_rsp_valid_i |-> aw_held_q && w_held_q && !write_req_o && !s_axil_bvalid_o,
+              clk_i, rst_ni)
+  `FSY_ASSERT(ReadResponseExpected,
+              read_rsp_valid_i |-> ar_held_q && !read_req_o && !s_axil_rvalid_o, clk_i, rst_ni)
+  `FSY_ASSERT(BValidHolding, s_axil_bvalid_o |-> aw_held_q && w_held_q, clk_i, rst_ni)
+  `FSY_ASSERT(RValidHolding, s_axil_rvalid_o |-> ar_held_q, clk_i, rst_ni)
+
+  // Each access goes to the register file in the next cycle, and its answer to the port at the
+  // next edge. These checks take the handshakes from the ports, whose readies are low until the
+  // edge that ends the reset, so that no attempt starts at that edge.
+  logic aw_handshake;
+  logic w_handshake;
+  logic ar_handshake;
+  assign aw_handshake = s_axil_awvalid_i && s_axil_awready_o;
+  assign w_handshake  = s_axil_wvalid_i && s_axil_wready_o;
+  assign ar_handshake = s_axil_arvalid_i && s_axil_arready_o;
+
+  `FSY_ASSERT(WriteRequested,
+              aw_handshake && (w_handshake || w_held_q) || w_handshake && aw_held_q |=> write_req_o,
+              clk_i, rst_ni)
+  `FSY_ASSERT(ReadRequested, ar_handshake |=> read_req_o, clk_i, rst_ni)
+  `FSY_ASSERT(BValidFromResponse, write_rsp_valid_i |=> s_axil_bvalid_o, clk_i, rst_ni)
+  `FSY_ASSERT(RValidFromResponse, read_rsp_valid_i |=> s_axil_rvalid_o, clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(OutputsKnown, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o,
+                                   s_axil_bvalid_o, s_axil_rvalid_o, write_req_o, read_req_o},
+                    clk_i, rst_ni)
 
 endmodule

@@ -193,6 +193,9 @@ package fsy_reg_pkg;
   localparam int unsigned SHARE_FIRST = SECTOR_FIRST + SECTOR_COUNTERS;
   localparam int unsigned COUNTERS = SHARE_FIRST + EDGES * SHARE_COUNTERS;
 
+  // Counter index, with one index past the counters that reads zero
+  localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS + 1);
+
   // Table windows
   localparam logic [AXIL_ADDR_W-1:0] SHIFT_BASE = 20'h01000;
   localparam logic [1:0] SHIFT_PART_PATTERNS = 2'd0;
@@ -224,5 +227,16 @@ package fsy_reg_pkg;
   // Window word counts in this build
   localparam int unsigned MASK_WORDS_PER_LAYER = WIRES / 32;
   localparam int unsigned SEGMENT_WORDS = WIRES / 32;
+
+  // Decoded request address
+  typedef struct packed {
+    logic                       is_register;
+    logic                       register_writable;
+    logic                       is_counter;
+    logic [COUNTER_INDEX_W-1:0] counter_index;
+    logic                       is_window;
+    cfg_target_e                window_target;
+    logic                       window_bank;
+  } address_decode_t;
 
 endpackage

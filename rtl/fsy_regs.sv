@@ -9,21 +9,22 @@ module fsy_regs
     input logic clk_i,
     input logic rst_ni,
 
-    // Request from the AXI-Lite slave
-    input  logic                   req_valid_i,
-    input  logic                   req_write_i,
-    input  logic [AXIL_ADDR_W-1:0] req_addr_i,
-    input  logic [AXIL_DATA_W-1:0] req_wdata_i,
-    input  logic [            3:0] req_wstrb_i,
-    output logic                   rsp_valid_o,
-    output logic                   rsp_error_o,
-    output logic [AXIL_DATA_W-1:0] rsp_rdata_o,
-
-    // Datapath registers
-    output cfg_t            cfg_o,
-    output calo_cfg_t       calo_cfg_o,
-    output logic      [5:0] timeout_o,
-    output logic            time_enable_o,
+    // Write and read requests from the AXI-Lite slave, each payload held until its response
+    input  logic                        write_req_i,
+    input  logic      [AXIL_ADDR_W-1:0] write_addr_i,
+    input  logic      [AXIL_DATA_W-1:0] write_wdata_i,
+    input  logic      [            3:0] write_wstrb_i,
+    output logic                        write_rsp_valid_o,
+    output logic                        write_rsp_error_o,
+    input  logic                        read_req_i,
+    input  logic      [AXIL_ADDR_W-1:0] read_addr_i,
+    output logic                        read_rsp_valid_o,
+    output logic                        read_rsp_error_o,
+    output logic      [AXIL_DATA_W-1:0] read_rsp_rdata_o,
+    output cfg_t                        cfg_o,
+    output calo_cfg_t                   calo_cfg_o,
+    output logic      [            5:0] timeout_o,
+    output logic                        time_enable_o,
 
     // Banks and swaps
     output logic       table_bank_next_o,
@@ -94,148 +95,132 @@ module fsy_regs
     output logic irq_o
 );
 
-  // Leave one index past the counters, which reads zero
-  localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS + 1);
   localparam logic [COUNTER_INDEX_W-1:0] ZERO_COUNTER = COUNTER_INDEX_W'(COUNTERS);
   localparam int unsigned LOG_SOURCES = 4;
   localparam logic [LOG_SUMMARY_W-1:0] LOG_DOUBLE = LOG_SUMMARY_W'(2);
 
-  // Request, possibly held
-  logic                                                    held_q;
-  logic                                                    held_write_q;
-  logic          [       AXIL_ADDR_W-1:0]                  held_addr_q;
-  logic          [       AXIL_DATA_W-1:0]                  held_wdata_q;
-  logic          [                   3:0]                  held_wstrb_q;
-  logic                                                    hold;
-  logic                                                    request_valid;
-  logic                                                    request_write;
-  logic          [       AXIL_ADDR_W-1:0]                  request_addr;
-  logic          [       AXIL_DATA_W-1:0]                  request_wdata;
-  logic          [                   3:0]                  request_wstrb;
+  // Write path
+  address_decode_t                                           write_decode;
+  logic                                                      full_strobes;
+  logic                                                      field_ok;
+  logic                                                      register_write;
+  logic                                                      register_write_q;
+  logic                                                      write_answer_q;
+  logic                                                      write_error_q;
 
-  // Request decode
-  logic                                                    full_strobes;
-  logic                                                    is_register;
-  logic                                                    is_counter;
-  logic                                                    is_window;
-  logic                                                    window_bank;
-  logic                                                    window_mapped;
-  cfg_target_e                                             window_target;
-  logic          [   COUNTER_INDEX_W-1:0]                  counter_index;
-  logic          [       AXIL_DATA_W-1:0]                  register_rdata;
-  logic                                                    register_mapped;
-  logic                                                    register_writable;
-  logic                                                    field_ok;
-  logic                                                    bank_writable;
-  logic                                                    register_write;
-  logic                                                    window_forward;
-  logic                                                    request_error;
+  // Read path
+  address_decode_t                                           read_decode;
+  address_decode_t                                           read_decode_q;
+  logic            [       AXIL_ADDR_W-1:0]                  read_addr_q;
+  logic                                                      read_step_q;
+  logic                                                      read_answer_q;
+  logic            [       AXIL_DATA_W-1:0]                  register_rdata;
+  logic            [       AXIL_DATA_W-1:0]                  read_rdata;
+  logic                                                      read_error;
+
+  // Window path
+  logic                                                      write_window_q;
+  cfg_target_e                                               write_target_q;
+  logic                                                      write_bank_q;
+  logic                                                      read_window_q;
+  cfg_target_e                                               read_target_q;
+  logic                                                      read_bank_q;
+  logic                                                      read_first_q;
+  logic                                                      window_free;
+  logic                                                      grant_write;
+  logic                                                      grant_read;
+  cfg_target_e                                               grant_target;
+  logic                                                      grant_bank;
+  logic                                                      bank_writable;
+  logic                                                      window_forward;
+  logic                                                      window_refuse;
+  logic                                                      window_rsp_valid_q;
+  logic                                                      window_rsp_write_q;
+  logic                                                      window_rsp_error_q;
+  logic            [       AXIL_DATA_W-1:0]                  window_rsp_rdata_q;
 
   // Registers
-  logic                                                    track_en_q;
-  logic                                                    time_en_q;
-  logic                                                    refine_en_q;
-  share_cfg_t                                              share_q;
-  window_cfg_t                                             window_q;
-  logic                                                    polar_en_q;
-  calo_cfg_t                                               calo_q;
-  logic          [       SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
-  logic          [           REGIONS-1:0][      SUM_W-1:0] region_min_q;
-  logic          [           COUNT_W-1:0]                  dead_credit_q;
-  logic          [                   1:0]                  bleed_q;
-  logic          [           COUNT_W-1:0]                  filter_min_q;
-  logic          [           SLOPE_W-1:0]                  slope_tol_q;
-  logic          [         TIMEOUT_W-1:0]                  timeout_q;
-  logic                                                    scrub_enable_q;
-  logic          [  SCRUB_INTERVAL_W-1:0]                  scrub_interval_q;
-  logic          [        IRQ_CAUSES-1:0]                  irq_status_q;
-  logic          [        IRQ_CAUSES-1:0]                  irq_enable_q;
-  summary_t                                                spy_trigger_q;
-  logic                                                    irq_q;
-  logic                                                    init_done_q;
+  logic                                                      track_en_q;
+  logic                                                      time_en_q;
+  logic                                                      refine_en_q;
+  share_cfg_t                                                share_q;
+  window_cfg_t                                               window_q;
+  logic                                                      polar_en_q;
+  calo_cfg_t                                                 calo_q;
+  logic            [       SUPERLAYERS-1:0][    COUNT_W-1:0] sl_min_q;
+  logic            [           REGIONS-1:0][      SUM_W-1:0] region_min_q;
+  logic            [           COUNT_W-1:0]                  dead_credit_q;
+  logic            [                   1:0]                  bleed_q;
+  logic            [           COUNT_W-1:0]                  filter_min_q;
+  logic            [           SLOPE_W-1:0]                  slope_tol_q;
+  logic            [         TIMEOUT_W-1:0]                  timeout_q;
+  logic                                                      scrub_enable_q;
+  logic            [  SCRUB_INTERVAL_W-1:0]                  scrub_interval_q;
+  logic            [        IRQ_CAUSES-1:0]                  irq_status_q;
+  logic            [        IRQ_CAUSES-1:0]                  irq_enable_q;
+  summary_t                                                  spy_trigger_q;
+  logic                                                      irq_q;
+  logic                                                      init_done_q;
 
   // Commands
-  logic                                                    table_swap;
-  logic                                                    mask_swap;
-  logic                                                    counter_clear;
-  logic                                                    counter_clear_q;
-  logic                                                    spy_arm_q;
-  logic                                                    spy_request_q;
-  logic                                                    log_pop;
-  logic                                                    log_pop_q;
-  logic          [        IRQ_CAUSES-1:0]                  irq_clear;
+  logic                                                      table_swap;
+  logic                                                      mask_swap;
+  logic                                                      counter_clear_q;
+  logic                                                      spy_arm_q;
+  logic                                                      spy_request_q;
+  logic                                                      log_pop_q;
+  logic            [        IRQ_CAUSES-1:0]                  irq_clear;
 
   // Swaps and drain tracking
-  logic                                                    table_bank_q;
-  logic                                                    mask_bank_q;
-  logic                                                    table_swap_busy;
-  logic                                                    mask_swap_busy;
+  logic                                                      table_bank_q;
+  logic                                                      mask_bank_q;
+  logic                                                      table_swap_busy;
+  logic                                                      mask_swap_busy;
 
   // Config bus
-  logic                                                    forward_q;
-  cfg_target_e                                             forward_target_q;
-  logic                                                    forward_write_q;
-  logic          [       AXIL_ADDR_W-1:0]                  forward_addr_q;
-  logic          [       AXIL_DATA_W-1:0]                  forward_wdata_q;
-  cfg_req_t                                                forward_req;
-  cfg_rsp_t                                                forward_rsp;
-
-  // Response
-  logic                                                    rsp_valid_q;
-  logic                                                    rsp_error_q;
-  logic          [       AXIL_DATA_W-1:0]                  rsp_rdata_q;
+  logic                                                      forward_q;
+  cfg_target_e                                               forward_target_q;
+  logic                                                      forward_write_q;
+  logic            [       AXIL_ADDR_W-1:0]                  forward_addr_q;
+  logic            [       AXIL_DATA_W-1:0]                  forward_wdata_q;
+  cfg_req_t                                                  forward_req;
+  cfg_rsp_t                                                  forward_rsp;
 
   // Counters
-  count_events_t                                           events_q;
-  logic          [          COUNTERS-1:0][AXIL_DATA_W-1:0] counters_q;
-  logic          [2**COUNTER_INDEX_W-1:0][AXIL_DATA_W-1:0] counters_read;
+  count_events_t                                             events_q;
+  logic            [          COUNTERS-1:0][AXIL_DATA_W-1:0] counters_q;
+  logic            [2**COUNTER_INDEX_W-1:0][AXIL_DATA_W-1:0] counters_read;
 
   // Summary stage
-  logic                                                    summary_valid_q;
-  summary_t                                                summary_q;
-  logic          [           FRAME_W-1:0]                  summary_frame_q;
-  logic                                                    fifo_ded_q;
-  logic          [       AXIL_DATA_W-1:0]                  fifo_ded_addr_q;
-  logic                                                    spy_freeze_q;
+  logic                                                      summary_valid_q;
+  summary_t                                                  summary_q;
+  logic            [           FRAME_W-1:0]                  summary_frame_q;
+  logic                                                      fifo_ded_q;
+  logic            [       AXIL_DATA_W-1:0]                  fifo_ded_addr_q;
+  logic                                                      spy_freeze_q;
 
   // Error log
-  logic          [       LOG_SOURCES-1:0]                  log_valid;
-  log_entry_t    [       LOG_SOURCES-1:0]                  log_entries;
-  logic                                                    log_head_valid;
-  log_entry_t                                              log_head;
-  logic          [       LOG_COUNT_W-1:0]                  log_count;
-  logic          [        LOG_LOST_W-1:0]                  log_lost;
-  logic                                                    log_lost_event;
-  logic          [        IRQ_CAUSES-1:0]                  irq_events;
+  logic            [       LOG_SOURCES-1:0]                  log_valid;
+  log_entry_t      [       LOG_SOURCES-1:0]                  log_entries;
+  logic                                                      log_head_valid;
+  log_entry_t                                                log_head;
+  logic            [       LOG_COUNT_W-1:0]                  log_count;
+  logic            [        LOG_LOST_W-1:0]                  log_lost;
+  logic                                                      log_lost_event;
+  logic            [        IRQ_CAUSES-1:0]                  irq_events;
 
-  // Hold a window access until the stores are initialized
-  assign request_valid = req_valid_i || (held_q && init_done_q);
-  assign request_write = held_q ? held_write_q : req_write_i;
-  assign request_addr = held_q ? held_addr_q : req_addr_i;
-  assign request_wdata = held_q ? held_wdata_q : req_wdata_i;
-  assign request_wstrb = held_q ? held_wstrb_q : req_wstrb_i;
-  assign hold = req_valid_i && is_window && !init_done_q;
+  // Decode a request address
+  function automatic address_decode_t decode_address(logic [AXIL_ADDR_W-1:0] request_addr);
+    address_decode_t                       decode;
+    logic                                  is_register;
+    logic                                  register_writable;
+    logic                                  is_counter;
+    logic            [COUNTER_INDEX_W-1:0] counter_index;
+    logic                                  is_window;
+    logic                                  window_mapped;
+    cfg_target_e                           window_target;
+    logic                                  window_bank;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= 1'b0;
-      held_write_q <= 1'b0;
-      held_addr_q <= '0;
-      held_wdata_q <= '0;
-      held_wstrb_q <= '0;
-    end else if (hold) begin
-      held_q <= 1'b1;
-      held_write_q <= req_write_i;
-      held_addr_q <= req_addr_i;
-      held_wdata_q <= req_wdata_i;
-      held_wstrb_q <= req_wstrb_i;
-    end else if (init_done_q) begin
-      held_q <= 1'b0;
-    end
-  end
-
-  // Decode the address
-  always_comb begin
     is_register = 1'b0;
     is_counter = 1'b0;
     is_window = 1'b0;
@@ -356,182 +341,96 @@ module fsy_regs
       end
       is_window = window_mapped;
     end
-  end
 
-  // Read the registers
-  always_comb begin
-    register_mapped = 1'b1;
-    register_writable = 1'b0;
-    register_rdata = '0;
+    // Registers that take writes
     case (request_addr)
-      REG_ID: register_rdata = ID_VALUE;
-      REG_BUILD: register_rdata = BUILD_VALUE;
-      REG_SIZES: register_rdata = SIZES_VALUE;
-      REG_CTRL: begin
-        register_writable = 1'b1;
-        register_rdata[CTRL_TRACK_EN] = track_en_q;
-      end
-      REG_STATUS: begin
-        register_rdata[STATUS_INIT_DONE] = init_done_q;
-        register_rdata[STATUS_TABLE_SWAP_PENDING] = table_swap_busy;
-        register_rdata[STATUS_MASK_SWAP_PENDING] = mask_swap_busy;
-        register_rdata[STATUS_TABLE_BANK] = table_bank_q;
-        register_rdata[STATUS_MASK_BANK] = mask_bank_q;
-        register_rdata[STATUS_SPY_ARMED] = spy_armed_i;
-        register_rdata[STATUS_SPY_FROZEN] = spy_frozen_i;
-        register_rdata[STATUS_LANES_LOCKED+:LANES] = lane_locked_i;
-        register_rdata[STATUS_CALO_LOCKED] = calo_locked_i;
-        register_rdata[STATUS_FIFO_FRAMES+:STATUS_FIFO_FRAMES_W] = fifo_frames_i;
-      end
-      REG_SL_MIN: begin
-        register_writable = 1'b1;
-        register_rdata = AXIL_DATA_W'(sl_min_q);
-      end
-      REG_REGION_MIN: begin
-        register_writable = 1'b1;
-        register_rdata = AXIL_DATA_W'(region_min_q);
-      end
-      REG_DEAD_CREDIT: begin
-        register_writable = 1'b1;
-        register_rdata = AXIL_DATA_W'(dead_credit_q);
-      end
-      REG_FILTER: begin
-        register_writable = 1'b1;
-        register_rdata[FILTER_BLEED+:FILTER_BLEED_W] = bleed_q;
-        register_rdata[FILTER_MIN+:FILTER_MIN_W] = filter_min_q;
-      end
-      REG_SLOPE_TOL: begin
-        register_writable = 1'b1;
-        register_rdata = AXIL_DATA_W'(slope_tol_q);
-      end
-      REG_LANE_TIMEOUT: begin
-        register_writable = 1'b1;
-        register_rdata = AXIL_DATA_W'(timeout_q);
-      end
-      REG_SCRUB_CTRL: begin
-        register_writable = 1'b1;
-        register_rdata[SCRUB_ENABLE] = scrub_enable_q;
-        register_rdata[SCRUB_INTERVAL+:SCRUB_INTERVAL_W] = scrub_interval_q;
-      end
-      REG_IRQ_STATUS: begin
-        register_writable = 1'b1;
-        register_rdata = AXIL_DATA_W'(irq_status_q);
-      end
-      REG_IRQ_ENABLE: begin
-        register_writable = 1'b1;
-        register_rdata = AXIL_DATA_W'(irq_enable_q);
-      end
-      REG_SPY_TRIGGER: begin
-        register_writable = 1'b1;
-        register_rdata = AXIL_DATA_W'(spy_trigger_q);
-      end
-      REG_SPY_FRAME: register_rdata = spy_frame_i;
-      REG_LOG_STATUS: begin
-        register_rdata[LOG_COUNT_W-1:0] = log_count;
-        register_rdata[LOG_LOST+:LOG_LOST_W] = log_lost;
-      end
-      REG_LOG_HEAD0: register_rdata = log_head.word;
-      REG_LOG_HEAD1: begin
-        register_rdata[LOG_VALID] = log_head_valid;
-        register_rdata[LOG_KIND+:3] = log_head.kind;
-        register_rdata[LOG_SUMMARY_W-1:0] = log_head.summary;
-      end
-      REG_LOG_POP: register_writable = 1'b1;
-      REG_DRIFT_CTRL: begin
-        register_writable = 1'b1;
-        register_rdata[DRIFT_TIME_EN] = time_en_q;
-        register_rdata[DRIFT_REFINE_EN] = refine_en_q;
-      end
-      REG_SHARE_CTRL: begin
-        register_writable = 1'b1;
-        register_rdata[SHARE_SEND_EN] = share_q.send;
-        register_rdata[SHARE_RECV_LOWER_EN] = share_q.receive[EDGE_LOWER];
-        register_rdata[SHARE_RECV_UPPER_EN] = share_q.receive[EDGE_UPPER];
-      end
-      REG_WINDOW_CTRL: begin
-        register_writable = 1'b1;
-        register_rdata[WINDOW_TWO_FRAME_EN] = window_q.two_frame;
-        register_rdata[WINDOW_POS_TOL+:TOL_W] = window_q.pos_tol;
-        register_rdata[WINDOW_PHI_TOL+:TOL_W] = window_q.phi_tol;
-      end
-      REG_POLAR_CTRL: begin
-        register_writable = 1'b1;
-        register_rdata[POLAR_EN] = polar_en_q;
-      end
-      REG_CALO_CTRL: begin
-        register_writable = 1'b1;
-        register_rdata[CALO_EN] = calo_q.enable;
-        register_rdata[CALO_MOM_SHIFT+:MOM_SHIFT_W] = calo_q.mom_shift;
-        register_rdata[CALO_E_MIN+:ENERGY_W] = calo_q.e_min;
-      end
-      default: register_mapped = 1'b0;
+      REG_ID, REG_BUILD, REG_SIZES, REG_STATUS, REG_SPY_FRAME, REG_LOG_STATUS, REG_LOG_HEAD0,
+          REG_LOG_HEAD1:
+      register_writable = 1'b0;
+      default: register_writable = is_register;
     endcase
-  end
+
+    decode.is_register = is_register;
+    decode.register_writable = register_writable;
+    decode.is_counter = is_counter;
+    decode.counter_index = counter_index;
+    decode.is_window = is_window;
+    decode.window_target = window_target;
+    decode.window_bank = window_bank;
+    return decode;
+  endfunction
+
+  // Decode the write
+  assign write_decode = decode_address(write_addr_i);
+  assign full_strobes = write_wstrb_i == 4'hF;
+  assign register_write = write_req_i && write_decode.register_writable && full_strobes && field_ok;
 
   // Check the written fields
   always_comb begin
     field_ok = 1'b1;
-    case (request_addr)
+    case (write_addr_i)
       REG_SL_MIN: begin
         for (int s = 0; s < SUPERLAYERS; s++) begin
-          if (32'(request_wdata[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) < SL_MIN_LOW ||
-              32'(request_wdata[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) > SL_MIN_HIGH) begin
+          if (32'(write_wdata_i[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) < SL_MIN_LOW ||
+              32'(write_wdata_i[SL_MIN_FIELD_W*s+:SL_MIN_FIELD_W]) > SL_MIN_HIGH) begin
             field_ok = 1'b0;
           end
         end
       end
       REG_REGION_MIN: begin
         for (int r = 0; r < REGIONS; r++) begin
-          if (32'(request_wdata[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) < REGION_MIN_LOW ||
-              32'(request_wdata[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) > REGION_MIN_HIGH) begin
+          if (32'(write_wdata_i[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) < REGION_MIN_LOW ||
+              32'(write_wdata_i[REGION_MIN_FIELD_W*r+:REGION_MIN_FIELD_W]) > REGION_MIN_HIGH) begin
             field_ok = 1'b0;
           end
         end
       end
-      REG_DEAD_CREDIT: field_ok = 32'(request_wdata[COUNT_W-1:0]) <= DEAD_CREDIT_HIGH;
+      REG_DEAD_CREDIT: field_ok = 32'(write_wdata_i[COUNT_W-1:0]) <= DEAD_CREDIT_HIGH;
       REG_FILTER:
-      field_ok = 32'(request_wdata[FILTER_BLEED+:FILTER_BLEED_W]) >= FILTER_BLEED_LOW &&
-          32'(request_wdata[FILTER_MIN+:FILTER_MIN_W]) <= FILTER_MIN_HIGH;
+      field_ok = 32'(write_wdata_i[FILTER_BLEED+:FILTER_BLEED_W]) >= FILTER_BLEED_LOW &&
+          32'(write_wdata_i[FILTER_MIN+:FILTER_MIN_W]) <= FILTER_MIN_HIGH;
       REG_LANE_TIMEOUT:
-      field_ok = 32'(request_wdata[TIMEOUT_W-1:0]) >= TIMEOUT_MIN &&
-          32'(request_wdata[TIMEOUT_W-1:0]) <= TIMEOUT_MAX;
-      REG_SCRUB_CTRL: field_ok = request_wdata[SCRUB_INTERVAL+:SCRUB_INTERVAL_W] != '0;
+      field_ok = 32'(write_wdata_i[TIMEOUT_W-1:0]) >= TIMEOUT_MIN &&
+          32'(write_wdata_i[TIMEOUT_W-1:0]) <= TIMEOUT_MAX;
+      REG_SCRUB_CTRL: field_ok = write_wdata_i[SCRUB_INTERVAL+:SCRUB_INTERVAL_W] != '0;
       default: field_ok = 1'b1;
     endcase
   end
 
-  // Refuse writes to an active bank or to a pair with a swap pending
-  always_comb begin
-    case (window_target)
-      CFG_SHIFT, CFG_MASK: bank_writable = !mask_swap_busy && window_bank != mask_bank_q;
-      CFG_ROAD, CFG_COEF, CFG_POLAR, CFG_CALO:
-      bank_writable = !table_swap_busy && window_bank != table_bank_q;
-      default: bank_writable = 1'b0;
-    endcase
-  end
-
-  // Judge the request
-  assign full_strobes = request_wstrb == 4'hF;
-  assign register_write = request_valid && request_write && is_register && register_mapped &&
-      register_writable && full_strobes && field_ok;
-  assign window_forward = request_valid && is_window && init_done_q && (!request_write || (full_strobes && bank_writable));
-
-  always_comb begin
-    if (request_write) begin
-      request_error = !(register_write || window_forward);
+  // Stage the write
+  // A register write takes effect a cycle after its decode, at the edge at which its response
+  // rises. The log pop cannot act sooner, because the decode and the log's slot logic do not fit
+  // one cycle together, and every other write acts at the same edge so that a read sees exactly
+  // the writes accepted with it or before it. The clear, the pop and the spy commands leave as
+  // registered pulses, which their targets take at that edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      register_write_q <= 1'b0;
+      write_answer_q <= 1'b0;
+      write_error_q <= 1'b0;
+      counter_clear_q <= 1'b0;
+      log_pop_q <= 1'b0;
+      spy_arm_q <= 1'b0;
+      spy_request_q <= 1'b0;
     end else begin
-      request_error = !((is_register && register_mapped) || is_counter || is_window);
+      register_write_q <= register_write;
+      write_answer_q <= write_req_i && !write_decode.is_window;
+      write_error_q <= !register_write;
+      counter_clear_q <= register_write && write_addr_i == REG_CTRL &&
+          write_wdata_i[CTRL_COUNTER_CLEAR];
+      log_pop_q <= register_write && write_addr_i == REG_LOG_POP;
+      spy_arm_q <= register_write && write_addr_i == REG_CTRL && write_wdata_i[CTRL_SPY_ARM];
+      spy_request_q <= register_write && write_addr_i == REG_CTRL &&
+          write_wdata_i[CTRL_SPY_REQUEST];
     end
   end
 
   // Decode the commands
-  assign table_swap = register_write && request_addr == REG_CTRL && request_wdata[CTRL_TABLE_SWAP];
-  assign mask_swap = register_write && request_addr == REG_CTRL && request_wdata[CTRL_MASK_SWAP];
-  assign counter_clear = register_write && request_addr == REG_CTRL &&
-      request_wdata[CTRL_COUNTER_CLEAR];
-  assign log_pop = register_write && request_addr == REG_LOG_POP;
-  assign irq_clear = register_write && request_addr == REG_IRQ_STATUS ?
-      request_wdata[IRQ_CAUSES-1:0] : '0;
+  assign table_swap = register_write_q && write_addr_i == REG_CTRL &&
+      write_wdata_i[CTRL_TABLE_SWAP];
+  assign mask_swap = register_write_q && write_addr_i == REG_CTRL && write_wdata_i[CTRL_MASK_SWAP];
+  assign irq_clear = register_write_q && write_addr_i == REG_IRQ_STATUS ?
+      write_wdata_i[IRQ_CAUSES-1:0] : '0;
 
   // Write the registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -554,60 +453,204 @@ module fsy_regs
       scrub_interval_q <= SCRUB_INTERVAL_DEFAULT;
       irq_enable_q <= '0;
       spy_trigger_q <= '0;
-      spy_arm_q <= 1'b0;
-      spy_request_q <= 1'b0;
-      counter_clear_q <= 1'b0;
     end else begin
-      spy_arm_q <= 1'b0;
-      spy_request_q <= 1'b0;
-      counter_clear_q <= counter_clear;
-      if (register_write) begin
-        case (request_addr)
-          REG_CTRL: begin
-            track_en_q <= request_wdata[CTRL_TRACK_EN];
-            spy_arm_q <= request_wdata[CTRL_SPY_ARM];
-            spy_request_q <= request_wdata[CTRL_SPY_REQUEST];
-          end
-          REG_SL_MIN: sl_min_q <= request_wdata[SUPERLAYERS*COUNT_W-1:0];
-          REG_REGION_MIN: region_min_q <= request_wdata[REGIONS*SUM_W-1:0];
-          REG_DEAD_CREDIT: dead_credit_q <= request_wdata[COUNT_W-1:0];
+      if (register_write_q) begin
+        case (write_addr_i)
+          REG_CTRL: track_en_q <= write_wdata_i[CTRL_TRACK_EN];
+          REG_SL_MIN: sl_min_q <= write_wdata_i[SUPERLAYERS*COUNT_W-1:0];
+          REG_REGION_MIN: region_min_q <= write_wdata_i[REGIONS*SUM_W-1:0];
+          REG_DEAD_CREDIT: dead_credit_q <= write_wdata_i[COUNT_W-1:0];
           REG_FILTER: begin
-            bleed_q <= request_wdata[FILTER_BLEED+:FILTER_BLEED_W];
-            filter_min_q <= request_wdata[FILTER_MIN+:FILTER_MIN_W];
+            bleed_q <= write_wdata_i[FILTER_BLEED+:FILTER_BLEED_W];
+            filter_min_q <= write_wdata_i[FILTER_MIN+:FILTER_MIN_W];
           end
-          REG_SLOPE_TOL: slope_tol_q <= request_wdata[SLOPE_TOL_W-1:0];
-          REG_LANE_TIMEOUT: timeout_q <= request_wdata[TIMEOUT_W-1:0];
+          REG_SLOPE_TOL: slope_tol_q <= write_wdata_i[SLOPE_TOL_W-1:0];
+          REG_LANE_TIMEOUT: timeout_q <= write_wdata_i[TIMEOUT_W-1:0];
           REG_SCRUB_CTRL: begin
-            scrub_enable_q   <= request_wdata[SCRUB_ENABLE];
-            scrub_interval_q <= request_wdata[SCRUB_INTERVAL+:SCRUB_INTERVAL_W];
+            scrub_enable_q   <= write_wdata_i[SCRUB_ENABLE];
+            scrub_interval_q <= write_wdata_i[SCRUB_INTERVAL+:SCRUB_INTERVAL_W];
           end
-          REG_IRQ_ENABLE: irq_enable_q <= request_wdata[IRQ_CAUSES-1:0];
-          REG_SPY_TRIGGER: spy_trigger_q <= request_wdata[SUMMARY_W-1:0];
+          REG_IRQ_ENABLE: irq_enable_q <= write_wdata_i[IRQ_CAUSES-1:0];
+          REG_SPY_TRIGGER: spy_trigger_q <= write_wdata_i[SUMMARY_W-1:0];
           REG_DRIFT_CTRL: begin
-            time_en_q   <= request_wdata[DRIFT_TIME_EN];
-            refine_en_q <= request_wdata[DRIFT_REFINE_EN];
+            time_en_q   <= write_wdata_i[DRIFT_TIME_EN];
+            refine_en_q <= write_wdata_i[DRIFT_REFINE_EN];
           end
           REG_SHARE_CTRL: begin
-            share_q.send <= request_wdata[SHARE_SEND_EN];
-            share_q.receive[EDGE_LOWER] <= request_wdata[SHARE_RECV_LOWER_EN];
-            share_q.receive[EDGE_UPPER] <= request_wdata[SHARE_RECV_UPPER_EN];
+            share_q.send <= write_wdata_i[SHARE_SEND_EN];
+            share_q.receive[EDGE_LOWER] <= write_wdata_i[SHARE_RECV_LOWER_EN];
+            share_q.receive[EDGE_UPPER] <= write_wdata_i[SHARE_RECV_UPPER_EN];
           end
           REG_WINDOW_CTRL: begin
-            window_q.two_frame <= request_wdata[WINDOW_TWO_FRAME_EN];
-            window_q.pos_tol   <= request_wdata[WINDOW_POS_TOL+:TOL_W];
-            window_q.phi_tol   <= request_wdata[WINDOW_PHI_TOL+:TOL_W];
+            window_q.two_frame <= write_wdata_i[WINDOW_TWO_FRAME_EN];
+            window_q.pos_tol   <= write_wdata_i[WINDOW_POS_TOL+:TOL_W];
+            window_q.phi_tol   <= write_wdata_i[WINDOW_PHI_TOL+:TOL_W];
           end
-          REG_POLAR_CTRL: polar_en_q <= request_wdata[POLAR_EN];
+          REG_POLAR_CTRL: polar_en_q <= write_wdata_i[POLAR_EN];
           REG_CALO_CTRL: begin
-            calo_q.enable <= request_wdata[CALO_EN];
-            calo_q.mom_shift <= request_wdata[CALO_MOM_SHIFT+:MOM_SHIFT_W];
-            calo_q.e_min <= request_wdata[CALO_E_MIN+:ENERGY_W];
+            calo_q.enable <= write_wdata_i[CALO_EN];
+            calo_q.mom_shift <= write_wdata_i[CALO_MOM_SHIFT+:MOM_SHIFT_W];
+            calo_q.e_min <= write_wdata_i[CALO_E_MIN+:ENERGY_W];
           end
           default: ;
         endcase
       end
     end
   end
+
+  // Decode the read, and read two cycles later, so that the read sees every write accepted
+  // with it or before it
+  assign read_decode = decode_address(read_addr_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_decode_q <= '0;
+      read_addr_q   <= '0;
+      read_step_q   <= 1'b0;
+      read_answer_q <= 1'b0;
+    end else begin
+      if (read_req_i) begin
+        read_decode_q <= read_decode;
+        read_addr_q   <= read_addr_i;
+      end
+      read_step_q   <= read_req_i && !read_decode.is_window;
+      read_answer_q <= read_step_q;
+    end
+  end
+
+  // Read the registers
+  always_comb begin
+    register_rdata = '0;
+    case (read_addr_q)
+      REG_ID: register_rdata = ID_VALUE;
+      REG_BUILD: register_rdata = BUILD_VALUE;
+      REG_SIZES: register_rdata = SIZES_VALUE;
+      REG_CTRL: register_rdata[CTRL_TRACK_EN] = track_en_q;
+      REG_STATUS: begin
+        register_rdata[STATUS_INIT_DONE] = init_done_q;
+        register_rdata[STATUS_TABLE_SWAP_PENDING] = table_swap_busy;
+        register_rdata[STATUS_MASK_SWAP_PENDING] = mask_swap_busy;
+        register_rdata[STATUS_TABLE_BANK] = table_bank_q;
+        register_rdata[STATUS_MASK_BANK] = mask_bank_q;
+        register_rdata[STATUS_SPY_ARMED] = spy_armed_i;
+        register_rdata[STATUS_SPY_FROZEN] = spy_frozen_i;
+        register_rdata[STATUS_LANES_LOCKED+:LANES] = lane_locked_i;
+        register_rdata[STATUS_CALO_LOCKED] = calo_locked_i;
+        register_rdata[STATUS_FIFO_FRAMES+:STATUS_FIFO_FRAMES_W] = fifo_frames_i;
+      end
+      REG_SL_MIN: register_rdata = AXIL_DATA_W'(sl_min_q);
+      REG_REGION_MIN: register_rdata = AXIL_DATA_W'(region_min_q);
+      REG_DEAD_CREDIT: register_rdata = AXIL_DATA_W'(dead_credit_q);
+      REG_FILTER: begin
+        register_rdata[FILTER_BLEED+:FILTER_BLEED_W] = bleed_q;
+        register_rdata[FILTER_MIN+:FILTER_MIN_W] = filter_min_q;
+      end
+      REG_SLOPE_TOL: register_rdata = AXIL_DATA_W'(slope_tol_q);
+      REG_LANE_TIMEOUT: register_rdata = AXIL_DATA_W'(timeout_q);
+      REG_SCRUB_CTRL: begin
+        register_rdata[SCRUB_ENABLE] = scrub_enable_q;
+        register_rdata[SCRUB_INTERVAL+:SCRUB_INTERVAL_W] = scrub_interval_q;
+      end
+      REG_IRQ_STATUS: register_rdata = AXIL_DATA_W'(irq_status_q);
+      REG_IRQ_ENABLE: register_rdata = AXIL_DATA_W'(irq_enable_q);
+      REG_SPY_TRIGGER: register_rdata = AXIL_DATA_W'(spy_trigger_q);
+      REG_SPY_FRAME: register_rdata = spy_frame_i;
+      REG_LOG_STATUS: begin
+        register_rdata[LOG_COUNT_W-1:0] = log_count;
+        register_rdata[LOG_LOST+:LOG_LOST_W] = log_lost;
+      end
+      REG_LOG_HEAD0: register_rdata = log_head.word;
+      REG_LOG_HEAD1: begin
+        register_rdata[LOG_VALID] = log_head_valid;
+        register_rdata[LOG_KIND+:3] = log_head.kind;
+        register_rdata[LOG_SUMMARY_W-1:0] = log_head.summary;
+      end
+      REG_DRIFT_CTRL: begin
+        register_rdata[DRIFT_TIME_EN]   = time_en_q;
+        register_rdata[DRIFT_REFINE_EN] = refine_en_q;
+      end
+      REG_SHARE_CTRL: begin
+        register_rdata[SHARE_SEND_EN] = share_q.send;
+        register_rdata[SHARE_RECV_LOWER_EN] = share_q.receive[EDGE_LOWER];
+        register_rdata[SHARE_RECV_UPPER_EN] = share_q.receive[EDGE_UPPER];
+      end
+      REG_WINDOW_CTRL: begin
+        register_rdata[WINDOW_TWO_FRAME_EN]   = window_q.two_frame;
+        register_rdata[WINDOW_POS_TOL+:TOL_W] = window_q.pos_tol;
+        register_rdata[WINDOW_PHI_TOL+:TOL_W] = window_q.phi_tol;
+      end
+      REG_POLAR_CTRL: register_rdata[POLAR_EN] = polar_en_q;
+      REG_CALO_CTRL: begin
+        register_rdata[CALO_EN] = calo_q.enable;
+        register_rdata[CALO_MOM_SHIFT+:MOM_SHIFT_W] = calo_q.mom_shift;
+        register_rdata[CALO_E_MIN+:ENERGY_W] = calo_q.e_min;
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    read_rdata = '0;
+    if (read_decode_q.is_register) begin
+      read_rdata = register_rdata;
+    end
+    if (read_decode_q.is_counter) begin
+      read_rdata = counters_read[read_decode_q.counter_index];
+    end
+  end
+
+  assign read_error = !(read_decode_q.is_register || read_decode_q.is_counter);
+
+
+  // Queue window accesses for the config bus
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_window_q <= 1'b0;
+      write_target_q <= CFG_SHIFT;
+      write_bank_q <= 1'b0;
+      read_window_q <= 1'b0;
+      read_target_q <= CFG_SHIFT;
+      read_bank_q <= 1'b0;
+      read_first_q <= 1'b0;
+    end else begin
+      if (write_req_i && write_decode.is_window) begin
+        write_window_q <= 1'b1;
+        write_target_q <= write_decode.window_target;
+        write_bank_q   <= write_decode.window_bank;
+      end else if (grant_write) begin
+        write_window_q <= 1'b0;
+      end
+      if (read_req_i && read_decode.is_window) begin
+        read_window_q <= 1'b1;
+        read_target_q <= read_decode.window_target;
+        read_bank_q   <= read_decode.window_bank;
+        read_first_q  <= !write_window_q && !(write_req_i && write_decode.is_window);
+      end else if (grant_read) begin
+        read_window_q <= 1'b0;
+      end
+    end
+  end
+
+  // Grant the config bus in order of arrival, the write first on a tie, once the stores are
+  // initialized
+  assign window_free  = init_done_q && !forward_q;
+  assign grant_write  = window_free && write_window_q && !(read_window_q && read_first_q);
+  assign grant_read   = window_free && read_window_q && !grant_write;
+  assign grant_target = grant_write ? write_target_q : read_target_q;
+  assign grant_bank   = grant_write ? write_bank_q : read_bank_q;
+
+  // Refuse writes to an active bank or to a pair with a swap pending
+  always_comb begin
+    case (grant_target)
+      CFG_SHIFT, CFG_MASK: bank_writable = !mask_swap_busy && grant_bank != mask_bank_q;
+      CFG_ROAD, CFG_COEF, CFG_POLAR, CFG_CALO:
+      bank_writable = !table_swap_busy && grant_bank != table_bank_q;
+      default: bank_writable = 1'b0;
+    endcase
+  end
+
+  assign window_forward = grant_read || grant_write && full_strobes && bank_writable;
+  assign window_refuse  = grant_write && !window_forward;
 
   // Hold INIT_DONE once every store is initialized
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -647,7 +690,7 @@ module fsy_regs
       .busy_o        (mask_swap_busy)
   );
 
-  // Forward window accesses, held until the stores are initialized
+  // Forward window accesses
   always_comb begin
     forward_req = '0;
     forward_req.valid = forward_q;
@@ -688,6 +731,7 @@ module fsy_regs
     endcase
   end
 
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forward_q <= 1'b0;
@@ -697,60 +741,44 @@ module fsy_regs
       forward_wdata_q <= '0;
     end else if (window_forward) begin
       forward_q <= 1'b1;
-      forward_target_q <= window_target;
-      forward_write_q <= request_write;
-      forward_addr_q <= request_addr;
-      forward_wdata_q <= request_wdata;
+      forward_target_q <= grant_target;
+      forward_write_q <= grant_write;
+      forward_addr_q <= grant_write ? write_addr_i : read_addr_i;
+      forward_wdata_q <= write_wdata_i;
     end else if (forward_req.valid && forward_rsp.ready) begin
       forward_q <= 1'b0;
     end
   end
 
-  // Stage the log pop
-  // The pop reaches the error log a cycle after its write is decoded, because the decode and the
-  // log's slot logic do not fit one cycle together. The write is answered in that later cycle, so
-  // the next access already sees the popped log.
+  // Answer window accesses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_pop_q <= 1'b0;
+      window_rsp_valid_q <= 1'b0;
+      window_rsp_write_q <= 1'b0;
+      window_rsp_error_q <= 1'b0;
+      window_rsp_rdata_q <= '0;
     end else begin
-      log_pop_q <= log_pop;
-    end
-  end
-
-  // Respond
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_error_q <= 1'b0;
-      rsp_rdata_q <= '0;
-    end else begin
-      rsp_valid_q <= 1'b0;
-      if (log_pop_q) begin
-        rsp_valid_q <= 1'b1;
-        rsp_error_q <= 1'b0;
-        rsp_rdata_q <= '0;
-      end else if (request_valid && !window_forward && !hold && !log_pop) begin
-        rsp_valid_q <= 1'b1;
-        rsp_error_q <= request_error;
-        rsp_rdata_q <= '0;
-        if (!request_write && is_register) begin
-          rsp_rdata_q <= register_rdata;
-        end
-        if (!request_write && is_counter) begin
-          rsp_rdata_q <= counters_read[counter_index];
-        end
+      window_rsp_valid_q <= 1'b0;
+      if (window_refuse) begin
+        window_rsp_valid_q <= 1'b1;
+        window_rsp_write_q <= 1'b1;
+        window_rsp_error_q <= 1'b1;
+        window_rsp_rdata_q <= '0;
       end else if (forward_req.valid && forward_rsp.ready) begin
-        rsp_valid_q <= 1'b1;
-        rsp_error_q <= forward_rsp.error;
-        rsp_rdata_q <= forward_write_q ? '0 : forward_rsp.rdata;
+        window_rsp_valid_q <= 1'b1;
+        window_rsp_write_q <= forward_write_q;
+        window_rsp_error_q <= forward_rsp.error;
+        window_rsp_rdata_q <= forward_write_q ? '0 : forward_rsp.rdata;
       end
     end
   end
 
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_error_o = rsp_error_q;
-  assign rsp_rdata_o = rsp_rdata_q;
+  // Respond on each channel
+  assign write_rsp_valid_o = write_answer_q || window_rsp_valid_q && window_rsp_write_q;
+  assign write_rsp_error_o = write_answer_q ? write_error_q : window_rsp_error_q;
+  assign read_rsp_valid_o  = read_answer_q || window_rsp_valid_q && !window_rsp_write_q;
+  assign read_rsp_error_o  = read_answer_q ? read_error : window_rsp_error_q;
+  assign read_rsp_rdata_o  = read_answer_q ? read_rdata : window_rsp_rdata_q;
 
   // Register the event inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -886,41 +914,71 @@ module fsy_regs
   assign scrub_interval_o = scrub_interval_q;
   assign irq_o = irq_q;
 
+  // Writes use only the writable and window fields of the decode, and the read stage only the
+  // register and counter fields
+  logic [2*$bits(address_decode_t)-1:0] unused_decode;
+  assign unused_decode = {write_decode, read_decode_q};
+
   // Only the slot and banks of a frame's control are needed
   logic [3*$bits(frame_ctl_t)-1:0] unused_ctl;
   assign unused_ctl = {release_ctl_i, refine_ctl_i, calo_ctl_i};
 
-  // The slave sends one request at a time
-  `FSY_ASSERT(OneRequest, req_valid_i |-> !forward_q && !held_q, clk_i, rst_ni)
-  `FSY_ASSERT(PopAnsweredAlone, log_pop_q |-> !request_valid && !forward_q, clk_i, rst_ni)
+  // Each channel has one access in the register file
+  `FSY_ASSERT(
+      OneWrite,
+      write_req_i |-> !register_write_q && !write_answer_q && !write_window_q && !(forward_q && forward_write_q) && !(window_rsp_valid_q && window_rsp_write_q),
+      clk_i, rst_ni)
+  `FSY_ASSERT(
+      OneRead,
+      read_req_i |-> !read_step_q && !read_answer_q && !read_window_q && !(forward_q && !forward_write_q) && !(window_rsp_valid_q && !window_rsp_write_q),
+      clk_i, rst_ni)
+  `FSY_ASSERT(OneWriteAnswer, !(write_answer_q && window_rsp_valid_q && window_rsp_write_q), clk_i,
+              rst_ni)
+  `FSY_ASSERT(OneReadAnswer, !(read_answer_q && window_rsp_valid_q && !window_rsp_write_q), clk_i,
+              rst_ni)
+
+  // Register and counter accesses are answered at a fixed time, whatever the window path holds
+  `FSY_ASSERT(RegisterWriteInTime, write_req_i && !write_decode.is_window |=> write_rsp_valid_o,
+              clk_i, rst_ni)
+  `FSY_ASSERT(RegisterReadInTime, read_req_i && !read_decode.is_window |=> ##1 read_rsp_valid_o,
+              clk_i, rst_ni)
+  `FSY_ASSERT(WriteEffectAnswered, register_write_q |-> write_rsp_valid_o, clk_i, rst_ni)
+  `FSY_ASSERT(PopAnswered, log_pop_q |-> write_rsp_valid_o && !write_rsp_error_o, clk_i, rst_ni)
+  `FSY_ASSERT(ClearAnswered, counter_clear_q |-> write_rsp_valid_o && !write_rsp_error_o, clk_i,
+              rst_ni)
+
+  // Window accesses wait for the initializer and go out one at a time in order of arrival
+  `FSY_ASSERT(WindowAfterInit, grant_write || grant_read |-> init_done_q && !forward_q, clk_i,
+              rst_ni)
+  `FSY_ASSERT(WriteFirstOnTie, grant_read |-> !write_window_q || read_first_q, clk_i, rst_ni)
   `FSY_ASSERT(OneTarget, $onehot0({shift_req_o.valid, mask_req_o.valid, road_req_o.valid,
                                    coef_req_o.valid, spy_req_o.valid, polar_req_o.valid,
                                    calo_req_o.valid}), clk_i, rst_ni)
   `FSY_ASSERT(ForwardHeld, forward_req.valid && !forward_rsp.ready |=> forward_req.valid && $stable
                            (forward_req), clk_i, rst_ni)
-  `FSY_ASSERT(WritableBankOnly, window_forward && request_write |-> window_target != CFG_SPY,
-              clk_i, rst_ni)
+  `FSY_ASSERT(WritableBankOnly, window_forward && grant_write |-> grant_target != CFG_SPY, clk_i,
+              rst_ni)
 
   // Refinement table writes reach only a writable bank of the table pair
   `FSY_ASSERT(
       PolarWriteWritable,
-      window_forward && request_write && window_target == CFG_POLAR |-> !table_swap_busy && window_bank != table_bank_q,
+      window_forward && grant_write && grant_target == CFG_POLAR |-> !table_swap_busy && grant_bank != table_bank_q,
       clk_i, rst_ni)
   `FSY_ASSERT(PolarHeldUntilInit, polar_req_o.valid |-> init_done_q && polar_init_done_i, clk_i,
               rst_ni)
   `FSY_ASSERT(PolarEnableReadBack,
-              register_write && request_addr == REG_POLAR_CTRL |=> cfg_o.polar_on == $past
-              (request_wdata[POLAR_EN]), clk_i, rst_ni)
+              register_write_q && write_addr_i == REG_POLAR_CTRL |=> cfg_o.polar_on == $past
+              (write_wdata_i[POLAR_EN]), clk_i, rst_ni)
 
   // Prediction table writes reach only a writable bank of the table pair
   `FSY_ASSERT(
       CaloWriteWritable,
-      window_forward && request_write && window_target == CFG_CALO |-> !table_swap_busy && window_bank != table_bank_q,
+      window_forward && grant_write && grant_target == CFG_CALO |-> !table_swap_busy && grant_bank != table_bank_q,
       clk_i, rst_ni)
   `FSY_ASSERT(CaloCtrlReadBack,
-              register_write && request_addr == REG_CALO_CTRL |=> calo_cfg_o.e_min == $past
-              (request_wdata[CALO_E_MIN+:ENERGY_W]), clk_i, rst_ni)
-  `FSY_ASSERT_KNOWN(OutputsKnown, {rsp_valid_o, irq_o, table_bank_next_o, mask_bank_next_o}, clk_i,
-                    rst_ni)
+              register_write_q && write_addr_i == REG_CALO_CTRL |=> calo_cfg_o.e_min == $past
+              (write_wdata_i[CALO_E_MIN+:ENERGY_W]), clk_i, rst_ni)
+  `FSY_ASSERT_KNOWN(OutputsKnown, {write_rsp_valid_o, read_rsp_valid_o, irq_o, table_bank_next_o,
+                                   mask_bank_next_o}, clk_i, rst_ni)
 
 endmodule

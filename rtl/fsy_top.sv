@@ -858,60 +858,69 @@ module fsy_top
     count_events.track_matched = track_matched;
   end
 
-  // Register bus
-  logic req_valid;
-  logic req_write;
-  logic [AXIL_ADDR_W-1:0] req_addr;
-  logic [AXIL_DATA_W-1:0] req_wdata;
-  logic [3:0] req_wstrb;
-  logic rsp_valid;
-  logic rsp_error;
-  logic [AXIL_DATA_W-1:0] rsp_rdata;
+  // Register bus, one path a channel
+  logic write_req;
+  logic [AXIL_ADDR_W-1:0] write_addr;
+  logic [AXIL_DATA_W-1:0] write_wdata;
+  logic [3:0] write_wstrb;
+  logic write_rsp_valid;
+  logic write_rsp_error;
+  logic read_req;
+  logic [AXIL_ADDR_W-1:0] read_addr;
+  logic read_rsp_valid;
+  logic read_rsp_error;
+  logic [AXIL_DATA_W-1:0] read_rsp_rdata;
 
   fsy_axil_slave u_axil_slave (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .s_axil_awvalid_i(s_axil_awvalid_i),
-      .s_axil_awready_o(s_axil_awready_o),
-      .s_axil_awaddr_i (s_axil_awaddr_i),
-      .s_axil_awprot_i (s_axil_awprot_i),
-      .s_axil_wvalid_i (s_axil_wvalid_i),
-      .s_axil_wready_o (s_axil_wready_o),
-      .s_axil_wdata_i  (s_axil_wdata_i),
-      .s_axil_wstrb_i  (s_axil_wstrb_i),
-      .s_axil_bvalid_o (s_axil_bvalid_o),
-      .s_axil_bready_i (s_axil_bready_i),
-      .s_axil_bresp_o  (s_axil_bresp_o),
-      .s_axil_arvalid_i(s_axil_arvalid_i),
-      .s_axil_arready_o(s_axil_arready_o),
-      .s_axil_araddr_i (s_axil_araddr_i),
-      .s_axil_arprot_i (s_axil_arprot_i),
-      .s_axil_rvalid_o (s_axil_rvalid_o),
-      .s_axil_rready_i (s_axil_rready_i),
-      .s_axil_rdata_o  (s_axil_rdata_o),
-      .s_axil_rresp_o  (s_axil_rresp_o),
-      .req_valid_o     (req_valid),
-      .req_write_o     (req_write),
-      .req_addr_o      (req_addr),
-      .req_wdata_o     (req_wdata),
-      .req_wstrb_o     (req_wstrb),
-      .rsp_valid_i     (rsp_valid),
-      .rsp_error_i     (rsp_error),
-      .rsp_rdata_i     (rsp_rdata)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .s_axil_awvalid_i (s_axil_awvalid_i),
+      .s_axil_awready_o (s_axil_awready_o),
+      .s_axil_awaddr_i  (s_axil_awaddr_i),
+      .s_axil_awprot_i  (s_axil_awprot_i),
+      .s_axil_wvalid_i  (s_axil_wvalid_i),
+      .s_axil_wready_o  (s_axil_wready_o),
+      .s_axil_wdata_i   (s_axil_wdata_i),
+      .s_axil_wstrb_i   (s_axil_wstrb_i),
+      .s_axil_bvalid_o  (s_axil_bvalid_o),
+      .s_axil_bready_i  (s_axil_bready_i),
+      .s_axil_bresp_o   (s_axil_bresp_o),
+      .s_axil_arvalid_i (s_axil_arvalid_i),
+      .s_axil_arready_o (s_axil_arready_o),
+      .s_axil_araddr_i  (s_axil_araddr_i),
+      .s_axil_arprot_i  (s_axil_arprot_i),
+      .s_axil_rvalid_o  (s_axil_rvalid_o),
+      .s_axil_rready_i  (s_axil_rready_i),
+      .s_axil_rdata_o   (s_axil_rdata_o),
+      .s_axil_rresp_o   (s_axil_rresp_o),
+      .write_req_o      (write_req),
+      .write_addr_o     (write_addr),
+      .write_wdata_o    (write_wdata),
+      .write_wstrb_o    (write_wstrb),
+      .write_rsp_valid_i(write_rsp_valid),
+      .write_rsp_error_i(write_rsp_error),
+      .read_req_o       (read_req),
+      .read_addr_o      (read_addr),
+      .read_rsp_valid_i (read_rsp_valid),
+      .read_rsp_error_i (read_rsp_error),
+      .read_rsp_rdata_i (read_rsp_rdata)
   );
 
   // Registers, counters, log and interrupt
   fsy_regs u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .req_valid_i      (req_valid),
-      .req_write_i      (req_write),
-      .req_addr_i       (req_addr),
-      .req_wdata_i      (req_wdata),
-      .req_wstrb_i      (req_wstrb),
-      .rsp_valid_o      (rsp_valid),
-      .rsp_error_o      (rsp_error),
-      .rsp_rdata_o      (rsp_rdata),
+      .write_req_i      (write_req),
+      .write_addr_i     (write_addr),
+      .write_wdata_i    (write_wdata),
+      .write_wstrb_i    (write_wstrb),
+      .write_rsp_valid_o(write_rsp_valid),
+      .write_rsp_error_o(write_rsp_error),
+      .read_req_i       (read_req),
+      .read_addr_i      (read_addr),
+      .read_rsp_valid_o (read_rsp_valid),
+      .read_rsp_error_o (read_rsp_error),
+      .read_rsp_rdata_o (read_rsp_rdata),
       .cfg_o            (cfg),
       .calo_cfg_o       (calo_cfg),
       .timeout_o        (lane_timeout),
