@@ -828,12 +828,19 @@ Stored table words are ``{check[6:0], data[31:0]}``.
 Registers, error manager and spy
 --------------------------------
 
-``fsy_axil_slave`` turns the AXI-Lite channels into one request at a time, a pending write first, and holds
-the address of the next request in a register of its own, so the decode starts at a register. ``fsy_regs``
-decodes the request, holds the registers, counters, interrupt and swap control, and forwards window accesses
-on the config bus (one ``cfg_req_t`` and ``cfg_rsp_t`` pair per target). It refuses writes to a bank that is
-not writable before they reach the target. The window mode words of the road banks go to the road target,
-under the roads' rule for writable banks. The refinement table and its bin words go to the refinement unit
+``fsy_axil_slave`` keeps the write address, the write data and the read address in registers from their
+handshakes until the response is taken, and its readies are the complements of those hold bits. It passes
+each channel to ``fsy_regs`` on a path of its own, as a one-cycle request from a register whose payload stays
+in the slave, so both decodes start at registers. ``fsy_regs`` decodes the two paths side by side. A write is
+decoded in its request cycle and takes effect a cycle later, at the edge at which BVALID rises, because the
+decode and the error log's slot logic do not fit one cycle together. A read is decoded in its request cycle
+and selects its data two cycles later, straight into the slave's RDATA register, so that it sees every write
+accepted with it or before it. A window access of either channel waits in a place of its own, and one
+arbiter sends them to the config bus one at a time, in order of arrival and the write first on a tie, once
+INIT_DONE is set (one ``cfg_req_t`` and ``cfg_rsp_t`` pair per target). A register access therefore never
+waits for a window access. ``fsy_regs`` also holds the registers, counters, interrupt and swap control, and it
+refuses writes to a bank that is not writable when the arbiter takes them, before they reach the target.
+The window mode words of the road banks go to the road target, under the roads' rule for writable banks. The refinement table and its bin words go to the refinement unit
 (``CFG_POLAR``) under the same rule, because they belong to the table bank pair, and so does the prediction
 table, which goes to the matching unit (``CFG_CALO``). The table swap completes at the matching unit's done,
 the last of the table readers, so a table write that waited for the swap never reaches a track of a frame on

@@ -168,7 +168,9 @@ shift table in both banks, clears both mask banks, sets both road banks to absol
 buffer, and starts the memory initializer. Frames in flight are lost without records. The initializer writes
 zero data with valid check bits to every row of the road, coefficient and refinement table stores (both
 banks) and clears the spy buffer, then sets ``STATUS.INIT_DONE``, within 2,200 cycles. Table window accesses made before that are
-held (no ready or no response) until the initializer is done, refused ones included. Register accesses are served at once.
+held (no response, and no ready for the next access of their channel) until the initializer is done, refused ones
+included. Register and counter accesses of the other channel are served at once, so you can poll
+``STATUS.INIT_DONE`` while a table write waits.
 
 Lane input
 ----------
@@ -1529,11 +1531,25 @@ Registers
 AXI4-Lite
 ~~~~~~~~~
 
-The slave accepts a write when both ``s_axil_awvalid_i`` and ``s_axil_wvalid_i`` are high, raising
-``s_axil_awready_o`` and ``s_axil_wready_o`` together for one cycle, and it accepts no further write until the
-response has been taken. Reads are accepted one at a time in the same way. A read and a write may be in
-progress together; when both reach one address in the same cycle the write takes effect first. Register
-accesses respond within 4 cycles. Table window accesses respond within 64 cycles after initialization.
+The slave holds one write address, one write data and one read address. ``s_axil_awready_o`` is high
+while it holds no write address, ``s_axil_wready_o`` while it holds no write data and ``s_axil_arready_o``
+while it holds no read address. Each ready is a register output, which changes only at a rising edge and
+never in response to a valid in the same cycle. An address or data is held from its handshake until the
+response of its access has been taken, so the write address and data may be accepted in different cycles,
+in either order. A write is accepted at the later of its two handshakes.
+
+A read and a write are served independently and may be in progress together. A register or counter access
+responds within 4 cycles, counted from the edge that accepts it to the first edge that samples its response
+valid high, whatever the other channel holds. Such a write raises ``s_axil_bvalid_o`` at the second edge after
+its acceptance and takes effect at that edge. Such a read raises ``s_axil_rvalid_o`` at the third edge after
+its acceptance and returns the state left by every write accepted at the same edge as the read or earlier,
+and by no write accepted later. When a read and a write reach one address in the same cycle the write therefore
+takes effect first: the read returns a register's new value, the error log after a LOG_POP and zero for a
+counter cleared by ``CTRL.COUNTER_CLEAR``.
+
+Table window accesses of both channels share one path to the tables, which takes one access at a time in
+the order of acceptance, the write first when both are accepted at the same edge. A table window access
+responds within 64 cycles after initialization.
 
 A write gets SLVERR and has no effect when its address is unmapped, its strobes are not all set, it targets a
 read-only register or the spy window, a field is out of its range, or it targets a table bank that is not
