@@ -208,7 +208,7 @@ were taken from the deadline copy, and drew one control and one datapath row::
      - M106, M107
    * - regs (``fsy_regs``, ``fsy_counters``)
      - ``test_regs``
-     - M108, M109
+     - M109 (M108 left the table with its line)
    * - aligner (``fsy_aligner`` only)
      - ``test_calo_basic``
      - none
@@ -467,14 +467,6 @@ Rows
      - ``frame_last: last_vote && !gap_vote,``
      - ``frame_last: last_vote || !gap_vote,``
      - ``fifo::test_order_random_ready``
-     - killed
-   * - M27
-     - regs
-     - ``rtl/fsy_axil_slave.sv``
-     - 159
-     - ``end else if (req_valid_o) begin``
-     - ``end else if (!(req_valid_o)) begin``
-     - ``test_regs::test_reset_values``
      - killed
    * - M29
      - scrub_spy
@@ -1068,14 +1060,6 @@ Rows
      - ``calo_result_i.index[track_place] == '0;``
      - ``test_record_fmt_unit``
      - killed
-   * - M108
-     - regs
-     - ``rtl/fsy_regs.sv``
-     - 844
-     - ``irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart) ||``
-     - ``irq_events[IRQ_SEQUENCE] = summary_valid_q || (summary_q.lane_seq || summary_q.restart) ||``
-     - ``test_regs``
-     - killed
    * - M109
      - regs
      - ``rtl/fsy_regs.sv``
@@ -1256,6 +1240,11 @@ Every row of the table was then run once with ``make mutants MUTANT_JOBS=4`` on 
 busy machine. The 103 rows took 1,034 seconds (1,873 CPU seconds), and each test named in the table passed on
 the unchanged copy. Of the rows, 98 are killed, M14, M40 and M92 are proved equivalent and M49 and M54 are
 waived, so no earlier row regressed.
+
+Rows M27 and M108 left the table with their lines. M27 (``end else if (req_valid_o) begin``) tracked the
+slave's single request to the register file, which gave way to one request path a channel, and M108
+(``irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart) ||``) changed when
+cause 9 came to be raised as each lane sequence error is counted. The table now holds 101 rows.
 
 .. list-table::
    :header-rows: 1
