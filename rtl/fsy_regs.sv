@@ -589,6 +589,7 @@ module fsy_regs
     endcase
   end
 
+  // Pick the register or the counter
   always_comb begin
     read_rdata = '0;
     if (read_decode_q.is_register) begin
@@ -600,7 +601,6 @@ module fsy_regs
   end
 
   assign read_error = !(read_decode_q.is_register || read_decode_q.is_counter);
-
 
   // Queue window accesses for the config bus
   always_ff @(posedge clk_i or negedge rst_ni) begin
