@@ -65,10 +65,9 @@ class TimedBus:
     handshakes. One write and one read can be in flight, and the bus master must leave a
     channel alone while this bus uses it.
 
-    The ready of an access presented in cycle c depends on the valid driven in that same cycle,
-    so the loop cannot read it before edge c. The address handshake is therefore taken at the
-    rising edge itself, and the valids drop in the next cycle. Taken in the next cycle instead,
-    the slave would already have accepted the access once and accept it again.
+    The loop reads a ready at the rising edge that samples it, so the address handshake is
+    taken at that edge itself and the valids drop in the next cycle. Taken in the next cycle
+    instead, the slave would already have accepted the access once and accept it again.
     """
 
     CHANNELS = {
