@@ -1813,6 +1813,29 @@ def test_queued_window_holds_the_next_opening():
     print(f"queued windows (close, hand-over): {queued}")
 
 
+def test_discarded_window_counts_no_lane_code():
+    small = P.SMALL
+    empty = np.zeros((P.SUPERLAYERS, P.LAYERS, small.wires), dtype=bool)
+    lanes = L.sector_stream([(400 + k, empty) for k in range(3)], start=20)
+
+    # Lanes 0 to 2 end frame 400 with a CRC error in cycle 33, lane 3 ten cycles late, lane 4
+    # thirteen cycles early and lane 5 not at all
+    for lane in (0, 1, 2):
+        lanes[lane] = L.bad_crc(lanes[lane], 13)
+    lanes[3] = L.delay(L.delay(lanes[3], 0, 10), 14, -10)
+    lanes[4] = L.advance(lanes[4], 0, 14, 13)
+    lanes[5] = lanes[5][14:]
+    frames, stats = S.run_lanes(lanes, small, F.Tables(small), P.default_config(), timeout=32)
+    assert stats["sector"]["discarded"] == 1
+    assert [r.frame for r, _, _ in frames] == [401, 402]
+
+    # Count lane 3's completion discarded as late, but neither the LATE nor the SKEWED code
+    counted = [(lane["late"], lane["skewed"]) for lane in stats["lanes"]]
+    assert counted == [(0, 0), (0, 0), (0, 0), (1, 0), (0, 0), (0, 0)], counted
+    assert [e for e in stats["events"] if e[2] in ("late", "skewed")] == [(43, 3, "late")]
+    print("the discarded window's LATE and SKEWED codes are not counted")
+
+
 def test_window_after_a_discard_waits_for_the_decision():
     small = P.SMALL
     empty = np.zeros((P.SUPERLAYERS, P.LAYERS, small.wires), dtype=bool)

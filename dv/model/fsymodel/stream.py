@@ -282,11 +282,15 @@ class Aligner:
                 receiver.pending = None
             else:
                 code = R.LANE_ABSENT
-            name = {R.LANE_SKEWED: "skewed", R.LANE_MISALIGNED: "misaligned",
-                    R.LANE_LATE: "late"}.get(code)
-            if name:
-                receiver.count(name, cycle)
             codes.append(code)
+
+        # Count the lane codes of a window that releases a frame
+        if number is not None:
+            for receiver, code in zip(self.receivers, codes):
+                name = {R.LANE_SKEWED: "skewed", R.LANE_MISALIGNED: "misaligned",
+                        R.LANE_LATE: "late"}.get(code)
+                if name:
+                    receiver.count(name, cycle)
         if number is None:
             self.count("discarded", cycle)
             self.kept = None
