@@ -429,6 +429,29 @@ def test_entry_order_chains_late_packets():
     print(f"entries {shifts} cycles after the on-time cycle")
 
 
+def test_frame_behind_an_open_late_frame_is_open():
+    # Release frame 0 54 cycles after its anchor, so whether it is late is open
+    aligner = S.Aligner([], P.SMALL)
+    order = S.EntryOrder()
+    first = S.Released(0, 0, 1000, 1054, [0] * 6, [False] * 6, False, None, None,
+                       late=True)
+    S.judge_late(order, aligner, first, 4)
+    assert first.late_unspecified
+
+    # Frame 1 waits behind frame 0 only when frame 0 is late
+    second = S.Released(1, 0, 1010, 1078, [0] * 6, [False] * 6, False, None,
+                        None, late=True)
+    S.judge_late(order, aligner, second, 4)
+    assert second.late_unspecified
+
+    # Frame 2 is released after its entry cycle, so it is late for certain
+    third = S.Released(2, 0, 940, 1102, [0] * 6, [False] * 6, False, None,
+                       None, late=True)
+    S.judge_late(order, aligner, third, 4)
+    assert not third.late_unspecified
+    print("a frame that waits only behind a frame whose lateness is open is open too")
+
+
 def test_register_defaults_decode_to_config():
     assert P.config_from_registers({}) == P.default_config()
     cfg = P.config_from_registers({"CTRL": 1, "FILTER": 0x33})

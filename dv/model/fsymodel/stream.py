@@ -401,6 +401,24 @@ class EntryOrder:
 
     def __init__(self):
         self.free = None
+        # The same, had every frame whose lateness is open entered on time
+        self.free_open = None
+
+    def behind_open(self, released, beats):
+        """Whether the packet falls behind even when every earlier open frame was on time."""
+        gap = int(released.gap is not None)
+        return (self.free_open is not None
+                and entry_cycle(released.anchor, beats) - gap < self.free_open)
+
+    def settle_open(self, released, beats):
+        """Move the open case past the packet, on time when that is possible."""
+        gap = int(released.gap is not None)
+        entry = entry_cycle(released.anchor, beats)
+        if released.late and not released.late_unspecified:
+            entry = due_cycle(released) - beats + 1 - ENTRY_LEAD
+            if self.free_open is not None:
+                entry = max(entry, self.free_open + gap)
+        self.free_open = entry + beats
 
     def place(self, released, beats):
         """Return the frame packet's entry cycle and whether it falls behind.
@@ -441,14 +459,23 @@ def frame_records(released, snapshot, halos=None, previous=None):
 
 
 def judge_late(order, aligner, released, beats):
-    """Judge a frame's lateness by release and by entry order."""
+    """Judge a frame's lateness by release and by entry order.
+
+    A frame is late for certain only when it falls behind even with every
+    earlier frame whose lateness is open on time, since the specification
+    leaves open whether a frame released more than RELEASE_RESERVE cycles
+    after its anchor is late.
+    """
+    behind_open = order.behind_open(released, beats)
     entry, behind = order.place(released, beats)
     if released.late:
         on_time = entry_cycle(released.anchor, beats)
-        released.late_unspecified = released.release <= on_time and not behind
+        released.late_unspecified = released.release <= on_time and not behind_open
     elif behind:
         released.late = True
+        released.late_unspecified = not behind_open
         aligner.count("late_frames", entry)
+    order.settle_open(released, beats)
 
 
 def previous_result(frames):
