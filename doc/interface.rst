@@ -1726,9 +1726,9 @@ Register map
 Out-of-range fields are refused, never clamped. The whole write then has no effect.
 
 Let r be the edge at which ``s_axil_rvalid_o`` rises for a STATUS read. Bits 13:8 and 14 give the lock state
-of the lanes in cycle r - 3, except that a lane whose good header is an overrun (see Lane receiver) can show
+of the lanes in cycle r - 2, except that a lane whose good header is an overrun (see Lane receiver) can show
 as locked in the cycle of that header and the next. Bits 22:16 count the frame packets that entered the FIFO
-at or before edge r - 2 and whose last beat was not transferred at or before it.
+at or before edge r - 1 and whose last beat was not transferred at or before it.
 
 Counters
 ~~~~~~~~
