@@ -80,8 +80,20 @@ read_sdc $option(sdc)
 puts "synth: building"
 synthesize -stages $out/stages
 
-# Write the netlist
+# Write the netlist, and a flat copy for the reset release timing
 write_netlist $out/netlist.v
+write_netlist -flat $out/netlist_flat.v
+
+# Report the reset release
+# Recovery is timed at this corner with the reset net counted as buffered.
+# Removal is a hold check, which gatesyn does not time.
+proc report_reset {} {
+  set pins [all_registers -async_pins]
+  puts "reset pins [llength $pins]"
+  if {[llength $pins] > 0} {
+    report_checks -to $pins -path_count 3 -digits 1
+  }
+}
 
 # Report the results
 # Each report goes to standard output under a marker line that the report
@@ -95,6 +107,7 @@ foreach {name command} {
   estimate  {report_estimate -path_count 4}
   memories  {report_memories}
   self      {report_self_check}
+  reset     {report_reset}
 } {
   puts "=== section $name"
   eval $command

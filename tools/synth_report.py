@@ -4,7 +4,9 @@
 
 The run fails on a tool error, a constraint that did not apply, negative setup
 slack, a latch, a cell that no library holds, a macro outside the given list,
-or a report section that cannot be read.
+or a report section that cannot be read. It also reads reset.txt, the reset
+release timing of syn/reset_release.tcl, and fails on negative recovery or
+removal slack, a released reset pin left untimed, or a missing section.
 """
 
 import argparse
@@ -14,7 +16,8 @@ import sys
 from collections import Counter, defaultdict
 from pathlib import Path
 
-SECTIONS = ["results", "wns", "tns", "paths", "ends", "estimate", "memories", "self"]
+SECTIONS = ["results", "wns", "tns", "paths", "ends", "estimate", "memories", "self", "reset"]
+RESET_SECTIONS = ["recovery", "removal", "pins"]
 KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "assign", "reg", "supply0",
             "supply1", "tri", "wand", "wor"}
 WORST_PATHS = 10
@@ -150,7 +153,7 @@ def summarise(modules, top, library):
     return total_counts, total_area, units, unknown
 
 
-def split_sections(text):
+def split_sections(text, names=SECTIONS):
     sections = {}
     current = None
     for line in text.splitlines():
@@ -162,7 +165,7 @@ def split_sections(text):
             sections[current].append(line)
     if "end" not in sections:
         raise ReportError("reports end early: the end marker is missing")
-    for name in SECTIONS:
+    for name in names:
         if name not in sections:
             raise ReportError(f"report section {name} is missing")
     return sections
@@ -207,11 +210,46 @@ def parse_paths(lines):
     return paths
 
 
+def parse_sta_path(lines, section):
+    """Return (slack, start, end, corner) of the first path of an OpenSTA report."""
+    start = end = corner = None
+    for line in lines:
+        text = line.strip()
+        match = re.match(r"^Startpoint: (\S+)", text)
+        if match and start is None:
+            start = match.group(1)
+        match = re.match(r"^Endpoint: (\S+)", text)
+        if match and end is None:
+            end = match.group(1)
+        match = re.match(r"^Corner: (\S+)", text)
+        if match and corner is None:
+            corner = match.group(1)
+        match = re.match(r"^(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", text)
+        if match:
+            return number(match.group(1), section), start, end, corner
+    return None
+
+
+def read_reset_timing(path):
+    """Return the figures and worst paths of the reset release timing."""
+    sections = split_sections(read_text(path), RESET_SECTIONS)
+    pins = sections["pins"]
+    figures = {}
+    for key in ("released pins", "tied pins", "synchronizer pins", "tree buffers", "untimed recovery",
+                "untimed removal", "worst recovery", "worst removal"):
+        value = field(pins, rf"^{key} (\S+)$", "pins")
+        figures[key] = None if value == "INF" else number(value, "pins")
+    paths = {name: parse_sta_path(sections[name], name) for name in ("recovery", "removal")}
+    return figures, paths
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True)
     parser.add_argument("--exit-code", type=int, required=True)
     parser.add_argument("--seconds", type=int, required=True)
+    parser.add_argument("--reset-exit-code", type=int, required=True)
+    parser.add_argument("--reset-seconds", type=int, required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--macros", default="")
@@ -220,7 +258,7 @@ def main():
 
     out = Path(args.dir)
     lines = [f"Synthesis of {args.top}, {args.build} build, slow corner (ASAP7 RVT SS)",
-             f"Run time: {args.seconds} s"]
+             f"Run time: {args.seconds} s, and {args.reset_seconds} s for the reset release timing"]
     failures = []
     try:
         if args.exit_code != 0:
@@ -257,6 +295,28 @@ def main():
             raise ReportError("report section estimate holds no path")
         memories = [line for line in sections["memories"] if line.strip()]
         self_check = field(sections["self"], r"^self-check (\S+)", "self")
+        reset_count = int(number(field(sections["reset"], r"^reset pins (\S+)$", "reset"), "reset"))
+        reset_paths = parse_paths(sections["reset"])
+        reset_worst = number(reset_paths[0][0], "reset") if reset_paths else None
+        if reset_worst is not None and reset_worst < 0:
+            failures.append(f"negative recovery slack in synthesis: {reset_worst:.1f} ps "
+                            f"from {reset_paths[0][1]} to {reset_paths[0][2]}")
+
+        if args.reset_exit_code != 0:
+            failures.append(f"reset release timing ended with exit code {args.reset_exit_code}")
+        figures, release_paths = read_reset_timing(out / "reset.txt")
+        released = int(figures["released pins"] or 0)
+        if released and not reset_paths:
+            failures.append("no reset pin is timed in synthesis")
+        for check in ("recovery", "removal"):
+            untimed = int(figures[f"untimed {check}"] or 0)
+            worst_check = figures[f"worst {check}"]
+            if untimed:
+                failures.append(f"{untimed} released reset pins have no {check} check")
+            if released and (worst_check is None or release_paths[check] is None):
+                failures.append(f"the reset release has no {check} path")
+            elif worst_check is not None and worst_check < 0:
+                failures.append(f"negative {check} slack of the reset release: {worst_check:.1f} ps")
 
         library = read_libraries(args.libs)
         modules = read_netlist(out / "netlist.v")
@@ -291,6 +351,12 @@ def main():
             f"| Worst slack by the layout estimate | {min(estimates):.1f} ps |",
             f"| Clock out of reach (FLOW-042) | {'yes' if out_of_reach else 'no'} |",
             "| Hold | not timed in synthesis |",
+            f"| Reset pins (set and reset, tied ones included) | {reset_count:,} |",
+            f"| Worst recovery slack in synthesis (ideal clock, reset net counted as buffered) | "
+            f"{'none' if reset_worst is None else f'{reset_worst:.1f} ps'} |",
+            f"| Reset pins released by a net, tied off, and cut at the synchronizer | {released:,}, "
+            f"{int(figures['tied pins'] or 0):,} and {int(figures['synchronizer pins'] or 0):,} |",
+            f"| Buffers of the modelled reset trees (fan-out 16, no wires) | {int(figures['tree buffers'] or 0):,} |",
             f"| Cells | {cell_count:,} |",
             f"| Flip-flops | {flops:,} (tool: {registers:,} registers) |",
             f"| Area | {netlist_area:,.1f} um2 (tool: {area:,.1f}) |",
@@ -303,6 +369,17 @@ def main():
         ]
         for slack, start, end in paths[:WORST_PATHS]:
             lines.append(f"| {slack} | {unit_of(start, units)} | {unit_of(end, units)} | {start} | {end} |")
+        lines += ["", "Reset release (OpenSTA, modelled buffer tree, ideal clock, slow and fast corners):", "",
+                  "| Check | Slack (ps) | Corner | Start | End |", "| --- | --- | --- | --- | --- |"]
+        if reset_paths:
+            slack, start, end = reset_paths[0]
+            lines.append(f"| recovery, synthesis | {slack} | WC | {start} | {end} |")
+        for check in ("recovery", "removal"):
+            path = release_paths[check]
+            if path is None:
+                lines.append(f"| {check} | none | | | |")
+            else:
+                lines.append(f"| {check} | {path[0]:.1f} | {path[3]} | {path[1]} | {path[2]} |")
         lines += ["", "Area by unit:", "", "| Unit | Module | Cells | Area (um2) | Share |",
                   "| --- | --- | --- | --- | --- |"]
         for key, (count, unit_area, module) in sorted(units.items(), key=lambda item: -item[1][1]):
