@@ -214,6 +214,12 @@ SYNTH_MACRO_LIBS = $(foreach macro,$(MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
 SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 # The platform's barred cells, so that layout finds none in the netlist
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# Time the reset pins, and time the reset release again with OpenSTA on the
+# flat netlist at the slow and fast corners, its reset nets buffered by the
+# script, since the synthesized netlist leaves them to layout
+synth: export FSY_TIME_RESET = 1
+SYNTH_FAST_LIBS = $(subst _SS_,_FF_,$(SYNTH_LIBS))
+RESET_STA ?= sta -no_init -no_splash -exit
 
 synth:
 	@test -n "$(filter $(SYNTH_BUILD),$(BUILDS))" || \
@@ -231,7 +237,15 @@ synth:
 	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_DIR)/read.f,$(MACROS),$(SYNTH_LIBS),$(SYNTH_DONT_USE),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS)); \
 	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
 	echo "synth: synthesis ended with exit $$rc after $$seconds s"; \
+	echo "synth: reset release timing at both corners"; \
+	start=$$(date +%s); \
+	FSY_NETLIST=$(SYNTH_DIR)/netlist_flat.v FSY_TOP=$(SYNTH_TOP) FSY_SDC=$(SYNTH_SDC) \
+		FSY_SLOW_LIBS="$(SYNTH_LIBS)" FSY_FAST_LIBS="$(SYNTH_FAST_LIBS)" \
+		$(RESET_STA) syn/reset_release.tcl > $(SYNTH_DIR)/reset.txt 2>&1; \
+	reset_rc=$$?; reset_seconds=$$(( $$(date +%s) - start )); \
+	echo "synth: reset release timing ended with exit $$reset_rc after $$reset_seconds s"; \
 	$(SYNTH_REPORT) --dir $(SYNTH_DIR) --exit-code $$rc --seconds $$seconds \
+		--reset-exit-code $$reset_rc --reset-seconds $$reset_seconds \
 		--build $(SYNTH_BUILD) --top $(SYNTH_TOP) --macros "$(MACROS)" $(SYNTH_LIBS)
 
 # Equivalence

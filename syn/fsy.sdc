@@ -81,11 +81,28 @@ if {[llength $data_outputs] > 0} {
 # timing reports show wide nets unbuffered.
 set_max_fanout 16 [current_design]
 
-# Leave the reset pins untimed before placement
-# The reset net is not buffered until placement, so its recovery and removal
-# checks mean nothing before then. Set FSY_TIME_RESET in the environment from
-# placement on to time them.
+# Time the reset pins
+# The reset synchronizer releases every flip-flop of the block in one cycle, so
+# the recovery and removal checks of every reset pin are timed where
+# FSY_TIME_RESET is set, which synthesis and layout both do. The synthesized
+# netlist leaves the reset net unbuffered, and the synthesis run times it as a
+# buffer tree. Without the variable every reset pin is cut.
 set reset_pins [all_registers -async_pins]
 if {![info exists ::env(FSY_TIME_RESET)] && [llength $reset_pins] > 0} {
   set_false_path -to $reset_pins
+}
+
+# Cut the synchronizer's own reset input
+# The reset port is released at any time, with no relation to the clock, and
+# the two synchronizer stages are there to take it, so the port's paths to
+# their reset pins are not timed.
+set synchronizer_pins {}
+set synchronizer_alone [expr {[llength [get_ports -quiet rst_no]] > 0}]
+foreach pin $reset_pins {
+  if {$synchronizer_alone || [string match {*u_reset_sync*} [get_full_name $pin]]} {
+    lappend synchronizer_pins $pin
+  }
+}
+if {[info exists ::env(FSY_TIME_RESET)] && [llength $synchronizer_pins] > 0} {
+  set_false_path -from [get_ports rst_ni] -to $synchronizer_pins
 }
