@@ -84,9 +84,20 @@ synthesize -stages $out/stages
 write_netlist $out/netlist.v
 write_netlist -flat $out/netlist_flat.v
 
+# Time the reset pins for the reports
+# The build keeps the reset pins cut, since timing them there changes the
+# netlists and costs setup slack elsewhere. The constraints are
+# read again with FSY_TIME_RESET set, so the reports time recovery on the
+# netlist as built, with the reset net counted as buffered. Removal is a hold
+# check, which gatesyn does not time.
+set reset_pins [all_registers -async_pins]
+if {[llength $reset_pins] > 0} {
+  unset_path_exceptions -to $reset_pins
+}
+set ::env(FSY_TIME_RESET) 1
+read_sdc $option(sdc)
+
 # Report the reset release
-# Recovery is timed at this corner with the reset net counted as buffered.
-# Removal is a hold check, which gatesyn does not time.
 proc report_reset {} {
   set pins [all_registers -async_pins]
   puts "reset pins [llength $pins]"
