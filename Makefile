@@ -214,10 +214,9 @@ SYNTH_MACRO_LIBS = $(foreach macro,$(MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
 SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 # The platform's barred cells, so that layout finds none in the netlist
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-# Time the reset pins, and time the reset release again with OpenSTA on the
-# flat netlist at the slow and fast corners, its reset nets buffered by the
-# script, since the synthesized netlist leaves them to layout
-synth: export FSY_TIME_RESET = 1
+# Time the reset release again with OpenSTA on the flat netlist at the slow
+# and fast corners, its reset nets buffered by the script, since the
+# synthesized netlist leaves them to layout
 SYNTH_FAST_LIBS = $(subst _SS_,_FF_,$(SYNTH_LIBS))
 RESET_STA ?= sta -no_init -no_splash -exit
 

@@ -82,11 +82,12 @@ if {[llength $data_outputs] > 0} {
 set_max_fanout 16 [current_design]
 
 # Time the reset pins
-# The reset synchronizer releases every flip-flop of the block in one cycle, so
-# the recovery and removal checks of every reset pin are timed where
-# FSY_TIME_RESET is set, which synthesis and layout both do. The synthesized
-# netlist leaves the reset net unbuffered, and the synthesis run times it as a
-# buffer tree. Without the variable every reset pin is cut.
+# The reset synchronizer releases every reset flip-flop of the block in one
+# cycle, so the recovery and removal checks of every reset pin are timed where
+# FSY_TIME_RESET is set: in layout, and in the synthesis reports and the reset
+# release timing on the synthesized netlist. The synthesis build itself runs
+# without it and cuts every reset pin, which leaves the reset net unbuffered
+# for layout.
 set reset_pins [all_registers -async_pins]
 if {![info exists ::env(FSY_TIME_RESET)] && [llength $reset_pins] > 0} {
   set_false_path -to $reset_pins
