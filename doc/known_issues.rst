@@ -33,13 +33,15 @@ Failing tests and unmet targets
        one seed and 2.21 on the test's seed), and coarser classes passed 1.5 only by making the azimuth-0
        figure worse, so neither was adopted.
    * - The large build's synthesis margin
-     - The large build meets 480 MHz at the slow corner (``make synth``), but with a worst slack of +14.7 ps
-       against the aim of 100 ps, and the synthesis report's layout estimate of the same netlist is -43.3 ps
-       against the aim of no negative figure. The worst path runs from bit 0 of the frame slot in the fitter's
-       control word (``u_track_fitter/ctl_q[56]``) through the slot decode, the mux of the formatter's frame
-       context, the sum of the packet's beats and the subtraction of that sum from the cycle count into the
-       formatter's result time (``u_record_fmt/result_time_q``, 16 endpoints from +14.7 to +128.6 ps), all in
-       one cycle. Release 1.4 had the same shape of path into its refinement time at +95.4 ps, and the
+     - The large build meets 480 MHz at the slow corner (``make synth``), but with a worst slack of +82.6 ps
+       against the aim of 100 ps, and the synthesis report's layout estimate of the same netlist is -41.6 ps
+       against the aim of no negative figure. The worst path runs in the compactor, from its marks
+       (``u_compactor/marks_q[257]``) to a kind total (``u_compactor/kind_total_q[8]``), and the segment finders'
+       pattern registers follow at +93.6 ps. The path from bit 0 of the frame slot in the fitter's control word
+       (``u_track_fitter/ctl_q[56]``) through the slot decode, the mux of the formatter's frame context, the sum
+       of the packet's beats and the subtraction of that sum from the cycle count into the formatter's result
+       time (``u_record_fmt/result_time_q``), all in one cycle, is not among the 200 worst endpoints (the 200th
+       has +134.9 ps). Release 1.4 had the same shape of path into its refinement time at +95.4 ps, and the
        matching's bound and the longer packet gave the adder its new constant and one more term. No attempt
        at this path was made for release 1.5. Registering the packet total one cycle before the result time
        is written, with the frame's ready bit a cycle later, would take the adder off the slot mux and leave
@@ -52,7 +54,7 @@ Failing tests and unmet targets
        +93.6 ps. The figures use ideal clocks and wire loads by fan-out, and hold is not timed in synthesis.
        Every unit of the large build meets its layout on its own (``make pnr BUILD=large``), the record
        formatter with +361.6 ps at WC, but the wires between units have not been laid out. The small build
-       has +126.6 ps and an estimate of +9.0 ps.
+       has +139.3 ps and an estimate of +6.4 ps.
    * - Hold of the whole small build's layout
      - ``make pnr PNR_UNIT=fsy_top`` on the release 1.5 logic misses hold at BC by 4.0 ps on two endpoints,
        ``u_aligner/tail_q[148]`` from ``g_lane[2].u_lane_rx/event_q[28]`` and ``u_aligner/tail_q[88]`` from lane
@@ -79,9 +81,25 @@ Checks not run
      - Every unit of the large build is laid out on its own and meets every target (``make pnr BUILD=large``),
        but the whole build is not laid out. The whole small build was laid out on the release 1.5 logic
        (``make pnr PNR_UNIT=fsy_top``, which misses hold by 4.0 ps as listed above), with 1,072,140 cells after
-       synthesis and a peak memory of 14.2 GB in detailed routing. The large build has 1,828,595 cells after
+       synthesis and a peak memory of 14.2 GB in detailed routing. The large build has 1,829,205 cells after
        synthesis (``make synth``), 1.71 times as many, so its layout projects to about 24 GB, more than the
-       development machine's memory, with no swap. The wires between the large build's units are therefore timed only in synthesis.
+       development machine's memory, with no swap. The setup of the wires between the large build's units is
+       therefore timed only in synthesis (``make synth``), at the slow corner against an ideal clock with wires
+       estimated by fan-out, and their hold is not timed. The same run times the reset release from the reset
+       synchronizer (``u_reset_sync``) to each of the build's 117,595 reset pins, also against an ideal clock.
+       Synthesis leaves the reset net unbuffered and times its recovery at the slow corner with the net counted
+       as buffered by its own estimate. OpenSTA then gives that net of the synthesized netlist a tree of buffers
+       (``BUFx4``, at most 16 loads each, 7,841 buffers in 4 levels, no wires) and times recovery and removal at
+       both corners. The worst recovery slack is +1,578.6 ps in synthesis and +1,648.3 ps in OpenSTA, and the
+       worst removal slack is +98.8 ps at BC, from ``u_reset_sync/sync_q[1]`` to ``u_wire_mask/rsp_q[29]``.
+   * - Removal of the large build's reset release against a clock tree
+     - The removal check of the reset release (listed above) uses an ideal clock and a modelled reset tree,
+       because the whole large build is not laid out. It leaves out the skew between the clock at the
+       synchronizer and at each flip-flop, and the wires of both trees. Of the worst path's arrival of 131.8 ps
+       at BC, 90.2 ps is the modelled reset tree, so a clock tree that delivers the clock to a flip-flop more
+       than 98.8 ps later than to the synchronizer, or a reset tree faster than the model, would fail the check.
+       Recovery, with more than 1,500 ps to spare, does not depend on the trees in this way. The small build's
+       whole layout times the same release with its real clock and reset trees.
    * - Equivalence of a whole build's netlist
      - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
