@@ -80,8 +80,31 @@ read_sdc $option(sdc)
 puts "synth: building"
 synthesize -stages $out/stages
 
-# Write the netlist
+# Write the netlist, and a flat copy for the reset release timing
 write_netlist $out/netlist.v
+write_netlist -flat $out/netlist_flat.v
+
+# Time the reset pins for the reports
+# The build keeps the reset pins cut, since timing them there changes the
+# netlists and costs setup slack elsewhere. The constraints are
+# read again with FSY_TIME_RESET set, so the reports time recovery on the
+# netlist as built, with the reset net counted as buffered. Removal is a hold
+# check, which gatesyn does not time.
+set reset_pins [all_registers -async_pins]
+if {[llength $reset_pins] > 0} {
+  unset_path_exceptions -to $reset_pins
+}
+set ::env(FSY_TIME_RESET) 1
+read_sdc $option(sdc)
+
+# Report the reset release
+proc report_reset {} {
+  set pins [all_registers -async_pins]
+  puts "reset pins [llength $pins]"
+  if {[llength $pins] > 0} {
+    report_checks -to $pins -path_count 3 -digits 1
+  }
+}
 
 # Report the results
 # Each report goes to standard output under a marker line that the report
@@ -95,6 +118,7 @@ foreach {name command} {
   estimate  {report_estimate -path_count 4}
   memories  {report_memories}
   self      {report_self_check}
+  reset     {report_reset}
 } {
   puts "=== section $name"
   eval $command
