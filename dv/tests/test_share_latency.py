@@ -488,7 +488,12 @@ class test_share_spy_request_after_queued_close(test_share_spy_halo_on_floor):
     build, so in both builds its window is queued and handed over 5 cycles after that release.
     SPY_REQUEST is answered 5 cycles after T+2's close, so it must freeze T+3, and each capture's
     halo rows and SPY_FRAME must be those of T+3. The aligner's queue must be the model's.
+    The groups lie 9 frames apart, so that the halo rows of one capture are read before the
+    request of the next group is due.
     """
+
+    FRAMES = 29
+    GROUPS = (3, 12, 21)
 
     def spy_targets(self, released):
         """The frame after each group's T+2."""
