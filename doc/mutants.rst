@@ -216,6 +216,35 @@ were taken from the deadline copy, and drew one control and one datapath row::
      - ``test_calo_basic``
      - M110, M111
 
+Rows M112 to M122 were drawn for the AXI4-Lite slave's registered readies and its separate channels, the
+register file's request path for each channel and the lane receiver's placement of a frame at its first hit
+beat, on the lines new or changed since commit ``6c6a76d``, the last one before these changes and the counted
+lane sequence cause. The three units were drawn together with ``MUTANT_COUNT=12``, so each drew two control
+and two datapath rows, except the slave, whose changed lines hold one datapath line, so that it drew three.
+The units have names of their own, so that ``make mutants UNITS=axil_slave,regs_channels,lane_rx_place``
+runs these rows alone. No row fell on the line of cause 9::
+
+   make mutants-draw MUTANT_SINCE=6c6a76d MUTANT_COUNT=12 MUTANT_DRAW="\
+       axil_slave:test_axil:rtl/fsy_axil_slave.sv \
+       regs_channels:test_axil:rtl/fsy_regs.sv \
+       lane_rx_place:test_lane_timing:rtl/fsy_lane_rx.sv"
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - First test
+     - Rows
+   * - axil_slave (``fsy_axil_slave``)
+     - ``test_axil``
+     - M112 to M114
+   * - regs_channels (``fsy_regs``)
+     - ``test_axil``
+     - M115 to M118
+   * - lane_rx_place (``fsy_lane_rx``)
+     - ``test_lane_timing``
+     - M119 to M122
+
 Running the rows
 ----------------
 
@@ -1076,6 +1105,94 @@ Rows
      - ``cluster_row_q   <= cluster_row_q - 1'b1;``
      - ``test_calo_basic``
      - killed
+   * - M112
+     - axil_slave
+     - ``rtl/fsy_axil_slave.sv``
+     - 146
+     - ``ar_held_q <= 1'b0;``
+     - ``ar_held_q <= 1'b1;``
+     - ``test_axil``
+     -
+   * - M113
+     - axil_slave
+     - ``rtl/fsy_axil_slave.sv``
+     - 92
+     - ``assign r_take = rvalid_q && s_axil_rready_i;``
+     - ``assign r_take = rvalid_q || s_axil_rready_i;``
+     - ``test_axil``
+     -
+   * - M114
+     - axil_slave
+     - ``rtl/fsy_axil_slave.sv``
+     - 121
+     - ``write_req_q <= (aw_take || aw_held_q) && (w_take || w_held_q) && !(aw_held_q && w_held_q);``
+     - ``write_req_q <= (aw_take && aw_held_q) && (w_take || w_held_q) && !(aw_held_q && w_held_q);``
+     - ``test_axil``
+     -
+   * - M115
+     - regs_channels
+     - ``rtl/fsy_regs.sv``
+     - 408
+     - ``register_write_q <= 1'b0;``
+     - ``register_write_q <= 1'b1;``
+     - ``test_axil``
+     -
+   * - M116
+     - regs_channels
+     - ``rtl/fsy_regs.sv``
+     - 768
+     - ``window_rsp_valid_q <= 1'b1;``
+     - ``window_rsp_valid_q <= 1'b0;``
+     - ``test_axil``
+     -
+   * - M117
+     - regs_channels
+     - ``rtl/fsy_regs.sv``
+     - 422
+     - ``spy_arm_q <= register_write && write_addr_i == REG_CTRL && write_wdata_i[CTRL_SPY_ARM];``
+     - ``spy_arm_q <= register_write || write_addr_i == REG_CTRL && write_wdata_i[CTRL_SPY_ARM];``
+     - ``test_axil``
+     -
+   * - M118
+     - regs_channels
+     - ``rtl/fsy_regs.sv``
+     - 419
+     - ``counter_clear_q <= register_write && write_addr_i == REG_CTRL &&``
+     - ``counter_clear_q <= register_write || write_addr_i == REG_CTRL &&``
+     - ``test_axil``
+     -
+   * - M119
+     - lane_rx_place
+     - ``rtl/fsy_lane_rx.sv``
+     - 296
+     - ``placed_q <= 1'b0;``
+     - ``placed_q <= 1'b1;``
+     - ``test_lane_timing``
+     -
+   * - M120
+     - lane_rx_place
+     - ``rtl/fsy_lane_rx.sv``
+     - 216
+     - ``end else if (timeout || overrun) begin``
+     - ``end else if (timeout && overrun) begin``
+     - ``test_lane_timing``
+     -
+   * - M121
+     - lane_rx_place
+     - ``rtl/fsy_lane_rx.sv``
+     - 256
+     - ``write_d.we = data_beat && (placed_q || place) && !overrun;``
+     - ``write_d.we = data_beat && (placed_q && place) && !overrun;``
+     - ``test_lane_timing``
+     -
+   * - M122
+     - lane_rx_place
+     - ``rtl/fsy_lane_rx.sv``
+     - 173
+     - ``assign place = data_beat && beat_q == '0 && buffer_spare && !overrun;``
+     - ``assign place = data_beat || beat_q == '0 && buffer_spare && !overrun;``
+     - ``test_lane_timing``
+     -
 
 Rows that are not killed
 ------------------------
