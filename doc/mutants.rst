@@ -1112,7 +1112,7 @@ Rows
      - ``ar_held_q <= 1'b0;``
      - ``ar_held_q <= 1'b1;``
      - ``test_axil``
-     -
+     - killed
    * - M113
      - axil_slave
      - ``rtl/fsy_axil_slave.sv``
@@ -1120,7 +1120,7 @@ Rows
      - ``assign r_take = rvalid_q && s_axil_rready_i;``
      - ``assign r_take = rvalid_q || s_axil_rready_i;``
      - ``test_axil``
-     -
+     - killed
    * - M114
      - axil_slave
      - ``rtl/fsy_axil_slave.sv``
@@ -1128,7 +1128,7 @@ Rows
      - ``write_req_q <= (aw_take || aw_held_q) && (w_take || w_held_q) && !(aw_held_q && w_held_q);``
      - ``write_req_q <= (aw_take && aw_held_q) && (w_take || w_held_q) && !(aw_held_q && w_held_q);``
      - ``test_axil``
-     -
+     - killed
    * - M115
      - regs_channels
      - ``rtl/fsy_regs.sv``
@@ -1136,7 +1136,7 @@ Rows
      - ``register_write_q <= 1'b0;``
      - ``register_write_q <= 1'b1;``
      - ``test_axil``
-     -
+     - killed
    * - M116
      - regs_channels
      - ``rtl/fsy_regs.sv``
@@ -1144,7 +1144,7 @@ Rows
      - ``window_rsp_valid_q <= 1'b1;``
      - ``window_rsp_valid_q <= 1'b0;``
      - ``test_axil``
-     -
+     - killed
    * - M117
      - regs_channels
      - ``rtl/fsy_regs.sv``
@@ -1152,7 +1152,7 @@ Rows
      - ``spy_arm_q <= register_write && write_addr_i == REG_CTRL && write_wdata_i[CTRL_SPY_ARM];``
      - ``spy_arm_q <= register_write || write_addr_i == REG_CTRL && write_wdata_i[CTRL_SPY_ARM];``
      - ``test_axil``
-     -
+     - killed
    * - M118
      - regs_channels
      - ``rtl/fsy_regs.sv``
@@ -1160,7 +1160,7 @@ Rows
      - ``counter_clear_q <= register_write && write_addr_i == REG_CTRL &&``
      - ``counter_clear_q <= register_write || write_addr_i == REG_CTRL &&``
      - ``test_axil``
-     -
+     - killed
    * - M119
      - lane_rx_place
      - ``rtl/fsy_lane_rx.sv``
@@ -1168,7 +1168,7 @@ Rows
      - ``placed_q <= 1'b0;``
      - ``placed_q <= 1'b1;``
      - ``test_lane_timing``
-     -
+     - survived
    * - M120
      - lane_rx_place
      - ``rtl/fsy_lane_rx.sv``
@@ -1176,7 +1176,7 @@ Rows
      - ``end else if (timeout || overrun) begin``
      - ``end else if (timeout && overrun) begin``
      - ``test_lane_timing``
-     -
+     - killed
    * - M121
      - lane_rx_place
      - ``rtl/fsy_lane_rx.sv``
@@ -1184,7 +1184,7 @@ Rows
      - ``write_d.we = data_beat && (placed_q || place) && !overrun;``
      - ``write_d.we = data_beat && (placed_q && place) && !overrun;``
      - ``test_lane_timing``
-     -
+     - killed
    * - M122
      - lane_rx_place
      - ``rtl/fsy_lane_rx.sv``
@@ -1192,7 +1192,7 @@ Rows
      - ``assign place = data_beat && beat_q == '0 && buffer_spare && !overrun;``
      - ``assign place = data_beat || beat_q == '0 && buffer_spare && !overrun;``
      - ``test_lane_timing``
-     -
+     - killed
 
 Rows that are not killed
 ------------------------
