@@ -1111,7 +1111,7 @@ Rows
      - 146
      - ``ar_held_q <= 1'b0;``
      - ``ar_held_q <= 1'b1;``
-     - ``test_axil``
+     - ``test_axil::test_axil_read_beside_held_write``
      - killed
    * - M113
      - axil_slave
@@ -1119,7 +1119,7 @@ Rows
      - 92
      - ``assign r_take = rvalid_q && s_axil_rready_i;``
      - ``assign r_take = rvalid_q || s_axil_rready_i;``
-     - ``test_axil``
+     - ``test_axil::test_axil_read_beside_held_write``
      - killed
    * - M114
      - axil_slave
@@ -1127,7 +1127,7 @@ Rows
      - 121
      - ``write_req_q <= (aw_take || aw_held_q) && (w_take || w_held_q) && !(aw_held_q && w_held_q);``
      - ``write_req_q <= (aw_take && aw_held_q) && (w_take || w_held_q) && !(aw_held_q && w_held_q);``
-     - ``test_axil``
+     - ``test_axil::test_axil_read_beside_held_write``
      - killed
    * - M115
      - regs_channels
@@ -1135,7 +1135,7 @@ Rows
      - 408
      - ``register_write_q <= 1'b0;``
      - ``register_write_q <= 1'b1;``
-     - ``test_axil``
+     - ``test_axil::test_axil_read_beside_held_write``
      - killed
    * - M116
      - regs_channels
@@ -1143,7 +1143,7 @@ Rows
      - 768
      - ``window_rsp_valid_q <= 1'b1;``
      - ``window_rsp_valid_q <= 1'b0;``
-     - ``test_axil``
+     - ``test_axil::test_axil_read_beside_held_write``
      - killed
    * - M117
      - regs_channels
@@ -1151,7 +1151,7 @@ Rows
      - 422
      - ``spy_arm_q <= register_write && write_addr_i == REG_CTRL && write_wdata_i[CTRL_SPY_ARM];``
      - ``spy_arm_q <= register_write || write_addr_i == REG_CTRL && write_wdata_i[CTRL_SPY_ARM];``
-     - ``test_axil``
+     - ``test_axil::test_axil_read_beside_register_write``
      - killed
    * - M118
      - regs_channels
@@ -1159,7 +1159,7 @@ Rows
      - 419
      - ``counter_clear_q <= register_write && write_addr_i == REG_CTRL &&``
      - ``counter_clear_q <= register_write || write_addr_i == REG_CTRL &&``
-     - ``test_axil``
+     - ``test_axil::test_axil_random_traffic``
      - killed
    * - M119
      - lane_rx_place
@@ -1167,7 +1167,7 @@ Rows
      - 296
      - ``placed_q <= 1'b0;``
      - ``placed_q <= 1'b1;``
-     - ``test_lane_timing``
+     - ``test_lane_timing::test_lane_timing``
      - survived
    * - M120
      - lane_rx_place
@@ -1175,7 +1175,7 @@ Rows
      - 216
      - ``end else if (timeout || overrun) begin``
      - ``end else if (timeout && overrun) begin``
-     - ``test_lane_timing``
+     - ``test_lane_timing::test_lane_timing``
      - killed
    * - M121
      - lane_rx_place
@@ -1183,7 +1183,7 @@ Rows
      - 256
      - ``write_d.we = data_beat && (placed_q || place) && !overrun;``
      - ``write_d.we = data_beat && (placed_q && place) && !overrun;``
-     - ``test_lane_timing``
+     - ``test_lane_timing::test_lane_timing``
      - killed
    * - M122
      - lane_rx_place
@@ -1191,7 +1191,7 @@ Rows
      - 173
      - ``assign place = data_beat && beat_q == '0 && buffer_spare && !overrun;``
      - ``assign place = data_beat || beat_q == '0 && buffer_spare && !overrun;``
-     - ``test_lane_timing``
+     - ``test_lane_timing::test_lane_timing``
      - killed
 
 Rows that are not killed
