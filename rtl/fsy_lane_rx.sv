@@ -171,7 +171,7 @@ module fsy_lane_rx
   // completion held at an accepted header, a buffer is then free. A refused frame may find none,
   // and its beats are not written.
   assign place = data_beat && beat_q == '0 && buffer_spare && !overrun;
-  assign placed_d = start ? 1'b0 : placed_q || place;
+  assign placed_d = start ? 1'b0 : (placed_q || place) && state_d == RX_RECEIVE;
 
   always_comb begin
     free_index = '0;
@@ -364,6 +364,7 @@ module fsy_lane_rx
   `FSY_ASSERT(TakenNotReceiving, (receiving & taken_d) == '0, clk_i, rst_ni)
   `FSY_ASSERT(OneTakenAwaitsRelease, $onehot0(taken_q), clk_i, rst_ni)
   `FSY_ASSERT(ReceiveOwnsBuffer, (receiving & ~in_use_q) == '0, clk_i, rst_ni)
+  `FSY_ASSERT(PlacedOnlyReceiving, placed_q |-> state_q == RX_RECEIVE, clk_i, rst_ni)
   `FSY_ASSERT(WriteOnlyPlaced, write_d.we |-> placed_d, clk_i, rst_ni)
 
   // Check that a frame whose first hit beat found no free buffer is refused by the next cycle
