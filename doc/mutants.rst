@@ -1168,7 +1168,7 @@ Rows
      - ``placed_q <= 1'b0;``
      - ``placed_q <= 1'b1;``
      - ``test_lane_timing::test_lane_timing``
-     - survived
+     - killed
    * - M120
      - lane_rx_place
      - ``rtl/fsy_lane_rx.sv``
@@ -1358,20 +1358,18 @@ slave's single request to the register file, which gave way to one request path 
 (``irq_events[IRQ_SEQUENCE] = summary_valid_q && (summary_q.lane_seq || summary_q.restart) ||``) changed when
 cause 9 came to be raised as each lane sequence error is counted. The table now holds 100 rows.
 
-Of rows M112 to M122, ten are killed by the test cases that they name (``make mutants
-UNITS=axil_slave,regs_channels,lane_rx_place``, 84 seconds with two rows at a time), and M119 survived. M115
-and M118 are killed by assertions of the register file. M115 sets the staged register write at reset, which
-fails ``WriteEffectAnswered`` in the first cycle after reset. M118 clears the counters on every register
-write, which fails ``ClearAnswered`` at a refused CTRL write with its clear bit set. No case of ``test_axil``
-reads a counter after lane traffic, so the clearing itself is not seen there.
+Of rows M112 to M122, ten were killed by the test cases that they name in their first run (``make mutants
+UNITS=axil_slave,regs_channels,lane_rx_place``), and M119 survived. M115 and M118 are killed by assertions of
+the register file. M115 sets the staged register write at reset, which fails ``WriteEffectAnswered`` in the
+first cycle after reset. M118 clears the counters on every register write, which fails ``ClearAnswered`` at a
+refused CTRL write with its clear bit set. No case of ``test_axil`` reads a counter after lane traffic, so the
+clearing itself is not seen there.
 
-M119 sets the lane receiver's ``placed_q`` at reset. Every reader of that flag is gated by the receive state
-or by a header judged two cycles earlier, and the receiver leaves the hunt state only at a header, which
-clears the flag. The reset value therefore never reaches an output, and the row is equivalent by reading,
-but it is not proved. ``scripts/mutants.py equiv M119`` proves 362 of the 363 partitions and fails on the
-flag's own partition, whose two sides reset to different values, as for M95. A sequential proof of the whole
-receiver from its reset state (a miter of both copies under abc pdr) did not end within 25 minutes. The row
-stays survived, so ``make mutants`` fails on it until it is proved or settled otherwise. The table now holds
+M119 sets the lane receiver's ``placed_q`` at reset. Every reader of that flag is gated by the receive state,
+so the reset value never reached an output, and ``scripts/mutants.py equiv M119`` could not prove it (362 of
+363 partitions, the flag's own failing on its two reset values, as for M95). The receiver now clears the flag
+when its frame ends and asserts ``PlacedOnlyReceiving``, which fails in the first cycle after reset under
+M119, so the row is killed (``make mutants UNITS=lane_rx_place``, all four rows killed). The table now holds
 111 rows.
 
 .. list-table::
