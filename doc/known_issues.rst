@@ -33,40 +33,20 @@ Failing tests and unmet targets
        one seed and 2.21 on the test's seed), and coarser classes passed 1.5 only by making the azimuth-0
        figure worse, so neither was adopted.
    * - The large build's synthesis margin
-     - The large build meets 480 MHz at the slow corner (``make synth``), but with a worst slack of +82.6 ps
-       against the aim of 100 ps, and the synthesis report's layout estimate of the same netlist is -41.6 ps
-       against the aim of no negative figure. The worst path runs in the compactor, from its marks
-       (``u_compactor/marks_q[257]``) to a kind total (``u_compactor/kind_total_q[8]``), and the segment finders'
-       pattern registers follow at +93.6 ps. The path from bit 0 of the frame slot in the fitter's control word
-       (``u_track_fitter/ctl_q[56]``) through the slot decode, the mux of the formatter's frame context, the sum
-       of the packet's beats and the subtraction of that sum from the cycle count into the formatter's result
-       time (``u_record_fmt/result_time_q``), all in one cycle, is not among the 200 worst endpoints (the 200th
-       has +134.9 ps). Release 1.4 had the same shape of path into its refinement time at +95.4 ps, and the
-       matching's bound and the longer packet gave the adder its new constant and one more term. No attempt
-       at this path was made for release 1.5. Registering the packet total one cycle before the result time
-       is written, with the frame's ready bit a cycle later, would take the adder off the slot mux and leave
-       the tightest frame's launch bound 6 cycles ahead of its launch. The estimate's worst path runs from the
-       noise filter's dead-wire register to the segment finder's ``dead_i`` and is a wire between units. Two
-       attempts were made at release 1.4's margin. The first restructured the compactor's kind totals, the
-       region pairer's bounds, the linker's offsets, the aligner's frame decision and close rule, the CRC, the
-       drift refinement's lookup and the AXI4-Lite slave's address, which left +74.5 ps in the fitter and
-       -41.6 ps as the estimate. The second formed the fitter's products as carry-save words, which gave
-       +93.6 ps. The figures use ideal clocks and wire loads by fan-out, and hold is not timed in synthesis.
-       Every unit of the large build meets its layout on its own (``make pnr BUILD=large``), the record
-       formatter with +361.6 ps at WC, but the wires between units have not been laid out. The small build
-       has +139.3 ps and an estimate of +6.4 ps.
-   * - Hold of the whole small build's layout
-     - ``make pnr PNR_UNIT=fsy_top`` on the release 1.5 logic misses hold at BC by 4.0 ps on two endpoints,
-       ``u_aligner/tail_q[148]`` from ``g_lane[2].u_lane_rx/event_q[28]`` and ``u_aligner/tail_q[88]`` from lane
-       1 at -1.5 ps, each through one gate. After detailed routing the clock reaches the capturing register 41.5
-       ps after the launching one, and hold repair, which ran with no margin in the clock tree and global
-       routing stages, had left these endpoints without a hold buffer. Every other check of that layout is
-       met, and every unit, the aligner and the lane receiver included, meets hold when laid out on its own.
-       Two attempts were made. The first is the flow as configured. The second, from global routing on with
-       the clock tree kept and a hold repair margin of 10 ps for the whole build, gave -2.3 ps on
-       ``tail_q[148]`` alone, so the repair's own estimate differs from sign-off by about 12 ps on this path.
-       A whole run with a larger margin, which would also apply it in the clock tree's repair, was not tried
-       (about 80 minutes). The release 1.4 logic met hold at +7.9 ps with the same settings.
+     - The large build meets 480 MHz at the slow corner (``make synth``), but with a worst slack of +29.7 ps
+       against the aim of 100 ps, and the synthesis report's layout estimate of the same netlist is -42.4 ps
+       against the aim of no negative figure. The worst path runs in a region pairer, from its phase register
+       (``g_region[0].u_region_pairer/phase_q[1]``) into its candidate register. The worst path of the
+       synthesis of the same RTL without the cause-9 change gave +82.6 ps on the compactor's kind totals, and
+       release 1.5's own run gave +14.7 ps on the record formatter's result time, so the worst endpoint and its
+       figure move between runs by tens of picoseconds with changes far from it. No attempt at the margin was
+       made for these mends. Two attempts were made at release 1.4's margin: the first restructured the
+       compactor's kind totals, the region pairer's bounds, the linker's offsets, the aligner's frame decision
+       and close rule, the CRC, the drift refinement's lookup and the AXI4-Lite slave's address (+74.5 ps), the
+       second formed the fitter's products as carry-save words (+93.6 ps). The figures use ideal clocks and wire
+       loads by fan-out, and hold is not timed in synthesis. Every unit of the large build meets its layout on
+       its own (``make pnr BUILD=large``), but the wires between units have not been laid out. The small build
+       has +129.9 ps and an estimate of +13.8 ps.
 
 Checks not run
 --------------
@@ -80,8 +60,8 @@ Checks not run
    * - Layout of the whole large build
      - Every unit of the large build is laid out on its own and meets every target (``make pnr BUILD=large``),
        but the whole build is not laid out. The whole small build was laid out on the release 1.5 logic
-       (``make pnr PNR_UNIT=fsy_top``, which misses hold by 4.0 ps as listed above), with 1,072,140 cells after
-       synthesis and a peak memory of 14.2 GB in detailed routing. The large build has 1,829,205 cells after
+       (``make pnr PNR_UNIT=fsy_top``, which meets every target), with 1,065,556 cells after
+       synthesis and a peak memory of 14.3 GB. The large build has 1,831,765 cells after
        synthesis (``make synth``), 1.71 times as many, so its layout projects to about 24 GB, more than the
        development machine's memory, with no swap. The setup of the wires between the large build's units is
        therefore timed only in synthesis (``make synth``), at the slow corner against an ideal clock with wires

@@ -140,39 +140,39 @@ draw superlayer and region images directly, without a polar angle.
 | The same on the small build | at least 99% | 1.0000 (1,197 of 1,197) | `make test TESTS=test_pairing BUILD=small` |
 | Fake region segments per frame in that run | printed | 0.000 in both builds | `make test TESTS=test_pairing` |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
-| Regression, top-level and unit tests, both builds | every test passes | 468 passed, 0 failed, of which `test_polar_resolution` on the large build is the listed expected failure | `make test` |
-| Reference model self-tests | every test passes | 208 passed | `make test-model` |
-| Line and branch coverage of `rtl/` | 90% each | 99.9% (4,604 of 4,609) of lines, 99.7% (3,463 of 3,474) of branches | `make coverage` |
+| Regression, top-level and unit tests, both builds | every test passes | 526 passed, 0 failed, of which `test_polar_resolution` on the large build is the listed expected failure | `make test` |
+| Reference model self-tests | every test passes | 211 passed | `make test-model` |
+| Line and branch coverage of `rtl/` | 90% each | 99.8% (4,596 of 4,605) of lines, 99.7% (3,467 of 3,478) of branches | `make coverage` |
 | Proofs of frame-order conservation, of the receiver's overrun rule, of the share receive rule, of the union rule and of the cluster buffer rules | every task passes | 13 of 13: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles, hit window unbounded, cluster receiver unbounded and bounded at 40 cycles | `make formal` |
-| Mutation table, 103 deliberate one-line bugs (15 on the two-frame lines, 11 on the polar-angle refinement's lines, 4 on the fitter's carry-save products and 14 on the cluster matching's lines) | each killed, at most two waived | 98 killed, 3 proved equivalent (M14, M40 and M92), 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
-| Whole of CI on 8 cores | about half an hour | 1,344 s (22 minutes), 476 passed, 0 failed | `.ci/run` |
-| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack (aim: at least 100 ps, and a layout estimate that is not negative) | worst +14.7 ps (the fitter's frame slot into the record formatter's result time), TNS 0, 1,828,595 cells, 334,576 flip-flops, 352,696 um2 with 32 RAM macros. The 100 ps aim is not met and the layout estimate is -43.3 ps (noise filter to segment finder), a listed miss in `doc/known_issues.rst` | `make synth` |
-| The same on the small build | no negative slack | worst +126.6 ps (the register block's error log), TNS 0, layout estimate +9.0 ps (spy buffer), 1,072,140 cells, 201,921 flip-flops, 249,246 um2 with 32 RAM macros | `make synth BUILD=small` |
-| Synthesized netlist equal to the RTL | proved | every unit and parameter set of both builds and the top against its units, 39 proofs a build, none open or undecided | `make equiv-units`, `make equiv` |
-| Layout of the small build, unit by unit, at 480 MHz, ports timed against the propagated clock | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | met by all 24 units, the eight that release 1.5 added or changed laid out on its RTL, the worst setup +268.4 ps (spy, WC) and hold +6.3 ps (fitter, WC) | `make pnr` |
-| Layout of the large build, unit by unit, the same way | the same | met by all 24 units, the same eight on release 1.5's RTL, the worst setup +94.9 ps (compactor, WC) and hold +4.2 ps (noise filter, WC) | `make pnr BUILD=large` |
-| Layout of the whole small build at 480 MHz, ports timed against the propagated clock | the same, proved unit by unit | not met: hold -4.0 ps at BC on 2 endpoints (lane receivers into the aligner), and -2.3 ps on 1 endpoint in a second attempt with a 10 ps hold repair margin, a listed miss in `doc/known_issues.rst`. Every net routed, no DRC violation, worst setup +282.8 ps (WC), 4,291 s of layout flow, 14.2 GB | `make pnr PNR_UNIT=fsy_top` |
+| Mutation table, 111 deliberate one-line bugs (15 on the two-frame lines, 11 on the polar-angle refinement's lines, 4 on the fitter's carry-save products, 14 on the cluster matching's lines and 11 on the lines of the AXI4-Lite slave, the register file's channel paths and the lane receiver's buffer placement) | each killed, at most two waived | 106 killed, 3 proved equivalent (M14, M40 and M92), 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
+| Whole of CI on 8 cores | about half an hour | 828 s (14 minutes), 534 passed, 0 failed | `.ci/run` |
+| Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack (aim: at least 100 ps, and a layout estimate that is not negative) | worst +29.7 ps (a region pairer's phase into its candidate register), TNS 0, 1,831,765 cells, 334,546 flip-flops, 353,142 um2 with 32 RAM macros. The 100 ps aim is not met and the layout estimate is -42.4 ps, a listed miss in `doc/known_issues.rst` | `make synth` |
+| The same on the small build | no negative slack | worst +129.9 ps (the matching unit's distance tree), TNS 0, layout estimate +13.8 ps, 1,065,556 cells, 201,894 flip-flops, 248,945 um2 with 32 RAM macros | `make synth BUILD=small` |
+| Reset release from the synchronizer to every reset pin, synthesized netlist with its reset nets buffered by a model tree (fan-out 16, no wires) and an ideal clock | no negative recovery or removal slack | large: recovery +1,650.2 ps at WC, removal +85.7 ps at BC, 117,568 reset pins. Small: +1,649.3 ps and +76.5 ps, 70,437 pins. Removal against a real clock tree is a check not run for the large build (`doc/known_issues.rst`) | `make synth`, `make synth BUILD=small` |
+| Synthesized netlist equal to the RTL | proved | every unit and parameter set of both builds and the top against its units, 39 proofs a build, none open or undecided (on commit 240a59a; the lane receiver's later change was proved in its layout) | `make equiv-units`, `make equiv` |
+| Layout of the small build, unit by unit, at 480 MHz, ports timed against the propagated clock | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | met by all 24 units, the lane receiver, AXI4-Lite slave and register file laid out again on the current RTL, the worst setup +268.4 ps (spy, WC) and hold +6.3 ps (fitter, WC) | `make pnr` |
+| Layout of the large build, unit by unit, the same way | the same | met by all 24 units, the same three laid out again, the worst setup +94.9 ps (compactor, WC) and hold +4.2 ps (noise filter, WC) | `make pnr BUILD=large` |
+| Layout of the whole small build at 480 MHz, ports timed against the propagated clock | the same, proved unit by unit | met on commit e409403: every net routed, no DRC violation, worst setup +364.7 ps (WC) and hold +8.1 ps (BC), 880 s of layout flow, 14.3 GB | `make pnr PNR_UNIT=fsy_top` |
 | Synthesized small build from an unknown start | every control output known after reset | met, every control output known 10 ns into reset | `make gatelevel` (`test_reset_from_unknown`) |
-| Synthesized small build, frames to records | bit-exact with the model | met: 6 frames, a pair of them forming unions in two-frame mode, 10 tracks and 2 repeats, 10 polar codes changed by the refinement, every packet with its match beat and trailer bit-exact at latency 157, in 1,819 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
+| Synthesized small build, frames to records | bit-exact with the model | met on the netlist of commit e409403: 6 frames, a pair of them forming unions in two-frame mode, 10 tracks and 2 repeats, 10 polar codes changed by the refinement, every packet with its match beat and trailer bit-exact at latency 157, in 1,275 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
 
 Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone of commit
-225e448 with an empty HOME on the 8-core development machine, with the whole small build's layout and the
-gate-level run beside it, which took 1,344 s. Synthesis, equivalence, layout and the gate-level tests run
+29ff3f9 with an empty HOME on the 8-core development machine, which took 828 s. Synthesis, equivalence, layout and the gate-level tests run
 outside CI, with the synthesis and equivalence tools on 2 threads and the layout flow on 4 threads, with other
-runs beside them. For release 1.5 they ran on the RTL of commit 5bdea1d, and later commits change no RTL. The
-rows of the unit layouts that release 1.5 did not touch are release 1.4's, on commit 83ed159 (see Layout).
-`make synth` took 497 s and 9.2 GB for the large build and 1,025 s and 5.5 GB for the small one, on a loaded
+runs beside them. Synthesis ran on commit e409403, whose RTL differs from the current only in the lane
+receiver's placed flag (see Layout). The rows of the unit layouts are described under Layout.
+`make synth` took 222 s of synthesis and 361 s of reset release timing for the large build (11.7 GB at its peak, in the reset release timing) and 128 s and 193 s for the small one, on a loaded
 machine. `.ci/run` prints each check's CPU time (user and system, children included), and that run gave these:
 
 | Check | CPU seconds | Measured by |
 | --- | --- | --- |
-| Lint, both builds | 30 | `make lint` |
-| Elaboration, both builds | 6 | `make elab` |
-| Regression, 468 tests | 2,646 | `make test` |
-| Model self-tests | 37 | `make test-model` |
-| Proofs, 13 tasks, beside the regression | 794 | `make formal` |
-| Mutation table, 103 rows, beside the coverage | 1,744 | `make mutants` |
-| Coverage, beside the mutation table | 1,307 | `make coverage` |
+| Lint, both builds | 25 | `make lint` |
+| Elaboration, both builds | 5 | `make elab` |
+| Regression, 526 tests | 2,686 | `make test` |
+| Model self-tests | 22 | `make test-model` |
+| Proofs, 13 tasks, beside the regression | 761 | `make formal` |
+| Mutation table, 111 rows, beside the coverage | 1,513 | `make mutants` |
+| Coverage, beside the mutation table | 944 | `make coverage` |
 
 ## Layout
 
@@ -185,19 +185,20 @@ the whole small build with the same settings and constraints, and its row closes
 BUILD=large` lays out every unit of the large build in the same way, with the same configuration, constraints
 and sign-off.
 
-The table gives the `make pnr` runs of the release 1.5 logic (commit 5bdea1d) for the units that the cluster
-matching added or changed: the cluster receiver, the matching unit, the aligner, the record formatter, the
-output FIFO, the register block, the scrubber and the spy, and the whole small build. The other units' rows
-are the release 1.4 runs on commit 83ed159 (the fitter's netlist is the same as that of bf64505, on which it
-was laid out). Their RTL is unchanged, and of release 1.5's additions to the package they read none, so they
-were not laid out again. Slack is in ps, and the cell count
+The table gives the `make pnr` runs of the current logic for the lane receiver, the AXI4-Lite slave and the
+register file (commit 2a2b554 for the lane receiver, fb07484 for the other two, whose RTL has not changed
+since), and of commit e409403 for the whole small build. The other units that release 1.5 added or changed
+(the cluster receiver, the matching unit, the aligner, the record formatter, the output FIFO, the scrubber and
+the spy) were laid out on commit 5bdea1d, and the rest are the release 1.4 runs on commit 83ed159 (the
+fitter's netlist is the same as that of bf64505, on which it was laid out). Their RTL is unchanged since, so
+they were not laid out again. Slack is in ps, and the cell count
 includes the buffers that placement, clock tree and hold repair add. Run times are wall-clock times of the
 layout flow with 4 threads on the 8-core development machine, with up to six other runs beside them (a load
 of up to 27), so they are not a measure of the layout effort. Peak memory is that of the flow's largest stage.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) | Peak (GB) |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: |
-| `fsy_lane_rx` | 1,886 | 0 | 296 | 45.6% | 1084.2 | 10.4 | 1345.8 | 11.8 | 0 | 0 | proved | 61 | 0.4 |
+| `fsy_lane_rx` | 1,891 | 0 | 295 | 45.5% | 1036.5 | 11.8 | 1320.8 | 10.9 | 0 | 0 | proved | 21 | 0.4 |
 | `fsy_aligner` | 124,378 | 0 | 17,839 | 42.8% | 410.1 | 15.9 | 1162.8 | 7.6 | 0 | 0 | proved | 369 | 1.8 |
 | `fsy_hit_window` | 42,145 | 0 | 5,923 | 47.8% | 591.1 | 20.9 | 1079.3 | 15.8 | 0 | 0 | proved | 175 | 0.8 |
 | `fsy_wire_mask` | 143,548 | 0 | 20,476 | 44.1% | 503.8 | 22.2 | 1052.9 | 17.4 | 0 | 0 | proved | 403 | 2.4 |
@@ -217,23 +218,19 @@ of up to 27), so they are not a measure of the layout effort. Peak memory is tha
 | `fsy_calo_match` | 47,917 | 0 | 7,236 | 42.0% | 604.5 | 25.7 | 1234.5 | 7.2 | 0 | 0 | proved | 202 | 0.9 |
 | `fsy_record_fmt` | 46,135 | 0 | 6,518 | 41.5% | 361.6 | 41.8 | 981.3 | 13.8 | 0 | 0 | proved | 132 | 0.8 |
 | `fsy_out_fifo` | 8,145 | 6 | 17,912 | 40.6% | 460.4 | 42.8 | 1032.7 | 10.1 | 0 | 0 | proved | 275 | 0.5 |
-| `fsy_axil_slave` | 704 | 0 | 98 | 52.6% | 993.1 | 29.5 | 1088.1 | 18.8 | 0 | 0 | proved | 67 | 0.4 |
-| `fsy_regs` | 34,682 | 0 | 4,900 | 43.0% | 526.2 | 9.0 | 1062.7 | 8.1 | 0 | 0 | proved | 480 | 0.7 |
+| `fsy_axil_slave` | 648 | 0 | 87 | 55.1% | 1067.6 | 37.3 | 1127.5 | 18.2 | 0 | 0 | proved | 19 | 0.4 |
+| `fsy_regs` | 34,224 | 0 | 4,839 | 42.7% | 539.8 | 12.4 | 996.4 | 7.8 | 0 | 0 | proved | 44 | 0.7 |
 | `fsy_scrubber` | 761 | 0 | 105 | 48.3% | 1085.1 | 37.0 | 1339.7 | 19.0 | 0 | 0 | proved | 117 | 0.4 |
 | `fsy_spy` | 24,490 | 6 | 17,147 | 42.8% | 268.4 | 23.0 | 956.6 | 8.3 | 0 | 0 | proved | 174 | 1.0 |
-| `fsy_top` (whole small build) | 1,193,383 | 32 | 261,259 | 41.8% | 282.8 | 11.5 | 1032.7 | -4.0 | 0 | 0 | by unit | 4,291 | 14.2 |
+| `fsy_top` (whole small build) | 1,183,121 | 32 | 260,744 | 41.7% | 364.7 | 23.4 | 1049.1 | 8.1 | 0 | 0 | by unit | 880 | 14.3 |
 
-The whole small build's synthesis gave 1,072,140 cells and 201,921 flip-flops. Its layout took 1,025 s of
-synthesis and 4,291 s of layout flow with 4 threads (floorplan 5 minutes, placement 14, clock tree 11 plus 19
-minutes held while the machine's memory was short, global routing 6, detailed routing 7, and fill, final report
-and GDS merge 7). The flow stopped once in the final report when the disk was full, and it was resumed from
-that stage with nothing else changed. Its peak memory was 14.2 GB, in detailed routing (`make pnr
-PNR_UNIT=fsy_top`, from the flow's stage log). The layout misses hold at BC by 4.0 ps on two paths from lane
-receivers into the aligner (`g_lane[2].u_lane_rx/event_q[28]` to `u_aligner/tail_q[148]`, and the same from
-lane 1 at -1.5 ps), where 41.5 ps of clock skew between the two registers was left after detailed routing.
-A second attempt, with a hold repair margin of 10 ps from global routing on and the clock tree kept, gave
--2.3 ps on one endpoint. The miss is listed in `doc/known_issues.rst`. The routed netlist was not proved equal
-to the RTL as a whole, because a build is proved unit by unit.
+The whole small build's synthesis gave 1,065,556 cells and 201,894 flip-flops. Its layout took 880 s of layout
+flow with 4 threads and peaked at 14.3 GB (`make pnr PNR_UNIT=fsy_top`, from the flow's stage log). It meets
+every target, with hold at BC +8.1 ps. Its reset net is timed from the synchronizer to every reset pin with
+the layout's own trees. The routed netlist was not proved equal to the RTL as a whole, because a build is
+proved unit by unit. The whole small build was laid out before the lane receiver's last change (commit
+2a2b554, which clears its placed flag when a frame ends and adds an assertion), and that change was laid out
+and proved in the unit's own layouts.
 
 The aligner, wire mask, noise filter, region pairer and compactor have more than 40,000 cells after
 synthesis in both builds, and so do the large build's hit window, drift refinement unit, road linker and record
@@ -264,14 +261,14 @@ noise filter and the wire mask, whose inputs missed hold in earlier unit layouts
 ### Large build
 
 The large build's table gives its `make pnr BUILD=large` runs on the same RTL as the small build's table
-(commit 5bdea1d for the units that the cluster matching added or changed, commit 83ed159 for the others, the
+(the current logic for the lane receiver, the AXI4-Lite slave and the register file, commit 5bdea1d for the other units that the cluster matching added or changed, commit 83ed159 for the others, the
 fitter laid out on bf64505 with the same netlist), in the same terms. Every unit meets every target. The thinnest margins are the noise filter's hold of +4.2 ps at WC and the compactor's setup of
 +94.9 ps at WC, both on paths from input ports. The ports saw the propagated clock at 21 to 560 ps at WC and BC,
 depending on the unit's size.
 
 | Unit | Cells | Macros | Area (um2) | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Run time (s) | Peak (GB) |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | ---: | ---: |
-| `fsy_lane_rx` | 1,866 | 0 | 293 | 45.3% | 1083.9 | 12.2 | 1344.2 | 9.1 | 0 | 0 | proved | 72 | 0.4 |
+| `fsy_lane_rx` | 1,871 | 0 | 294 | 45.4% | 1076.1 | 12.2 | 1342.3 | 11.2 | 0 | 0 | proved | 19 | 0.4 |
 | `fsy_aligner` | 197,697 | 0 | 28,296 | 42.8% | 419.3 | 14.9 | 1182.2 | 8.3 | 0 | 0 | proved | 310 | 2.7 |
 | `fsy_hit_window` | 83,643 | 0 | 11,770 | 21.6% | 631.8 | 10.4 | 1095.3 | 10.7 | 0 | 0 | proved | 313 | 1.4 |
 | `fsy_wire_mask` | 293,835 | 0 | 41,643 | 33.6% | 326.5 | 24.7 | 918.8 | 17.7 | 0 | 0 | proved | 736 | 5.0 |
@@ -291,8 +288,8 @@ depending on the unit's size.
 | `fsy_calo_match` | 47,917 | 0 | 7,236 | 42.0% | 604.5 | 25.7 | 1234.5 | 7.2 | 0 | 0 | proved | 246 | 0.9 |
 | `fsy_record_fmt` | 46,135 | 0 | 6,518 | 41.5% | 361.6 | 41.8 | 981.3 | 13.8 | 0 | 0 | proved | 183 | 0.8 |
 | `fsy_out_fifo` | 8,145 | 6 | 17,912 | 40.6% | 460.4 | 42.8 | 1032.7 | 10.1 | 0 | 0 | proved | 90 | 0.5 |
-| `fsy_axil_slave` | 704 | 0 | 98 | 52.6% | 993.1 | 29.5 | 1088.1 | 18.8 | 0 | 0 | proved | 67 | 0.4 |
-| `fsy_regs` | 34,385 | 0 | 4,860 | 42.8% | 524.8 | 12.4 | 1062.7 | 8.4 | 0 | 0 | proved | 199 | 0.7 |
+| `fsy_axil_slave` | 648 | 0 | 87 | 55.1% | 1067.6 | 37.3 | 1127.5 | 18.2 | 0 | 0 | proved | 20 | 0.4 |
+| `fsy_regs` | 34,049 | 0 | 4,848 | 42.7% | 592.6 | 10.7 | 987.9 | 8.3 | 0 | 0 | proved | 49 | 0.7 |
 | `fsy_scrubber` | 769 | 0 | 106 | 47.6% | 1065.9 | 34.6 | 1329.5 | 19.1 | 0 | 0 | proved | 59 | 0.4 |
 | `fsy_spy` | 32,971 | 6 | 17,928 | 43.8% | 362.9 | 14.2 | 994.9 | 8.9 | 0 | 0 | proved | 209 | 1.0 |
 
