@@ -158,7 +158,7 @@ draw superlayer and region images directly, without a polar angle.
 
 Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone of commit
 29ff3f9 with an empty HOME on the 8-core development machine, which took 828 s. Synthesis, equivalence, layout and the gate-level tests run
-outside CI, with the synthesis and equivalence tools on 2 threads and the layout flow on 4 threads, with other
+outside CI, with the synthesis tool on 4 threads, the equivalence tool on 2 and the layout flow on 4, with other
 runs beside them. Synthesis ran on commit e409403, whose RTL differs from the current only in the lane
 receiver's placed flag (see Layout). The rows of the unit layouts are described under Layout.
 `make synth` took 222 s of synthesis and 361 s of reset release timing for the large build (11.7 GB at its peak, in the reset release timing) and 128 s and 193 s for the small one, on a loaded
