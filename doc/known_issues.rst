@@ -36,11 +36,10 @@ Failing tests and unmet targets
      - The large build meets 480 MHz at the slow corner (``make synth``), but with a worst slack of +29.7 ps
        against the aim of 100 ps, and the synthesis report's layout estimate of the same netlist is -42.4 ps
        against the aim of no negative figure. The worst path runs in a region pairer, from its phase register
-       (``g_region[0].u_region_pairer/phase_q[1]``) into its candidate register. The worst path of the
-       synthesis of the same RTL without the cause-9 change gave +82.6 ps on the compactor's kind totals, and
-       release 1.5's own run gave +14.7 ps on the record formatter's result time, so the worst endpoint and its
-       figure move between runs by tens of picoseconds with changes far from it. No attempt at the margin was
-       made for these mends. Two attempts were made at release 1.4's margin: the first restructured the
+       (``g_region[0].u_region_pairer/phase_q[1]``) into its candidate register. The worst endpoint and its
+       figure move by tens of picoseconds between netlists whose RTL differs far from it (the compactor's kind
+       totals and the record formatter's result time have each been worst), so no single path sets the
+       margin. Two attempts were made at release 1.4's margin: the first restructured the
        compactor's kind totals, the region pairer's bounds, the linker's offsets, the aligner's frame decision
        and close rule, the CRC, the drift refinement's lookup and the AXI4-Lite slave's address (+74.5 ps), the
        second formed the fitter's products as carry-save words (+93.6 ps). The figures use ideal clocks and wire
