@@ -58,27 +58,42 @@ Checks not run
      - Reason
    * - Layout of the whole large build
      - Every unit of the large build is laid out on its own and meets every target (``make pnr BUILD=large``),
-       but the whole build is not laid out. The whole small build was laid out on the release 1.5 logic
+       but the whole build is not laid out. The whole small build was laid out on commit e409403
        (``make pnr PNR_UNIT=fsy_top``, which meets every target), with 1,065,556 cells after
        synthesis and a peak memory of 14.3 GB. The large build has 1,831,765 cells after
        synthesis (``make synth``), 1.71 times as many, so its layout projects to about 24 GB, more than the
        development machine's memory, with no swap. The setup of the wires between the large build's units is
-       therefore timed only in synthesis (``make synth``), at the slow corner against an ideal clock with wires
-       estimated by fan-out, and their hold is not timed. The same run times the reset release from the reset
-       synchronizer (``u_reset_sync``) to each of the build's 117,595 reset pins, also against an ideal clock.
-       Synthesis leaves the reset net unbuffered and times its recovery at the slow corner with the net counted
-       as buffered by its own estimate. OpenSTA then gives that net of the synthesized netlist a tree of buffers
-       (``BUFx4``, at most 16 loads each, 7,841 buffers in 4 levels, no wires) and times recovery and removal at
-       both corners. The worst recovery slack is +1,578.6 ps in synthesis and +1,648.3 ps in OpenSTA, and the
-       worst removal slack is +98.8 ps at BC, from ``u_reset_sync/sync_q[1]`` to ``u_wire_mask/rsp_q[29]``.
+       therefore timed only in synthesis (``make synth``, commit e409403), at the slow corner against an ideal
+       clock with wires estimated by fan-out, and their hold is not timed. The same run times the reset release
+       from the reset synchronizer (``u_reset_sync``), also against an ideal clock. Of the netlist's 235,140
+       asynchronous set and reset pins, 117,568 are released by the synchronizer's net, 117,568 are tied off
+       and 4 are the synchronizer's own. Synthesis leaves the reset net unbuffered and times its recovery at
+       the slow corner with the net counted as buffered by its own estimate: the worst slack is +1,578.6 ps,
+       to ``g_lane[5].u_lane_rx/gap_q[0]``. OpenSTA then gives that net of the synthesized netlist a tree of
+       buffers (``BUFx4``, at most 16 loads each, 7,840 buffers in 4 levels, no wires) and times recovery and
+       removal at both corners. The worst recovery slack is +1,650.2 ps at WC, to
+       ``u_aligner/queued_cfg_q[6]``, and the worst removal slack is +85.7 ps at BC, from
+       ``u_reset_sync/sync_q[1]`` to ``u_wire_mask/rsp_q[9]``.
    * - Removal of the large build's reset release against a clock tree
      - The removal check of the reset release (listed above) uses an ideal clock and a modelled reset tree,
        because the whole large build is not laid out. It leaves out the skew between the clock at the
-       synchronizer and at each flip-flop, and the wires of both trees. Of the worst path's arrival of 131.8 ps
-       at BC, 90.2 ps is the modelled reset tree, so a clock tree that delivers the clock to a flip-flop more
-       than 98.8 ps later than to the synchronizer, or a reset tree faster than the model, would fail the check.
-       Recovery, with more than 1,500 ps to spare, does not depend on the trees in this way. The small build's
-       whole layout times the same release with its real clock and reset trees.
+       synchronizer and at each flip-flop, and the wires of both trees. The worst path arrives at 123.7 ps at
+       BC: 41.6 ps from the synchronizer's clock through its inverter, and 82.1 ps in the four buffers of the
+       modelled reset tree. It is required at 38.0 ps (20.0 ps of clock uncertainty and 18.0 ps of removal
+       time), so its slack is 3.6 ps plus the reset tree's delay minus the clock's skew from the synchronizer
+       to the flip-flop. With the model's 82.1 ps, a clock tree that delivers the clock to that flip-flop more
+       than 85.7 ps later than to the synchronizer would fail the check, and so would any skew that exceeds the
+       real reset tree's delay to the flip-flop by more than 3.6 ps. Recovery, with more than 1,500 ps to
+       spare, does not depend on the trees in this way. The small build's whole layout times the same release
+       with its real clock and reset trees.
+   * - Whole-build runs on the delivered RTL
+     - The synthesis of both builds (``make synth``, ``make synth BUILD=small``), the whole small build's layout
+       (``make pnr PNR_UNIT=fsy_top``) and its gate-level run (``make gatelevel``) ran on commit e409403, and
+       were not run again on the delivered RTL. The two differ only in the lane receiver (``fsy_lane_rx``),
+       whose delivered RTL clears its placed flag when a frame ends and asserts that a frame holds a buffer
+       only while its lane receives. That unit was synthesized, laid out and timed on both builds in its own
+       layouts (``make pnr PNR_UNIT=fsy_lane_rx``), and its routed netlist was proved equal to its RTL, so the
+       change is checked in its unit but not in a whole-build netlist, layout or gate-level simulation.
    * - Equivalence of a whole build's netlist
      - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
