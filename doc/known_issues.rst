@@ -92,8 +92,9 @@ Checks not run
        were not run again on the delivered RTL. The two differ only in the lane receiver (``fsy_lane_rx``),
        whose delivered RTL clears its placed flag when a frame ends and asserts that a frame holds a buffer
        only while its lane receives. That unit was synthesized, laid out and timed on both builds in its own
-       layouts (``make pnr PNR_UNIT=fsy_lane_rx``), and its routed netlist was proved equal to its RTL, so the
-       change is checked in its unit but not in a whole-build netlist, layout or gate-level simulation.
+       layouts (``make pnr PNR_UNIT=fsy_lane_rx``, and the same with ``BUILD=large``), and its routed netlist
+       was proved equal to its RTL, so the change is checked in its unit but not in a whole-build netlist,
+       layout or gate-level simulation.
    * - Equivalence of a whole build's netlist
      - Both builds are proved unit by unit (``make equiv-units``), with the top proved against its units as
        black boxes. This covers each unit's own netlist, not the single netlist that ``make synth`` writes
