@@ -113,6 +113,106 @@ class test_share_tolerance(CaseTest):
 
 
 @pyuvm.test()
+class test_share_late_frames(CaseTest):
+    """Own packets from K + 1 to K + 8 after the send cycle, and packets two deadlines late.
+
+    Each frame's own packet arrives at an offset from its send cycle. Offsets 13 to 20 (K + 1
+    to K + 8, K + 2 most often) must be counted late and leave the halo missing, while -6, 8
+    and 12 must be used. Between each deadline and the next, 1 to 28 cycles after the first,
+    a packet numbered for the previous frame arrives and must be counted late. On three frames
+    per port, a packet numbered for the frame two before arrives in the cycle of the deadline
+    and must be counted late, and a second one after that deadline must be counted good,
+    stored and freed unused. No packet may be replaced.
+    """
+
+    SEED = 74
+
+    # Own offset, two-late delay and stale delay of each frame
+    PLANS = (((-6, None, None), (13, 5, None), (-6, 1, None), (14, 8, None), (12, 5, None),
+              (-6, 2, None), (15, 16, None), (16, 10, 20), (-6, 1, None), (17, 12, None),
+              (14, 20, None), (-6, 3, None), (18, 24, None), (12, 6, None), (-6, 4, 10),
+              (19, 14, None), (20, 18, None), (8, 1, None), (14, 10, None), (-6, 2, None),
+              (16, 12, 16), (12, 8, None), (13, 16, None), (20, 12, None)),
+             ((12, None, None), (14, 6, None), (-6, 1, None), (15, 10, None), (12, 4, None),
+              (16, 8, 18), (-6, 3, None), (17, 14, None), (14, 22, None), (13, 7, None),
+              (-6, 5, 14), (18, 12, None), (12, 4, None), (19, 16, None), (20, 24, None),
+              (-6, 1, None), (14, 18, None), (8, 4, 10), (13, 8, None), (-6, 2, None),
+              (20, 28, None), (14, 12, None), (12, 5, None), (15, 8, None)))
+
+    def place_late(self, event, numbers, edge, plan):
+        """Drive one port's packets and return what the rules expect of them.
+
+        The result is the late and good counts, whether each frame's halo is used, and the
+        last arrival.
+        """
+        sends = self.send_cycles()
+        deadlines = [sends[number] + SH.TOLERANCE for number in numbers]
+        arrivals = []
+        late = good = 0
+
+        def drive(number, cycle):
+            beats = self.packet_of(event, numbers.index(number), number, edge)
+            self.ports.drive_packet(edge, beats, cycle)
+            arrivals.append(cycle)
+
+        for index, (offset, delay, stale) in enumerate(plan):
+            # Own packet, used when it arrives no later than the deadline
+            drive(numbers[index], sends[numbers[index]] + offset)
+            if offset > SH.TOLERANCE:
+                late += 1
+            else:
+                good += 1
+
+            # Previous frame's packet between this deadline and the next
+            if delay is not None:
+                cycle = deadlines[index] + delay
+                assert index + 1 == len(plan) or cycle < deadlines[index + 1], cycle
+                drive(numbers[index - 1], cycle)
+                late += 1
+
+            # Two packets of the frame two before, in the deadline's cycle and after it
+            if stale is not None:
+                drive(numbers[index - 2], deadlines[index])
+                cycle = deadlines[index] + stale
+                assert cycle < deadlines[index + 1], cycle
+                drive(numbers[index - 2], cycle)
+                late += 1
+                good += 1
+
+        # Check that packets keep an idle cycle between them
+        arrivals.sort()
+        gaps = [later - earlier for earlier, later in zip(arrivals, arrivals[1:])]
+        assert min(gaps) >= 4, f"{SP.EDGE_NAMES[edge]} packets overlap: {arrivals}"
+        used = [offset <= SH.TOLERANCE for offset, _, _ in plan]
+        return late, good, used, arrivals[-1]
+
+    async def body(self):
+        self.start_share()
+        count = len(self.PLANS[0])
+        event = await self.crossing_setup(count)
+        await self.share_ctrl(SP.SHARE_ON)
+        numbers, last = self.send_frames(event.home)
+        wants = [self.place_late(event, numbers, edge, self.PLANS[edge]) for edge in SP.EDGES]
+        await self.bench.wait_until(max([last] + [want[3] for want in wants]) + 1)
+        await self.drain()
+        expected, _ = await self.check(frames=count)
+
+        # Check the model's counts and halos against the rules
+        for edge, (late, good, used, _) in zip(SP.EDGES, wants):
+            halos = halos_of(expected, numbers, edge)
+            present = [halo.present for halo in halos]
+            counters = expected.stats["share"][edge]
+            self.logger.info(f"{SP.EDGE_NAMES[edge]} port: {late} late and {good} good packets "
+                             f"driven, model counters {counters}, halos present {present}")
+            assert present == used, f"the model uses {present}, the specification {used}"
+            assert [halo.cause for halo in halos] == \
+                [SH.CAUSE_NONE if use else SH.CAUSE_MISSING for use in used]
+            want = {"good": good, "bad": 0, "late": late, "missing": used.count(False),
+                    "replaced": 0}
+            assert counters == want, f"the model counts {counters}, the specification {want}"
+
+
+@pyuvm.test()
 class test_share_sector_restart(CaseTest):
     """The sector number restarts from 1,000,000 to 0 with both neighbours 20 cycles early.
 
