@@ -163,6 +163,11 @@ Weaknesses
        event after the port's beat. The receive ports count good, bad, late and replaced packets three cycles
        after the deciding beat is at the port, and missing halos with the halo. The tests read the share
        counters after traffic.
+   * - The model reads share beats only within its run
+     - The model runs the receive ports up to the later of its last deadline and the last lane beat plus twice
+       the lane time-out and the skew window, and ignores share beats after that. A test that drives a packet
+       later gets a counter mismatch when the block counts it, but a fault that also leaves it uncounted would
+       not be seen. The model does not flag such beats.
    * - A header missed behind an overrun
      - A header that finds two completions waiting is judged two cycles later, and the two beats after it are
        taken as its hit beats. When it proves an overrun, a good header among those two beats is missed,

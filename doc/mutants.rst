@@ -1193,6 +1193,14 @@ Rows
      - ``assign place = data_beat || beat_q == '0 && buffer_spare && !overrun;``
      - ``test_lane_timing::test_lane_timing``
      - killed
+   * - M123
+     - share_late
+     - ``rtl/fsy_share_rx.sv``
+     - 340
+     - ``if (deadline_q) begin``
+     - ``if (!(deadline_q)) begin``
+     - ``test_share_cases::test_share_late_frames``
+     - killed
 
 Rows that are not killed
 ------------------------
@@ -1371,6 +1379,20 @@ so the reset value never reached an output, and ``scripts/mutants.py equiv M119`
 when its frame ends and asserts ``PlacedOnlyReceiving``, which fails in the first cycle after reset under
 M119, so the row is killed (``make mutants UNITS=lane_rx_place``, all four rows killed). The table now holds
 111 rows.
+
+Row M123 was not drawn. It is a fault that passed every test of the regression, written into the table with
+the test that kills it. It inverts the condition under which the share receive port keeps the numbers of its
+last two deadlines, so that the port copies the deadline's held frame number in every other cycle. Both
+kept numbers then become that deadline's, so a packet for the frame released before it that arrives from
+four cycles after the deadline up to the next deadline is counted good and stored instead of late. For a
+packet arriving two cycles after a deadline neither kept number is yet the new one, so a frame's own packet
+arriving at K + 2 is counted good as well. No test drove either packet.
+``test_share_cases::test_share_late_frames`` drives own packets from K + 1 to K + 8 and, between each pair
+of deadlines, a packet for the frame before the earlier one, and compares the share counters with the
+model. ``make mutants UNITS=share_late`` kills the row on the large build, where the lower port counts 23
+good packets too many and 23 late too few, the upper port 26 of each, and the two ports count 15 and 18
+replacements where the model has none. The same test fails with the same counts on the small build with the
+row applied to a copy. The table holds 112 rows.
 
 .. list-table::
    :header-rows: 1

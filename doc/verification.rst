@@ -515,6 +515,10 @@ neighbour frames of the same generated event. Review findings G1 to G4 are named
      - ``test_share_tolerance``
      - Packets at K (used), K + 1 and K + 3 (late), 20 cycles and a frame early (used)
    * -
+     - ``test_share_late_frames``
+     - Own packets from K + 1 to K + 8 (late), packets for the frame before the last deadline's (late), and
+       packets for the frame two before a deadline in its cycle (late) and after it (good, freed unused)
+   * -
      - ``test_share_sector_restart``
      - A restart from 1,000,000 to 0 with both neighbours early and a stale packet for a frame never
        released (G1)
