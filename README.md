@@ -140,12 +140,12 @@ draw superlayer and region images directly, without a polar angle.
 | The same on the small build | at least 99% | 1.0000 (1,197 of 1,197) | `make test TESTS=test_pairing BUILD=small` |
 | Fake region segments per frame in that run | printed | 0.000 in both builds | `make test TESTS=test_pairing` |
 | Recovery after a CRC error or a lane loss | bit-exact within 4 frames of the lane's first good frame | met | `make test TESTS=test_lanes` |
-| Regression, top-level and unit tests, both builds | every test passes | 526 passed, 0 failed, of which `test_polar_resolution` on the large build is the listed expected failure | `make test` |
+| Regression, top-level and unit tests, both builds | every test passes | 528 passed, 0 failed, of which `test_polar_resolution` on the large build is the listed expected failure | `make test` |
 | Reference model self-tests | every test passes | 211 passed | `make test-model` |
 | Line and branch coverage of `rtl/` | 90% each | 99.8% (4,596 of 4,605) of lines, 99.7% (3,467 of 3,478) of branches | `make coverage` |
 | Proofs of frame-order conservation, of the receiver's overrun rule, of the share receive rule, of the union rule and of the cluster buffer rules | every task passes | 13 of 13: aligner unbounded (its anchor check bounded at 40 cycles), output FIFO bounded at 14 cycles, share receive port unbounded and bounded at 32 cycles, hit window unbounded, cluster receiver unbounded and bounded at 40 cycles | `make formal` |
-| Mutation table, 111 deliberate one-line bugs (15 on the two-frame lines, 11 on the polar-angle refinement's lines, 4 on the fitter's carry-save products, 14 on the cluster matching's lines and 11 on the lines of the AXI4-Lite slave, the register file's channel paths and the lane receiver's buffer placement) | each killed, at most two waived | 106 killed, 3 proved equivalent (M14, M40 and M92), 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
-| Whole of CI on 8 cores | about half an hour | 828 s (14 minutes), 534 passed, 0 failed | `.ci/run` |
+| Mutation table, 112 deliberate one-line bugs (15 on the two-frame lines, 11 on the polar-angle refinement's lines, 4 on the fitter's carry-save products, 14 on the cluster matching's lines, 11 on the lines of the AXI4-Lite slave, the register file's channel paths and the lane receiver's buffer placement, and 1 in the share receive port's kept deadlines, written with the test that kills it) | each killed, at most two waived | 107 killed, 3 proved equivalent (M14, M40 and M92), 2 waived (M49 and M54, reasons in `doc/mutants.rst`) | `make mutants` |
+| Whole of CI on 8 cores | about half an hour | 833 s (14 minutes), 536 passed, 0 failed | `.ci/run` |
 | Setup slack at 480 MHz, slow corner (ASAP7 RVT SS), synthesized netlist with ideal clock | no negative slack (aim: at least 100 ps, and a layout estimate that is not negative) | worst +29.7 ps (a region pairer's phase into its candidate register), TNS 0, 1,831,765 cells, 334,546 flip-flops, 353,142 um2 with 32 RAM macros. The 100 ps aim is not met and the layout estimate is -42.4 ps, a listed miss in `doc/known_issues.rst` | `make synth` |
 | The same on the small build | no negative slack | worst +129.9 ps (the matching unit's distance tree), TNS 0, layout estimate +13.8 ps, 1,065,556 cells, 201,894 flip-flops, 248,945 um2 with 32 RAM macros | `make synth BUILD=small` |
 | Reset release from the synchronizer to every reset pin, synthesized netlist with its reset nets buffered by a model tree (fan-out 16, no wires) and an ideal clock | no negative recovery or removal slack | large: recovery +1,650.2 ps at WC, removal +85.7 ps at BC, 117,568 reset pins. Small: +1,649.3 ps and +76.5 ps, 70,437 pins. Removal against a real clock tree is a check not run for the large build (`doc/known_issues.rst`) | `make synth`, `make synth BUILD=small` |
@@ -157,7 +157,7 @@ draw superlayer and region images directly, without a polar angle.
 | Synthesized small build, frames to records | bit-exact with the model | met on the netlist of commit e409403: 6 frames, a pair of them forming unions in two-frame mode, 10 tracks and 2 repeats, 10 polar codes changed by the refinement, every packet with its match beat and trailer bit-exact at latency 157, in 1,275 s of simulation | `make gatelevel` (`test_tracks_gate_level`) |
 
 Every figure in the table above that CI checks was measured by one run of `.ci/run` in a fresh clone of commit
-29ff3f9 with an empty HOME on the 8-core development machine, which took 828 s. Synthesis, equivalence, layout and the gate-level tests run
+a855473 with an empty HOME on the 8-core development machine, which took 833 s. Synthesis, equivalence, layout and the gate-level tests run
 outside CI, with the synthesis tool on 4 threads, the equivalence tool on 2 and the layout flow on 4, with other
 runs beside them. Synthesis ran on commit e409403, whose RTL differs from the current only in the lane
 receiver's placed flag (see Layout). The rows of the unit layouts are described under Layout.
@@ -167,12 +167,12 @@ machine. `.ci/run` prints each check's CPU time (user and system, children inclu
 | Check | CPU seconds | Measured by |
 | --- | --- | --- |
 | Lint, both builds | 25 | `make lint` |
-| Elaboration, both builds | 5 | `make elab` |
-| Regression, 526 tests | 2,686 | `make test` |
-| Model self-tests | 22 | `make test-model` |
-| Proofs, 13 tasks, beside the regression | 761 | `make formal` |
-| Mutation table, 111 rows, beside the coverage | 1,513 | `make mutants` |
-| Coverage, beside the mutation table | 944 | `make coverage` |
+| Elaboration, both builds | 7 | `make elab` |
+| Regression, 528 tests | 2,538 | `make test` |
+| Model self-tests | 32 | `make test-model` |
+| Proofs, 13 tasks, beside the regression | 658 | `make formal` |
+| Mutation table, 112 rows, beside the coverage | 1,685 | `make mutants` |
+| Coverage, beside the mutation table | 991 | `make coverage` |
 
 ## Layout
 
