@@ -1380,13 +1380,13 @@ when its frame ends and asserts ``PlacedOnlyReceiving``, which fails in the firs
 M119, so the row is killed (``make mutants UNITS=lane_rx_place``, all four rows killed). The table now holds
 111 rows.
 
-Row M123 was not drawn. It is a fault that passed every test of the regression, written into the table with
+Row M123 was not drawn. It is a fault that no other test of the regression kills, written into the table with
 the test that kills it. It inverts the condition under which the share receive port keeps the numbers of its
 last two deadlines, so that the port copies the deadline's held frame number in every other cycle. Both
 kept numbers then become that deadline's, so a packet for the frame released before it that arrives from
 four cycles after the deadline up to the next deadline is counted good and stored instead of late. For a
 packet arriving two cycles after a deadline neither kept number is yet the new one, so a frame's own packet
-arriving at K + 2 is counted good as well. No test drove either packet.
+arriving at K + 2 is counted good as well. No other test drives either packet.
 ``test_share_cases::test_share_late_frames`` drives own packets from K + 1 to K + 8 and, between each pair
 of deadlines, a packet for the frame before the earlier one, and compares the share counters with the
 model. ``make mutants UNITS=share_late`` kills the row on the large build, where the lower port counts 23
